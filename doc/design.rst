@@ -1,0 +1,169 @@
+========================================
+Tayberry-NEXT Engine Design Description
+========================================
+
+1 Design
+========
+
+One instance is a single point pipeline. The context unit (``tnx_ctx``)
+holds the head point of each of the eight contexts. The scheduler
+(``tnx_sched``) selects one, claims its tone on the sideband and hands it to
+the synthesizer (``tnx_dds``), which plays it on the DAC. The demodulator
+(``tnx_demod``) captures the dwell LAT samples later and passes ten 56-bit
+accumulators to the vector unit (``tnx_vec``), which forms numerator and
+denominator pairs in block floating point. The dB unit (``tnx_db``) turns
+them into magnitude, phase and margin, and the record writer (``tnx_dma``)
+writes one 64-byte record into the context's ring.
+
+Every unit runs on ``clk`` and resets synchronously on ``rst_n``. The shared
+widths, field positions and codes are in ``rtl/tnx_defs.vh``. The instance
+top ``tnx_top`` connects the units by name, and its wires fix the unit ports
+listed below.
+
+2 Point Bundle
+==============
+
+A point travels from ``tnx_ctx`` to ``tnx_dma`` as one bundle of
+``TNX_PT_W`` bits with the fields ``TNX_PT_*``. The context unit fills all
+fields except the slot, the guard and the deferred flag, which the scheduler
+fills when it issues the point. Downstream units pass the bundle on unchanged.
+
+The following table lists the bundle fields.
+
+============ ===== ==========================================================
+Field        Bits  Meaning
+============ ===== ==========================================================
+CTX          3     context index
+SLOT         3     pipeline credit slot, allocated in issue order
+FCW          48    tuning word of the point
+PHASE        16    start phase, turn / 65536
+DWELL        21    dwell D in samples
+SETTLE       21    settle S in samples
+INC          25    window increment floor(2^32 / D)
+GUARD        32    guard of the tone, sideband units
+KIND         2     RL or NEXT
+STD          3     calibration standard
+MASK         4     receive pairs
+LIM_EN       1     limit line enabled
+LINE         4     limit line
+INDEX        16    point index within the sweep
+DEFERRED     1     the point was deferred at least once
+LAST         1     last point of its sweep
+IRQ          1     the sweep asks for a completion interrupt
+BANK         1     calibration bank bound to the sweep
+BANK_VALID   1     the bound bank held a valid table when bound
+============ ===== ==========================================================
+
+3 Unit Contracts
+================
+
+3.1 Head Points and Selection
+-----------------------------
+
+``tnx_ctx`` presents ``o_head_valid[c]``, ``o_head_point[c]`` and
+``o_head_weight[c]`` for each context. A one-cycle ``i_take[c]`` consumes the
+head point. ``o_head_valid[c]`` is low in the cycle after a take and rises
+again when the next point is ready, so the scheduler never sees a stale head.
+
+An abort is a one-cycle ``o_abort_valid`` with ``o_abort_ctx``. It reaches
+``tnx_sched`` and ``tnx_dds`` in the same cycle. ``o_head_valid`` of the
+aborted context is low from the next cycle. The scheduler never issues (and
+never takes) a point of the aborted context in the abort cycle, and drops any
+claim it holds for that context.
+
+``i_defer_inc[c]`` and ``i_ovf_inc[c]`` are one-cycle count pulses for the
+deferral and ring overflow counters. ``i_busy`` is high while any pipeline
+credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
+held credit belongs to a point bound to bank ``b`` or limited by line ``l``.
+Together with its own count of descriptors and bound sweeps, the context unit
+uses them to refuse table loads and global-setting writes.
+
+3.2 Issue and Start
+-------------------
+
+The scheduler issues a point over the valid/ready pair ``m_point_*`` to
+``tnx_dds``. The handshake cycle is the issue: in that cycle the scheduler
+also pulses ``o_take[c]`` and ``o_ring_take_valid`` with the context, and
+allocates the next slot. ``s_point_ready`` of ``tnx_dds`` rises when its
+pending register is empty and the playing point, if any, has reached its ramp
+down. Once high it stays high until the handshake.
+
+``o_point_start`` pulses in the cycle in which ``m_tone_active_*`` first
+shows the started point. The scheduler lowers its claim from the next cycle.
+A pending point starts at lane 0, no earlier than the cycle after the previous
+point's last ramp-down sample and no earlier than ``TNX_MIN_START_GAP``
+cycles after the previous start. The gap bounds the rate of results after a
+burst of cut points, so the two-entry result path behind the demodulator
+never overflows.
+
+An abort that finds the pending point of its context removes it and pulses
+``o_withdraw_valid`` with its slot and context. The withdrawn slot is always
+the youngest one. The scheduler then returns the pipeline credit and pulses
+``o_ring_return_valid`` so that ``tnx_dma`` returns the ring credit.
+
+3.3 Capture
+-----------
+
+``o_cap_start_valid`` pulses in the cycle T0 in which ``m_dac_data`` lane 0
+carries sample 0 of the point, with the bundle on ``o_cap_start_point``. The
+demodulator captures ADC samples at absolute sample times 4 T0 + LAT + n for
+n from S to S + D - 1, where absolute sample time is 4 x cycle + lane at the
+ports. An abort that finds the playing point of its context before its last
+dwell sample has been generated ramps it down from where it stands and
+pulses ``o_cap_cut_valid`` with its slot, never earlier than the cycle after
+that point's ``o_cap_start_valid``. The demodulator skips or abandons that
+capture and emits a zero result with ``m_res_aborted`` in its place in the
+order.
+
+3.4 Back End
+------------
+
+The result path ``m_res_*`` is valid/ready into ``tnx_vec``. The demodulator
+cannot stall, so its output FIFO has four entries and an assertion checks
+that it never overflows. ``tnx_vec`` and ``tnx_db`` each accept one point
+every 32 cycles or faster. ``tnx_dma`` holds eight records, one per pipeline
+credit, so ``s_db_ready`` is high whenever a point can arrive.
+
+``tnx_vec`` passes per channel a numerator and a denominator in block
+floating point (``TNX_BFP_*``), the channel flags it knows (overrange,
+deferred, aborted, clamped, uncorrected), the channels whose values are
+corrected and therefore get a limit margin (``m_vec_limit_ch``), and the
+point flags. ``tnx_db`` completes the channel entries (``TNX_CH_*``) and the
+point flags and reports the smallest margin of each limited point on
+``o_margin_*``.
+
+3.5 Records and Credits
+-----------------------
+
+``tnx_dma`` assigns the sequence number when it assembles a record, writes it
+as one four-beat burst, pulses ``o_credit_return`` when the last W beat is
+accepted, and pulses ``o_rec_done_valid`` when its B response arrives, with
+the context, the last and interrupt flags of the point, and ``err`` for an
+error response. The ring head advances on OKAY, in order. After an error
+response the context's ring is halted: the head stays at the failed record,
+``o_ring_credit`` of the context is low, and records of that context that
+arrive later are discarded without a write, each with an
+``o_credit_return`` pulse. A write of the ring base or size (``i_ring_reset``)
+restarts the ring.
+
+``o_ring_credit[c]`` is high while the ring has a free slot beyond the
+records in flight, where a ring of size N holds at most N - 1 records
+between tail and head. ``o_ctx_inflight[c]`` is high while any point of the
+context holds a ring credit.
+
+3.6 Memory Reads
+----------------
+
+``tnx_dma`` serves three read clients: the frequency list prefetch of
+``tnx_ctx`` (one 16-byte beat per request, answered on ``m_list_rsp_*``
+without backpressure), the calibration load of ``tnx_vec`` and the limit load
+of ``tnx_db``. A load client requests a start address and a beat count, and
+``tnx_dma`` splits it into INCR bursts of at most 16 beats that never cross a
+4 KB boundary, then returns every beat in order over a valid/ready pair whose
+ready drives RREADY. List requests go first.
+
+4 Memories and Tables
+=====================
+
+RAMs sit behind ``tnx_ram_sp`` (single port, one-cycle read). Constant
+tables are generated by the scripts in ``rtl/gen`` and committed with them.

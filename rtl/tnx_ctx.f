@@ -1,0 +1,1 @@
+rtl/tnx_ctx.v
