@@ -60,6 +60,11 @@
 `define TNX_CAL_POINTS_MAX 11'd1024
 `define TNX_MIN_START_GAP 64
 
+// Shared sine/cosine generator: phase in, two signed amplitudes out
+`define TNX_SC_PHASE_W    24
+`define TNX_SC_AMP_W      18
+`define TNX_SC_LAT        5
+
 // Channel 0 full-scale reference per dwell sample:
 // round(2047 * 131071 * CG / 2), CG = 0.33187011 for the Kaiser window (beta 14)
 `define TNX_KFS           32'd44520763

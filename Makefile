@@ -1,0 +1,69 @@
+# ============================================================================
+# Makefile
+# Lint, elaboration, tests and synthesis of Tayberry-NEXT
+# ============================================================================
+
+SHELL     := /bin/bash
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+JOBS      ?= 2
+RTL_F     := rtl/tnx_top.f
+TOP       := tnx_top
+
+export TMPDIR := /tmp
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+
+.PHONY: all lint elab test tests-run clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped build
+# ----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint/tnx_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra --error-limit 50
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: clean"
+
+# ----------------------------------------------------------------------------
+# Tests: unit benches and top-level cases, then one summary line
+# ----------------------------------------------------------------------------
+test:
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/*.txt
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) tests-run
+	$(PYTHON) dv/summary.py --results $(BUILD)/results --readme README.md $(UNIT_TESTS) $(TOP_TESTS)
+
+tests-run: $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Synthesis and pre-placement timing (outside CI)
+# ----------------------------------------------------------------------------
+FLOW_HOME ?= /opt/orfs/flow
+SYN_FILES := $(abspath $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} !/^\+/{print}' $(RTL_F)) rtl/tnx_ram_macro.v)
+SYN_WORK  := $(abspath $(BUILD)/syn)
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYN_WORK)
+	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    VERILOG_FILES="$(SYN_FILES)" WORK_HOME=$(SYN_WORK) synth
+	sta -no_init -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt

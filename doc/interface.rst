@@ -1,0 +1,694 @@
+============================================
+Tayberry-NEXT Engine Interface Specification
+============================================
+
+1 Design
+========
+
+A Tayberry-NEXT instance drives one cable pair with a swept sine and measures
+the response on five coherent receive channels. Firmware submits sweep
+descriptors to eight independent contexts over AXI4-Lite. For every point of
+a sweep the instance plays a tone on its DAC, demodulates the dwell on its
+receive channels, corrects and converts the result, and writes one 64-byte
+record into the context's result ring over its AXI4 master. Four instances
+share a chip, watch the same eight ADC streams and coordinate their tones
+over a sideband so that no instance measures while another plays a tone
+close to its own.
+
+This document specifies what is seen at the ports and in the registers. The
+shared widths, register offsets, field positions and codes are collected in
+``rtl/tnx_defs.vh`` and, for software, in ``sw/tnx_regs.h``.
+
+2 Clock, Reset and Rates
+========================
+
+The instance has one clock, ``clk``, nominally 450 MHz, which is the
+converters' parallel clock. Every converter stream moves four samples per
+cycle, so the sample rate fs is 1.8 GS/s. Absolute sample time at a port is
+t = 4 x cycle + lane, with lane 0 first in time.
+
+Reset is ``rst_n``, synchronous and active low, and covers the whole
+instance. There is no other clock domain. While ``rst_n`` is low no port
+accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, and every valid output (``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+the sideband valid bits) is low. ``m_axi_bready`` and ``m_axi_rready`` are
+low. ``m_dac_data`` is zero. Reset discards every point, descriptor and
+transaction in flight, so the AXI4 interconnect must be reset with the
+instance. After reset every register holds its reset value, the queues are
+empty, the counters and sequence numbers are zero and every ring has head and
+tail at 0. The first transfer may be presented in the first cycle after
+``rst_n`` rises.
+
+3 Ports
+=======
+
+The port groups of ``tnx_top`` are listed in the following table. The AXI4
+address width is the parameter ``AXI_ADDR_W`` (default 40). ``SB_LAT``
+(default 2) is the sideband latency described in section 6.
+
+============================== ====== ======================================
+Port                           Dir    Description
+============================== ====== ======================================
+clk                            in     clock
+rst_n                          in     synchronous reset, active low
+i_instance_id[1:0]             in     static strap, instance index 0 to 3
+s_axil_*                       slave  AXI4-Lite, 16-bit address, 32-bit data
+m_axi_*                        master AXI4, 128-bit data, 4-bit ID
+s_adc_data[383:0]              in     eight streams of four 12-bit samples
+s_adc_ovr[7:0]                 in     overrange, one bit per stream per cycle
+m_dac_data[55:0]               out    four 14-bit samples per cycle
+m_tone_active_valid/word/guard out    own active tone
+m_tone_claim_valid/word/guard  out    own claim tone
+s_tone_active_*[4]             in     the four instances' active tones
+s_tone_claim_*[4]              in     the four instances' claim tones
+irq                            out    level interrupt
+============================== ====== ======================================
+
+Stream s, lane l of ``s_adc_data`` is bits [(4s + l) x 12 +: 12], two's
+complement. Stream 2p is the incident port of pair p and stream 2p + 1 is its
+reflected port. Lane l of ``m_dac_data`` is bits [14l +: 14], two's
+complement. The converter ports have no handshake. ``s_adc_ovr[s]`` is high
+in a cycle in which any of the four samples of stream s was out of range.
+
+The sideband inputs are indexed by instance: bit i of a valid bus and bits
+[32i +: 32] of a word or guard bus carry instance i's outputs. An instance
+ignores its own slot. ``AWPROT``, ``ARPROT`` and ``WSTRB`` of the AXI4-Lite
+port are ignored, so every register write is a whole-word write.
+
+4 Stimulus and Capture
+======================
+
+4.1 Point Timeline
+------------------
+
+A point has a tuning word F (48 bits, f = F x fs / 2^48), a start phase P
+(16 bits of turn), a settle S, a dwell D and the global ramp length R. With n
+counting DAC samples from the first sample of the point, the stimulus
+phases are the following.
+
+================== ===========================
+Samples            Stimulus
+================== ===========================
+0 to R - 1         ramp up
+R to S - 1         steady, plant settling
+S to S + D - 1     steady, dwell
+S + D to S+D+R-1   ramp down
+================== ===========================
+
+A point always starts at lane 0 and occupies ceil((S + D + R) / 4) cycles.
+The next point starts no earlier than the cycle after the last ramp-down
+sample and no earlier than 64 cycles after the previous point's start. With
+an eligible context whose claim wins at once, the next point starts within
+four cycles of the previous point's last sample. Samples outside a point are
+zero.
+
+4.2 DAC Words
+-------------
+
+The phase of sample n is phi(n) = (P x 2^32 + n x F) mod 2^48, in units of
+2^-48 turn, so the phase is reset to the programmed start phase at sample 0
+of every point. The DAC word is
+
+  dac(n) = clip14(round(A x ramp(n) x cos(2 pi phi(n) / 2^48) + dither(n)))
+
+with A = 8190. ramp(n) = 0.5 - 0.5 cos(pi (n + 0.5) / R) for the ramp-up
+samples, 1 in settle and dwell, and ramp(S + D + R - 1 - n) over the ramp-down
+samples. dither(n) is triangular with a peak of one LSB, from generators
+restarted from a fixed seed at every point start, so a point's DAC words never
+depend on what ran before. The spurious-free dynamic range of the words in a
+dwell is at least 84 dBc.
+
+4.3 Capture
+-----------
+
+Let T0 be the cycle in which ``m_dac_data`` lane 0 carries sample 0 of a
+point. The demodulator captures the ADC samples at absolute sample times
+4 T0 + LAT + n for n from S to S + D - 1, where LAT is the LATENCY register
+(0 to 1023 samples, the stimulus-to-ADC latency measured between the DAC and
+ADC ports). Channel 0 is stream 2i, the incident port of the instance's own
+pair i, and channel 1 + p is stream 2p + 1, the reflected port of pair p.
+
+For each channel with samples x(k), k = 0 to D - 1 in the dwell, the
+demodulator forms
+
+  y = sum over k of x(k) x w(k) x L x exp(-j 2 pi phi(S + k) / 2^48)
+
+where L = 2^17 - 1 and w(k) = W((k + 0.5) / D) is a Kaiser window with
+beta = 14, W(x) = I0(14 sqrt(1 - (2x - 1)^2)) / I0(14). The product of
+window and LO is rounded to 18 bits per sample, so y is exact within that
+rounding. Its leakage is below -110 dB for tones six or more bins
+(bin = fs / D) away. A tone A_x cos(2 pi phi / 2^48 + theta) at the ADC gives
+y close to A_x L CG D / 2 x exp(j theta), where CG = 0.33187 is the window's
+coherent gain. The real and imaginary parts are held in 56-bit accumulators,
+which never overflow at D = 1,048,576 with full-scale input.
+
+An overrange bit of a channel's stream in any cycle of the capture window sets
+the channel's overrange flag. Overrange during ramp up or settle is ignored.
+
+5 Measurement
+=============
+
+5.1 Channel Values
+------------------
+
+Each channel leaves the vector unit as a numerator and a denominator. With a
+the channel 0 value, b the channel's value and E_D, E_S, E_T and N_p the
+interpolated calibration terms (section 5.3), the pairs are listed in the
+following table.
+
+======================================== =========== =======================
+Channel case                             Numerator   Denominator
+======================================== =========== =======================
+channel 0                                a           D x KFS
+RL, own pair, standard NONE              b - E_D a   E_S (b - E_D a) + E_T a
+NEXT, pair p in the mask, standard NONE  b           a x N_p
+any other channel, or a standard sweep   b           a
+======================================== =========== =======================
+
+KFS = 44,520,763 = round(2047 x 131071 x CG / 2), so a full-scale tone on
+channel 0 reads about 0 dB. The first two corrected rows apply only when the
+sweep's bound calibration bank was valid. Without a valid bank those channels
+are reported as b / a with the uncorrected flag. Corrected channels are the
+only ones that receive a limit margin.
+
+Numerators and denominators are carried in block floating point, two 24-bit
+signed mantissas with a shared exponent.
+
+5.2 Magnitude, Phase and Margin
+-------------------------------
+
+The magnitude is 20 log10(abs(num) / abs(den)) in units of 1/1024 dB, rounded to
+nearest and saturated to a 20-bit signed value. The phase is
+arg(num) - arg(den) in units of 1/65536 turn, modulo 2^16. If the numerator
+or denominator is zero, the magnitude is -524,288, the phase is 0 and the
+zero flag is set. Against a double-precision computation on the same
+accumulator values the conversion is within 0.004 dB and 0.02 degree.
+
+The limit of a point comes from its limit line (section 5.4). The margin is
+limit - magnitude, saturated to 20 bits, for each corrected channel of a
+sweep whose limit is enabled. Every other channel has margin 0 and the
+no-limit flag.
+
+5.3 Calibration
+---------------
+
+The calibration store holds two banks. Each bank holds up to 1,024 points of
+seven complex terms on a uniform grid f_k = f0 + k x step: term 0 is the
+directivity E_D, term 1 the source match E_S, term 2 the reflection tracking
+E_T and term 3 + p the through term N_p of pair p. A term is stored as a
+16-bit real and a 16-bit imaginary mantissa with a 6-bit signed exponent, and
+its value is (re + j im) x 2^exp.
+
+A sweep binds to the active bank when its first point is selected and keeps
+it to its end. For a point of tuning word F, with e the bit length of step
+and m = floor((2^(e+31) - 1) / step), the grid position is
+x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
+A point below f0 uses k = 0 with fraction 0, and a point at or beyond the
+last grid point uses the last point with fraction 0. Both set the clamped flag
+unless the point falls exactly on the last grid point. Each term is
+interpolated as t(k) + (t(k + 1) - t(k)) x fraction.
+
+5.4 Limit Lines
+---------------
+
+The limit store holds sixteen lines of 128 breakpoints. Breakpoint g sits at
+the tuning word 2^(32 + floor(g / 8)) x (1 + (g mod 8) / 8). For F below 2^32
+the limit is L[0]. Otherwise, with p the position of the leading one of F,
+g = 8 (p - 32) + F[p-1:p-3] and the fraction is the eight bits F[p-4:p-11].
+The limit is L[g] + floor((L[g+1] - L[g]) x fraction / 256) for g below 127
+and L[127] for g = 127. Limits and margins are in 1/1024 dB.
+
+6 Sideband and Scheduling
+=========================
+
+6.1 Tones
+---------
+
+Each instance drives an active tone and a claim tone. Each is a valid bit, a
+word and a guard. The word is F[47:16] of the point. The guard of a point is
+max(GUARD_MIN, GUARD_BINS x floor(2^32 / D)), saturated to 32 bits. Two tones
+conflict when the absolute difference of their words is below the larger of
+their two guards. The active tone is valid from the cycle in which the point's
+first sample enters the synthesizer pipeline until its last ramp-down sample
+has left ``m_dac_data``. When the next point starts while the final
+near-zero ramp-down samples of the previous one are still in the pipeline,
+the active word switches to the new point.
+
+Every instance sees the others' outputs SB_LAT cycles late. With the default
+SB_LAT = 2 this is the instance's output register plus its input register.
+
+6.2 Claim Rules
+---------------
+
+An instance claims a tone before it plays it. The rules are the following.
+
+1. An instance raises its claim in cycle t with the candidate's word and
+   guard, and evaluates it in cycle t + SB_LAT from the others' outputs as of
+   cycle t.
+2. The claim loses if another instance was active with a conflicting tone at
+   t, or had a conflicting claim up at both t - 1 and t, or raised a
+   conflicting claim at t and has the lower index.
+3. A winning claim stays up until its tone is active. The active word rises in
+   the same cycle as the claim falls, or earlier.
+4. A claim that ends for any reason (lost and not urgent, withdrawn by an
+   abort, dropped when the enable clears, or replaced by another context's
+   claim) falls and stays low for at least one cycle before a new claim. The
+   word and guard never change while the claim is up.
+5. An urgent claim stays up. It records which conflicting claims were ahead
+   of it at evaluation and wins once none of those is still up without
+   interruption and no conflicting active tone is visible. A claim that falls
+   and rises again is a new claim and is never ahead.
+
+Claims are thus ordered by rise cycle and instance index, and a claim waits
+only for older claims and for active tones, which always end. Two conflicting
+tones are never active at once, and deferral never forms a cycle. When two
+instances claim the same word in the same cycle, the lower index plays first.
+
+The guard minimum must cover the spectral splatter of the ramps, because a
+neighbour's tone just outside the guard can start or stop during a capture.
+
+6.3 Selection
+-------------
+
+A point may be selected only while the instance holds one of its eight
+pipeline credits. A credit is taken when the point is handed to the
+synthesizer and returned when its record's last W beat is accepted, or when
+the point is withdrawn by an abort. A context is backlogged when it has a
+point ready, its ring has room for one more record beyond those in flight, and
+it is not being aborted.
+
+Selection is a smooth deficit-weighted round robin with a cost of one per
+point. At each selection every backlogged context is credited its weight and
+the selected context is charged the sum of those weights. The candidate is
+the backlogged context with the largest deficit, the lowest index winning
+ties. A context that leaves the backlog has its deficit reset to zero, and
+deficits are clamped to plus or minus twice the sum of all weights. With all
+contexts backlogged and no conflicts, any window of 256 points serves each
+context within two points of 256 x w / W, where W is the sum of the weights.
+
+If the candidate's tone conflicts with a tone on the sideband, or its claim
+loses, it is deferred and the next backlogged context that does not conflict
+is claimed instead. A deferral is counted for the candidate and for every
+other backlogged context that was passed over for a conflict while holding a
+larger deficit than the selected one. The point carries the deferred flag in
+its record. A context becomes urgent after its head point has been deferred
+three times, or at once when it is the candidate, conflicts, and no other
+backlogged context can run. Urgent contexts are served in the order in which
+they became urgent, and while an urgent claim is up no other point of the
+instance is selected. No point is passed over for its conflict by more than
+three other points.
+
+7 Registers
+===========
+
+7.1 Access Rules
+----------------
+
+Registers are 32 bits wide at 16-bit byte addresses. The slave handles one
+write and one read at a time, and its write and read channels are
+independent. AW and W may arrive in either order or in the same cycle. Writes
+take effect in the order in which they are accepted. A write that receives
+SLVERR has no effect at all. A write to an unmapped address or to a read-only
+register receives SLVERR. A read of an unmapped address returns 0 with
+SLVERR, and a read of a write-only register returns 0 with OKAY. Reserved
+bits read 0 and are ignored on write.
+
+7.2 Global Registers
+--------------------
+
+The global registers are listed in the following table. Access RW* marks the
+global settings, which can be written only while no point is in flight
+(STATUS[0] low). A write to them at other times receives SLVERR.
+
+======= ============ ====== ============ =====================================
+Offset  Name         Access Reset        Fields
+======= ============ ====== ============ =====================================
+0x0000  ID           RO     0x544E5801   block identifier
+0x0004  CTRL         RW     0            [0] enable
+0x0008  STATUS       RO     0            [0] point in flight, [1] calibration
+                                         load running, [2] limit load running,
+                                         [5:4] instance index
+0x000C  RAMP         RW*    4            [3:0] log2 R, 4 to 10
+0x0010  LATENCY      RW*    0            [9:0] LAT in samples
+0x0014  GUARD_MIN    RW*    0            [31:0] guard minimum
+0x0018  GUARD_BINS   RW*    8            [7:0] guard in window bins
+0x0020  IRQ_STATUS   W1C    0            [7:0] done, [15:8] error, [16]
+                                         calibration load done, [17]
+                                         calibration load error, [18] limit
+                                         load done, [19] limit load error
+0x0024  IRQ_ENABLE   RW     0            same bits as IRQ_STATUS
+0x0040  CAL_ADDR_LO  RW     0            [31:4] table address, 16-byte aligned
+0x0044  CAL_ADDR_HI  RW     0            address bits above 31
+0x0048  CAL_F0_LO    RW     0            f0 [31:0]
+0x004C  CAL_F0_HI    RW     0            [15:0] f0 [47:32]
+0x0050  CAL_STEP_LO  RW     0            step [31:0]
+0x0054  CAL_STEP_HI  RW     0            [15:0] step [47:32]
+0x0058  CAL_POINTS   RW     0            [10:0] grid points, 2 to 1024
+0x005C  CAL_CTRL     WO     0            [0] load, [1] swap
+0x0060  CAL_STATUS   RO     0            [0] active bank, [2:1] bank valid,
+                                         [3] load running, [5:4] bank in use
+0x0080  LIM_ADDR_LO  RW     0            [31:4] line address, 16-byte aligned
+0x0084  LIM_ADDR_HI  RW     0            address bits above 31
+0x0088  LIM_CTRL     WO     0            [3:0] line, [8] load
+0x008C  LIM_STATUS   RO     0            [15:0] line valid, [16] load running,
+                                         [17] last load failed
+0x0090  LIM_INUSE    RO     0            [15:0] line in use
+======= ============ ====== ============ =====================================
+
+CTRL[0] can be written at any time. While it is low no new point is
+selected, a claim that has not won falls, and points already handed to the
+synthesizer complete. A RAMP value outside 4 to 10 receives SLVERR.
+
+The interrupt output is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit.
+IRQ_STATUS bits are cleared by writing 1. An event in the same cycle as the
+clear of its bit leaves the bit set. Done bit c is set when a sweep of
+context c with its interrupt bit ends normally, that is when its last record
+receives OKAY. Error bit c is set by a list entry error, a list read error or
+a record write error of context c. A rejected submit does not raise it.
+
+7.3 Context Registers
+---------------------
+
+The registers of context c sit at 0x1000 + 0x100 x c plus the offsets listed
+in the following table.
+
+======= ============== ====== ========== ====================================
+Offset  Name           Access Reset      Fields
+======= ============== ====== ========== ====================================
+0x00    DESC0 to DESC7 RW     0          descriptor staging, DESC7 submits
+0x20    RING_BASE_LO   RW     0          [31:6] ring base, 64-byte aligned
+0x24    RING_BASE_HI   RW     0          base bits above 31
+0x28    RING_SIZE      RW     4          [4:0] log2 ring size, 4 to 16
+0x2C    RING_HEAD      RO     0          [15:0] next record index written
+0x30    RING_TAIL      RW     0          [15:0] next record index read
+0x34    CTRL           WO     0          [0] abort
+0x38    STATUS         RO/W   0          [0] sweep running, [3:1] queued
+                                         descriptors, [4] halted, [15:8]
+                                         last error code
+0x40    POINTS_DONE    RO/W   0          records written with OKAY
+0x44    DEFERRALS      RO/W   0          deferral events
+0x48    OVERFLOWS      RO/W   0          points that found the ring full
+0x4C    WORST_MARGIN   RO/W   0x7FFFF    smallest margin, sign-extended
+======= ============== ====== ========== ====================================
+
+A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE is accepted only while
+the context is idle: no descriptor queued, no sweep running and no point of
+the context in flight. At other times it receives SLVERR. An accepted write
+to any of the three sets head and tail to 0 and clears the halted state. A
+RING_SIZE value outside 4 to 16 receives SLVERR, and so does a RING_TAIL value
+not below the ring size.
+
+A write of any value to STATUS clears the error code. A write of any value to
+a counter clears it, to 0 for the counters and to 0x7FFFF for WORST_MARGIN.
+An event in the same cycle as the clear is counted after the clear, so no
+event is lost. Counters wrap at 2^32. A read returns the register as it was
+in the cycle in which the read was taken, and an update in that same cycle
+appears in the next read.
+
+Writing 1 to CTRL[0] aborts the context (section 9). An abort of an idle
+context has no effect and receives OKAY.
+
+7.4 Calibration and Limit Loads
+-------------------------------
+
+Writing CAL_CTRL[0] starts a load of the table at CAL_ADDR into the inactive
+bank, with the grid of CAL_F0, CAL_STEP and CAL_POINTS. The load is refused
+with SLVERR while a calibration load is running, while the inactive bank is
+in use (a running sweep is bound to it or a point bound to it is in flight),
+when CAL_POINTS is outside 2 to 1024, or when the step is zero. At load start
+the bank becomes invalid. When the last beat has been read the bank becomes
+valid and IRQ_STATUS[16] is set. A read error leaves the bank invalid and sets
+IRQ_STATUS[17]. Writing CAL_CTRL[1] makes the inactive bank the active one.
+A swap is refused with SLVERR while a load is running, and a write that sets
+both bits is refused. A swap never changes a sweep that is already bound.
+
+Writing LIM_CTRL[8] loads line LIM_CTRL[3:0] from LIM_ADDR. The load is
+refused with SLVERR while a limit load is running or while the line is in
+use. A line is in use while an accepted descriptor, queued or running, names
+it with its limit enabled, or while a point limited by it is in flight. A
+line becomes invalid at its load start and valid when the load completes
+(IRQ_STATUS[18]). A read error leaves it invalid and sets IRQ_STATUS[19] and
+LIM_STATUS[17].
+
+8 Descriptors
+=============
+
+8.1 Layout
+----------
+
+A descriptor is eight words written to DESC0 to DESC7 of a context. The write
+to DESC7 submits all eight. The staging words keep their values after a
+submit. The fields are listed in the following table.
+
+====== ======= ================================================================
+Word   Bits    Field
+====== ======= ================================================================
+DESC0  [1:0]   kind: 0 RL, 1 NEXT
+DESC0  [4:2]   standard: 0 none, 1 open, 2 short, 3 load, 4 through
+DESC0  [11:8]  receive mask, one bit per pair
+DESC0  [12]    list mode
+DESC0  [13]    interrupt on completion
+DESC0  [14]    limit enable
+DESC0  [19:16] limit line
+DESC0  [27:24] weight, 1 to 15
+DESC1  [15:0]  start phase, 1/65536 turn
+DESC1  [31:16] points (linear) or list entries (list mode)
+DESC2  [31:0]  f_start [31:0], or list address [31:0] in list mode
+DESC3  [15:0]  f_start [47:32], or list address bits above 31
+DESC4  [31:0]  f_stop [31:0]
+DESC5  [15:0]  f_stop [47:32]
+DESC6  [20:0]  dwell D, 256 to 1,048,576 samples
+DESC7  [20:0]  settle S, max(64, R) to 1,048,576 samples
+====== ======= ================================================================
+
+8.2 Checks
+----------
+
+A submit is checked in the order of the following table, and the first
+failing check gives the error code. A rejected submit receives SLVERR, leaves
+its code in STATUS[15:8] and queues nothing. An accepted submit receives OKAY
+and enters the context's queue, which holds four descriptors besides the
+running sweep.
+
+==== ==================== ===================================================
+Code Name                 Condition
+==== ==================== ===================================================
+1    queue full           four descriptors already queued
+2    kind                 kind above 1
+3    standard             standard above 4
+4    points               points or list entries equal to 0
+5    dwell                D outside 256 to 1,048,576
+6    settle               S outside max(64, R) to 1,048,576
+7    weight               weight equal to 0
+8    frequency            linear mode, f_start or f_stop above 800 MHz
+9    list alignment       list mode, list address not 16-byte aligned
+10   mask                 RL with a mask other than the own pair, or NEXT with
+                          an empty mask or one that includes the own pair
+11   limit line           limit enabled and the line loading or not valid
+12   list entry           a list entry above 800 MHz (at run time)
+13   list read            a read error on the list (at run time)
+14   record write         an error response on a record write (at run time)
+==== ==================== ===================================================
+
+800 MHz is the tuning word 0x71C71C71C71C, floor(2^48 x 800 / 1800).
+
+8.3 Sweeps
+----------
+
+A linear sweep of P points has the tuning words
+f_i = f_start + s x floor(i x abs(f_stop - f_start) / (P - 1)) for i from 0 to
+P - 1, where s is the sign of f_stop - f_start, so the last point is exactly
+f_stop. A sweep with P = 1 has one point at f_start. A sweep may descend.
+
+A list sweep reads P 64-bit entries from the list address, with the tuning
+word in bits [47:0] of each little-endian entry and bits [63:48] ignored. An
+entry above 800 MHz or a read error ends the sweep when that entry would
+become the next point, after every earlier entry has been selected, so the
+number of records never depends on memory timing. The error code is set, the
+error interrupt is raised and the descriptors behind it stay queued.
+
+A context runs its descriptors in submission order. The point index counts
+from 0 within each sweep.
+
+9 Abort
+=======
+
+Writing CTRL[0] of context c discards every queued descriptor of c and its
+running sweep. A point of c that has been claimed but not handed to the
+synthesizer, or handed over but not started, is withdrawn: it produces no
+record, consumes no sequence number and returns its credits. A point of c
+that is playing and whose dwell has not finished at the DAC is cut short: it
+ramps down over R samples from where it stands and still produces a record
+with the aborted flag and zero channel values. Points of c whose dwell had
+finished at the DAC complete normally, even while their capture is still up
+to LAT behind. Descriptors submitted after the abort are queued normally.
+Other contexts are not touched.
+
+An abort whose write response arrives before the point's last dwell sample
+leaves the DAC by more than 16 cycles cuts the point. One whose response
+arrives after that sample has left the DAC never cuts it. In between, either
+outcome is allowed.
+
+10 Records and Rings
+====================
+
+10.1 Record Layout
+------------------
+
+Each point produces one 64-byte record, written as one INCR burst of four
+16-byte beats (AWLEN 3, AWSIZE 4). Byte 0 of the record is WDATA[7:0] of the
+first beat. The header occupies bytes 0 to 15, as listed in the following
+table.
+
+======== ====== ==============================================================
+Bytes    Bits   Field
+======== ====== ==============================================================
+0 to 3   32     sequence number
+4 to 9   48     tuning word F
+10 to 11 16     point index within the sweep
+12       [2:0]  context
+13       [1:0]  kind
+13       [6:4]  standard
+14 to 15 16     point flags
+======== ====== ==============================================================
+
+Bytes 16 + 8 x ch to 23 + 8 x ch hold the entry of channel ch, for ch from
+0 to 4. Bytes 56 to 63 are zero. A channel entry is a 64-bit little-endian
+word with the fields listed in the following table.
+
+======= ===========================================================
+Bits    Field
+======= ===========================================================
+[19:0]  magnitude, signed, 1/1024 dB
+[35:20] phase, unsigned, 1/65536 turn
+[55:36] margin, signed, 1/1024 dB
+[63:56] channel flags
+======= ===========================================================
+
+The channel flags are listed in the following table.
+
+=== ============= ==========================================================
+Bit Flag          Meaning
+=== ============= ==========================================================
+0   overrange     ADC overrange on the channel's stream during the capture
+1   deferred      the point was deferred at least once
+2   aborted       the point was cut by an abort
+3   no limit      the channel has no margin
+4   clamped       the calibration grid position was clamped
+5   uncorrected   a channel to be corrected had no valid calibration bank
+6   zero          numerator or denominator was zero
+=== ============= ==========================================================
+
+The point flags in the header are listed in the following table.
+
+=== ============= ==========================================================
+Bit Flag          Meaning
+=== ============= ==========================================================
+0   deferred      the point was deferred at least once
+1   aborted       the point was cut by an abort
+2   last          the last point of its sweep
+3   clamped       the calibration grid position was clamped
+4   uncorrected   some channel of the point is uncorrected
+=== ============= ==========================================================
+
+An aborted point has magnitude, phase and margin 0 on every channel, and the
+aborted and no-limit flags.
+
+10.2 Sequence Numbers
+---------------------
+
+Each context numbers its records from 0 after reset, without gaps or repeats.
+A number is assigned when the record is assembled, so withdrawn points never
+consume one. Points of a context are written in selection order, so its
+records appear in sequence order.
+
+10.3 Rings
+----------
+
+A ring of 2^RING_SIZE records starts at its 64-byte aligned base. The
+record of ring index h is written at base + 64 h. RING_HEAD is the index of
+the next record the hardware will complete and advances by one, modulo the
+size, on every OKAY response, in order. RING_TAIL is written by firmware with
+the index of the next record it will read. The ring is full when
+(head + 1) mod size = tail, so it holds at most size - 1 records. A context
+whose ring has no room for another point beyond those in flight is not
+selected, and every other context keeps running. Each point that finds its
+ring full when it would have been selected is counted once in OVERFLOWS.
+
+An error response on a record write halts the context: STATUS[4] is set, the
+head stays at the failed record, the error code is 14, the error interrupt is
+raised, the queue and running sweep are discarded as by an abort, and
+records of the context that reach the writer afterwards are not written. A
+write of the ring base or size restarts the ring.
+
+Up to four record bursts are outstanding. All record writes use AWID 0.
+
+11 Memory Reads
+===============
+
+The master reads frequency lists, calibration tables and limit lines. List
+reads are single 16-byte beats (ARLEN 0) with ARID 1 and go first.
+Calibration loads (ARID 2) and limit loads (ARID 3) use INCR bursts of at
+most 16 beats that never cross a 4 KB boundary.
+
+A calibration table holds 64 bytes per grid point, point k at
+CAL_ADDR + 64 k. Term t of a point is bits [64t +: 38] of its 512 bits, with
+the real mantissa in bits [15:0], the imaginary mantissa in [31:16] and the
+exponent in [37:32]. A limit line is 128 little-endian 32-bit words at
+LIM_ADDR, breakpoint g in word g, value in bits [19:0] as a signed number of
+1/1024 dB.
+
+12 Where Requests Meet
+======================
+
+The outcome wherever two requests can meet on one address or resource is
+listed in the following table.
+
+========================================= =====================================
+Requests                                  Outcome
+========================================= =====================================
+abort and submit on one context           serialized by the register port in
+                                          acceptance order
+tail write and head update                both take effect; room is computed
+                                          from both from the next cycle
+status or counter read and an update      the read returns the earlier value
+counter clear and an event                the event is counted after the clear
+interrupt clear and an event              the bit stays set
+global-setting write while points fly     SLVERR, no effect
+calibration swap and a running load       SLVERR, no effect
+calibration load and a bank in use        SLVERR, no effect
+limit load and a submit naming the line   the first accepted wins: the submit
+                                          is then rejected with code 11, or the
+                                          load with SLVERR
+ring base or size write and a busy        SLVERR, no effect
+context
+abort and the end of a point's dwell      section 9
+list, calibration and limit reads         list reads first
+points of different contexts              written in the order played
+claims of two instances in one cycle      the lower instance index wins
+========================================= =====================================
+
+13 Performance
+==============
+
+The figures the design must meet are listed in the following table. The
+README gives the measured figures and the make targets that measured them.
+
+=================== ===========================================================
+Quantity            Requirement
+=================== ===========================================================
+accuracy            0.02 dB and 0.1 degree against a double-precision
+                    demodulation of the same ADC samples, tones down to
+                    -70 dBFS, D = 4,096
+synthesizer SFDR    84 dBc at 16 frequencies across the sweep
+isolation           a tone of another instance eight bins away moves a -60 dB
+                    result by at most 0.05 dB
+bit identity        a context's records are identical alone or interleaved
+                    with seven others, given a plant impulse response shorter
+                    than the settle time
+fairness            within two points of the weighted share over any 256
+                    points with all contexts backlogged
+deferral            no point deferred for more than three points
+back end            one point every 64 cycles
+=================== ===========================================================

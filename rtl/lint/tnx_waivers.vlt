@@ -1,0 +1,5 @@
+// ============================================================================
+// tnx_waivers.vlt
+// Verilator lint waivers, each with its reason
+// ============================================================================
+`verilator_config
