@@ -66,4 +66,4 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    VERILOG_FILES="$(SYN_FILES)" WORK_HOME=$(SYN_WORK) synth
-	sta -no_init -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
+	SYN_WORK=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) sta -no_init -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt

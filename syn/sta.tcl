@@ -1,0 +1,32 @@
+# ============================================================================
+# sta.tcl
+# Pre-placement timing of the synthesized instance
+# ============================================================================
+
+set work     $::env(SYN_WORK)
+set platform $::env(FLOW_HOME)/platforms/asap7
+set netlist  $work/results/asap7/tnx_top/base/1_2_yosys.v
+
+set libs {
+    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+    fakeram7_2048x39.lib
+    fakeram7_64x256.lib
+}
+foreach lib $libs {
+    read_liberty $platform/lib/NLDM/$lib
+}
+read_verilog $netlist
+link_design tnx_top
+read_sdc [file dirname [info script]]/constraint.sdc
+
+# Resets are unbuffered before placement, so only data pins are timed here
+set_false_path -from [get_ports rst_n]
+
+report_checks -path_delay max -group_path_count 20 -fields {slew cap} -digits 1
+report_wns
+report_tns
+report_design_area
