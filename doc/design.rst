@@ -93,7 +93,7 @@ shows the started point. The scheduler lowers its claim from the next cycle.
 A pending point starts at lane 0, no earlier than the cycle after the previous
 point's last ramp-down sample and no earlier than ``TNX_MIN_START_GAP``
 cycles after the previous start. The gap bounds the rate of results after a
-burst of cut points, so the two-entry result path behind the demodulator
+burst of cut points, so the four-entry result FIFO behind the demodulator
 never overflows.
 
 An abort that finds the pending point of its context removes it and pulses
@@ -113,7 +113,14 @@ dwell sample has been generated ramps it down from where it stands and
 pulses ``o_cap_cut_valid`` with its slot, never earlier than the cycle after
 that point's ``o_cap_start_valid``. The demodulator skips or abandons that
 capture and emits a zero result with ``m_res_aborted`` in its place in the
-order.
+order. A cut may arrive at any time until the point's result leaves the
+demodulator. A cut point that is still queued reports at its scheduled capture
+start, and one being captured reports at the cut.
+
+The demodulator starts its LO 16 cycles after the delayed point start with the
+phase advanced to match, which relies on a settle of at least 64 samples. An
+overrange bit counts for every cycle that holds a captured lane. The result
+appears 7 cycles after the last captured sample is at ``s_adc_data``.
 
 3.4 Back End
 ------------
