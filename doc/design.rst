@@ -135,9 +135,16 @@ credit, so ``s_db_ready`` is high whenever a point can arrive.
 floating point (``TNX_BFP_*``), the channel flags it knows (overrange,
 deferred, aborted, clamped, uncorrected), the channels whose values are
 corrected and therefore get a limit margin (``m_vec_limit_ch``), and the
-point flags. ``tnx_db`` completes the channel entries (``TNX_CH_*``) and the
-point flags and reports the smallest margin of each limited point on
-``o_margin_*``.
+point flags. ``tnx_db`` completes the channel entries (``TNX_CH_*``), sets the
+no-limit and zero flags, completes the point flags and reports the smallest
+margin of each limited point on ``o_margin_*``.
+
+The block floating point conversion in ``tnx_vec`` gives each channel's I/Q
+pair a shared left shift equal to the smaller count of redundant sign bits,
+takes bits [55:32] of the shifted values as mantissas (truncation toward minus
+infinity) and sets the exponent to 32 minus the shift. An all-zero pair has
+mantissas 0 and exponent 0. ``tnx_db`` renormalizes its inputs, so an
+unnormalized mantissa keeps full accuracy.
 
 3.5 Records and Credits
 -----------------------

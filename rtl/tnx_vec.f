@@ -1,1 +1,2 @@
+rtl/tnx_vec_bfp.v
 rtl/tnx_vec.v
