@@ -129,7 +129,9 @@ The result path ``m_res_*`` is valid/ready into ``tnx_vec``. The demodulator
 cannot stall, so its output FIFO has four entries and an assertion checks
 that it never overflows. ``tnx_vec`` and ``tnx_db`` each accept one point
 every 32 cycles or faster. ``tnx_dma`` holds eight records, one per pipeline
-credit, so ``s_db_ready`` is high whenever a point can arrive.
+credit, so a point never waits for buffer space. ``s_db_ready`` is low for
+at least four cycles after each accepted record while the record is written
+into the buffer, whose single port gives W reads priority.
 
 ``tnx_vec`` passes per channel a numerator and a denominator in block
 floating point (``TNX_BFP_*``), the channel flags it knows (overrange,
@@ -163,7 +165,12 @@ restarts the ring.
 ``o_ring_credit[c]`` is high while the ring has a free slot beyond the
 records in flight, where a ring of size N holds at most N - 1 records
 between tail and head. ``o_ctx_inflight[c]`` is high while any point of the
-context holds a ring credit.
+context holds a ring credit. A take or a tail write shows in the credit from
+the next cycle, and the credit falls in the same cycle as
+``o_ring_halted`` rises. ``o_rec_done`` follows the B handshake by one cycle
+and the head moves one cycle later. A discarded record gives no
+``o_rec_done`` pulse, so the context unit ends a halted context's sweep from
+``o_ring_halted``.
 
 3.6 Memory Reads
 ----------------
@@ -173,8 +180,11 @@ context holds a ring credit.
 without backpressure), the calibration load of ``tnx_vec`` and the limit load
 of ``tnx_db``. A load client requests a start address and a beat count, and
 ``tnx_dma`` splits it into INCR bursts of at most 16 beats that never cross a
-4 KB boundary, then returns every beat in order over a valid/ready pair whose
-ready drives RREADY. List requests go first.
+4 KB boundary, then returns every beat in order over a valid/ready pair. List
+requests go first. A load is 16-byte aligned with at least one beat, and each
+client has one load in progress at a time. Read data passes a two-entry FIFO,
+so RREADY never depends on a client's ready combinationally. At most four list
+reads and four bursts per load client are outstanding.
 
 4 Memories and Tables
 =====================

@@ -143,8 +143,8 @@ y close to A_x L CG D / 2 x exp(j theta), where CG = 0.33187 is the window's
 coherent gain. The real and imaginary parts are held in 56-bit accumulators,
 which never overflow at D = 1,048,576 with full-scale input.
 
-An overrange bit of a channel's stream in any cycle of the capture window sets
-the channel's overrange flag. Overrange during ramp up or settle is ignored.
+An overrange bit of a channel's stream in any cycle that holds at least one
+captured sample sets the channel's overrange flag. Overrange during ramp up or settle is ignored.
 
 5 Measurement
 =============
@@ -360,7 +360,8 @@ CTRL[0] can be written at any time. While it is low no new point is
 selected, a claim that has not won falls, and points already handed to the
 synthesizer complete. A RAMP value outside 4 to 10 receives SLVERR.
 
-The interrupt output is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit.
+The interrupt output is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE.
 IRQ_STATUS bits are cleared by writing 1. An event in the same cycle as the
 clear of its bit leaves the bit set. Done bit c is set when a sweep of
 context c with its interrupt bit ends normally, that is when its last record
@@ -455,7 +456,7 @@ DESC0  [27:24] weight, 1 to 15
 DESC1  [15:0]  start phase, 1/65536 turn
 DESC1  [31:16] points (linear) or list entries (list mode)
 DESC2  [31:0]  f_start [31:0], or list address [31:0] in list mode
-DESC3  [15:0]  f_start [47:32], or list address bits above 31
+DESC3  [15:0]  f_start [47:32], or list address bits above 31 (AXI_ADDR_W - 32 bits)
 DESC4  [31:0]  f_stop [31:0]
 DESC5  [15:0]  f_stop [47:32]
 DESC6  [20:0]  dwell D, 256 to 1,048,576 samples
@@ -488,7 +489,8 @@ Code Name                 Condition
 11   limit line           limit enabled and the line loading or not valid
 12   list entry           a list entry above 800 MHz (at run time)
 13   list read            a read error on the list (at run time)
-14   record write         an error response on a record write (at run time)
+14   record write         an error response on a record write (at run time),
+                          or a submit while the ring is halted
 ==== ==================== ===================================================
 
 800 MHz is the tuning word 0x71C71C71C71C, floor(2^48 x 800 / 1800).
@@ -506,10 +508,13 @@ word in bits [47:0] of each little-endian entry and bits [63:48] ignored. An
 entry above 800 MHz or a read error ends the sweep when that entry would
 become the next point, after every earlier entry has been selected, so the
 number of records never depends on memory timing. The error code is set, the
-error interrupt is raised and the descriptors behind it stay queued.
+error interrupt is raised, and the next queued descriptor then starts as
+usual.
 
 A context runs its descriptors in submission order. The point index counts
-from 0 within each sweep.
+from 0 within each sweep. The last flag marks the record of point P - 1 of a
+sweep, also when that point is cut by an abort. A sweep ended early by an
+abort or an error has no other record with the last flag.
 
 9 Abort
 =======
@@ -525,10 +530,13 @@ finished at the DAC complete normally, even while their capture is still up
 to LAT behind. Descriptors submitted after the abort are queued normally.
 Other contexts are not touched.
 
-An abort whose write response arrives before the point's last dwell sample
-leaves the DAC by more than 16 cycles cuts the point. One whose response
-arrives after that sample has left the DAC never cuts it. In between, either
-outcome is allowed.
+An abort whose write response arrives more than 16 cycles before a point's
+first sample leaves the DAC withdraws that point. Closer to the start, the
+point may be cut instead, and it then writes an aborted record. An abort whose
+write response arrives more than 16 cycles before the point's last dwell
+sample leaves the DAC cuts a playing point. One whose response arrives after
+that sample has left the DAC never cuts it. In between, either outcome is
+allowed.
 
 10 Records and Rings
 ====================
@@ -554,7 +562,7 @@ Bytes    Bits   Field
 ======== ====== ==============================================================
 
 Bytes 16 + 8 x ch to 23 + 8 x ch hold the entry of channel ch, for ch from
-0 to 4. Bytes 56 to 63 are zero. A channel entry is a 64-bit little-endian
+0 to 4. Bytes 56 to 63 and every header bit not listed are zero. A channel entry is a 64-bit little-endian
 word with the fields listed in the following table.
 
 ======= ===========================================================
@@ -619,8 +627,10 @@ ring full when it would have been selected is counted once in OVERFLOWS.
 An error response on a record write halts the context: STATUS[4] is set, the
 head stays at the failed record, the error code is 14, the error interrupt is
 raised, the queue and running sweep are discarded as by an abort, and
-records of the context that reach the writer afterwards are not written. A
-write of the ring base or size restarts the ring.
+records of the context that reach the writer afterwards are not written,
+although each still consumes its sequence number. A write of the ring base or
+size restarts the ring. Until then a submit to the context is rejected with
+code 14.
 
 Up to four record bursts are outstanding. All record writes use AWID 0.
 

@@ -1,0 +1,912 @@
+// ============================================================================
+// tb_dma.sv
+// Unit testbench of the record writer and memory reads
+// ============================================================================
+
+`timescale 1ns / 1ps
+`include "tnx_defs.vh"
+
+module tb_dma;
+
+    localparam AXI_ADDR_W = 40;
+    localparam CN         = `TNX_CTX_N;
+    localparam CW         = `TNX_CTX_W;
+    localparam HW         = `TNX_HEAD_W;
+    localparam SW         = `TNX_RSIZE_W;
+    localparam PTW        = `TNX_PT_W;
+    localparam CHW        = `TNX_CHAN_N * `TNX_CH_W;
+    localparam CREDITS    = 8;
+
+    localparam logic [1:0] OKAY   = 2'b00;
+    localparam logic [1:0] SLVERR = 2'b10;
+
+    // ------------------------------------------------------------------------
+    // Clock, reset and settings
+    // ------------------------------------------------------------------------
+    logic clk = 1'b0;
+    logic rst_n;
+
+    always #1 clk = ~clk;
+
+    string  test_name;
+    int     run_cycles;
+    int     write_err_permille;
+    int     read_err_permille;
+    bit     stall_mode;
+    bit     reset_mode;
+    bit     rate_mode;
+    bit     traffic_on;
+    longint cycle;
+    int     errors;
+
+    task automatic fail(input string message);
+        errors = errors + 1;
+        if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    endtask
+
+    function automatic bit chance(input int permille);
+        return $urandom_range(999) < permille;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Unit under test
+    // ------------------------------------------------------------------------
+    logic                    m_axi_awvalid;
+    logic                    m_axi_awready;
+    logic [             3:0] m_axi_awid;
+    logic [  AXI_ADDR_W-1:0] m_axi_awaddr;
+    logic [             7:0] m_axi_awlen;
+    logic [             2:0] m_axi_awsize;
+    logic [             1:0] m_axi_awburst;
+    logic [             3:0] m_axi_awcache;
+    logic [             2:0] m_axi_awprot;
+    logic                    m_axi_wvalid;
+    logic                    m_axi_wready;
+    logic [           127:0] m_axi_wdata;
+    logic [            15:0] m_axi_wstrb;
+    logic                    m_axi_wlast;
+    logic                    m_axi_bvalid;
+    logic                    m_axi_bready;
+    logic [             3:0] m_axi_bid;
+    logic [             1:0] m_axi_bresp;
+    logic                    m_axi_arvalid;
+    logic                    m_axi_arready;
+    logic [             3:0] m_axi_arid;
+    logic [  AXI_ADDR_W-1:0] m_axi_araddr;
+    logic [             7:0] m_axi_arlen;
+    logic [             2:0] m_axi_arsize;
+    logic [             1:0] m_axi_arburst;
+    logic [             3:0] m_axi_arcache;
+    logic [             2:0] m_axi_arprot;
+    logic                    m_axi_rvalid;
+    logic                    m_axi_rready;
+    logic [             3:0] m_axi_rid;
+    logic [           127:0] m_axi_rdata;
+    logic [             1:0] m_axi_rresp;
+    logic                    m_axi_rlast;
+
+    logic                    s_db_valid;
+    logic                    s_db_ready;
+    logic [         PTW-1:0] s_db_point;
+    logic [         CHW-1:0] s_db_ch;
+    logic [   `TNX_PF_W-1:0] s_db_pflags;
+
+    logic [CN*AXI_ADDR_W-1:0] ring_base;
+    logic [       CN*SW-1:0] ring_size_log2;
+    logic [       CN*HW-1:0] ring_tail;
+    logic [          CN-1:0] ring_reset;
+    logic [       CN*HW-1:0] ring_head;
+    logic [          CN-1:0] ring_halted;
+    logic [          CN-1:0] ring_credit;
+    logic [          CN-1:0] ctx_inflight;
+    logic                    take_valid;
+    logic [          CW-1:0] take_ctx;
+    logic                    return_valid;
+    logic [          CW-1:0] return_ctx;
+    logic                    credit_return;
+    logic                    rec_done_valid;
+    logic [          CW-1:0] rec_done_ctx;
+    logic                    rec_done_last;
+    logic                    rec_done_irq;
+    logic                    rec_done_err;
+
+    logic                    list_req_valid;
+    logic                    list_req_ready;
+    logic [          CW-1:0] list_req_ctx;
+    logic [  AXI_ADDR_W-1:0] list_req_addr;
+    logic                    list_rsp_valid;
+    logic [          CW-1:0] list_rsp_ctx;
+    logic [           127:0] list_rsp_data;
+    logic                    list_rsp_err;
+
+    logic                    cal_req_valid;
+    logic                    cal_req_ready;
+    logic [  AXI_ADDR_W-1:0] cal_req_addr;
+    logic [            15:0] cal_req_beats;
+    logic                    cal_rd_valid;
+    logic                    cal_rd_ready;
+    logic [           127:0] cal_rd_data;
+    logic                    cal_rd_last;
+    logic                    cal_rd_err;
+
+    logic                    lim_req_valid;
+    logic                    lim_req_ready;
+    logic [  AXI_ADDR_W-1:0] lim_req_addr;
+    logic [            15:0] lim_req_beats;
+    logic                    lim_rd_valid;
+    logic                    lim_rd_ready;
+    logic [           127:0] lim_rd_data;
+    logic                    lim_rd_last;
+    logic                    lim_rd_err;
+
+    tnx_dma #(
+        .AXI_ADDR_W (AXI_ADDR_W)
+    ) dut (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .m_axi_awvalid       (m_axi_awvalid),
+        .m_axi_awready       (m_axi_awready),
+        .m_axi_awid          (m_axi_awid),
+        .m_axi_awaddr        (m_axi_awaddr),
+        .m_axi_awlen         (m_axi_awlen),
+        .m_axi_awsize        (m_axi_awsize),
+        .m_axi_awburst       (m_axi_awburst),
+        .m_axi_awcache       (m_axi_awcache),
+        .m_axi_awprot        (m_axi_awprot),
+        .m_axi_wvalid        (m_axi_wvalid),
+        .m_axi_wready        (m_axi_wready),
+        .m_axi_wdata         (m_axi_wdata),
+        .m_axi_wstrb         (m_axi_wstrb),
+        .m_axi_wlast         (m_axi_wlast),
+        .m_axi_bvalid        (m_axi_bvalid),
+        .m_axi_bready        (m_axi_bready),
+        .m_axi_bid           (m_axi_bid),
+        .m_axi_bresp         (m_axi_bresp),
+        .m_axi_arvalid       (m_axi_arvalid),
+        .m_axi_arready       (m_axi_arready),
+        .m_axi_arid          (m_axi_arid),
+        .m_axi_araddr        (m_axi_araddr),
+        .m_axi_arlen         (m_axi_arlen),
+        .m_axi_arsize        (m_axi_arsize),
+        .m_axi_arburst       (m_axi_arburst),
+        .m_axi_arcache       (m_axi_arcache),
+        .m_axi_arprot        (m_axi_arprot),
+        .m_axi_rvalid        (m_axi_rvalid),
+        .m_axi_rready        (m_axi_rready),
+        .m_axi_rid           (m_axi_rid),
+        .m_axi_rdata         (m_axi_rdata),
+        .m_axi_rresp         (m_axi_rresp),
+        .m_axi_rlast         (m_axi_rlast),
+        .s_db_valid          (s_db_valid),
+        .s_db_ready          (s_db_ready),
+        .s_db_point          (s_db_point),
+        .s_db_ch             (s_db_ch),
+        .s_db_pflags         (s_db_pflags),
+        .i_ring_base         (ring_base),
+        .i_ring_size_log2    (ring_size_log2),
+        .i_ring_tail         (ring_tail),
+        .i_ring_reset        (ring_reset),
+        .o_ring_head         (ring_head),
+        .o_ring_halted       (ring_halted),
+        .o_ring_credit       (ring_credit),
+        .o_ctx_inflight      (ctx_inflight),
+        .i_ring_take_valid   (take_valid),
+        .i_ring_take_ctx     (take_ctx),
+        .i_ring_return_valid (return_valid),
+        .i_ring_return_ctx   (return_ctx),
+        .o_credit_return     (credit_return),
+        .o_rec_done_valid    (rec_done_valid),
+        .o_rec_done_ctx      (rec_done_ctx),
+        .o_rec_done_last     (rec_done_last),
+        .o_rec_done_irq      (rec_done_irq),
+        .o_rec_done_err      (rec_done_err),
+        .s_list_req_valid    (list_req_valid),
+        .s_list_req_ready    (list_req_ready),
+        .s_list_req_ctx      (list_req_ctx),
+        .s_list_req_addr     (list_req_addr),
+        .m_list_rsp_valid    (list_rsp_valid),
+        .m_list_rsp_ctx      (list_rsp_ctx),
+        .m_list_rsp_data     (list_rsp_data),
+        .m_list_rsp_err      (list_rsp_err),
+        .s_cal_req_valid     (cal_req_valid),
+        .s_cal_req_ready     (cal_req_ready),
+        .s_cal_req_addr      (cal_req_addr),
+        .s_cal_req_beats     (cal_req_beats),
+        .m_cal_rd_valid      (cal_rd_valid),
+        .m_cal_rd_ready      (cal_rd_ready),
+        .m_cal_rd_data       (cal_rd_data),
+        .m_cal_rd_last       (cal_rd_last),
+        .m_cal_rd_err        (cal_rd_err),
+        .s_lim_req_valid     (lim_req_valid),
+        .s_lim_req_ready     (lim_req_ready),
+        .s_lim_req_addr      (lim_req_addr),
+        .s_lim_req_beats     (lim_req_beats),
+        .m_lim_rd_valid      (lim_rd_valid),
+        .m_lim_rd_ready      (lim_rd_ready),
+        .m_lim_rd_data       (lim_rd_data),
+        .m_lim_rd_last       (lim_rd_last),
+        .m_lim_rd_err        (lim_rd_err)
+    );
+
+    // ------------------------------------------------------------------------
+    // Memory model
+    // ------------------------------------------------------------------------
+    logic [127:0] memory[longint];
+
+    // Read data and read errors are a fixed function of the beat address
+    function automatic logic [127:0] read_pattern(input longint addr);
+        logic [63:0] x;
+        x = 64'(addr) * 64'h9E37_79B9_7F4A_7C15;
+        x = x ^ (x >> 29);
+        return {x ^ 64'hC2B2_AE3D_27D4_EB4F, ~x};
+    endfunction
+
+    function automatic bit read_fails(input longint addr);
+        logic [63:0] x;
+        x = 64'(addr) * 64'hD6E8_FEB8_6659_FD93;
+        return (int'(x[47:38]) % 1000) < read_err_permille;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Ring configuration and record model
+    // ------------------------------------------------------------------------
+    logic [AXI_ADDR_W-1:0] base_of [CN];
+    int                    size_log2_of [CN];
+    int                    tail_of [CN];
+    int                    seq_model [CN];
+    int                    next_check [CN];
+    bit                    enabled [CN];
+    bit                    recovering [CN];
+    int                    halt_head [CN];
+    int                    restart_wait [CN];
+    longint                pause_until [CN];
+    int                    full_seen;
+    int                    consumed_total;
+    int                    discarded_total;
+    int                    halts_total;
+
+    // Expected records by (context, sequence number)
+    logic [511:0] expected_record[longint];
+    logic [  1:0] expected_done[longint];
+
+    function automatic longint record_key(input int ctx, input int seq);
+        return (longint'(ctx) << 32) | longint'(unsigned'(seq));
+    endfunction
+
+    function automatic int ctx_of_addr(input longint addr);
+        for (int c = 0; c < CN; c++) begin
+            if ((addr >= longint'(base_of[c])) && (addr < longint'(base_of[c]) + (64 << size_log2_of[c])))
+                return c;
+        end
+        return -1;
+    endfunction
+
+    task automatic place_ring(input int c);
+        base_of[c]      = AXI_ADDR_W'(40'h10_0000_0000) + AXI_ADDR_W'(c) * AXI_ADDR_W'(40'h0100_0000)
+                        + AXI_ADDR_W'($urandom_range(4095)) * 64;
+        size_log2_of[c] = (c == 7) ? 16 : 4 + $urandom_range(2);
+    endtask
+
+    // Ring inputs change only on clock edges, as register outputs would
+    always @(posedge clk) begin
+        for (int c = 0; c < CN; c++) begin
+            ring_base[c*AXI_ADDR_W+:AXI_ADDR_W] <= base_of[c];
+            ring_size_log2[c*SW+:SW]            <= SW'(size_log2_of[c]);
+            ring_tail[c*HW+:HW]                 <= HW'(tail_of[c]);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Points: take, withdraw and deliver
+    // ------------------------------------------------------------------------
+    typedef struct {
+        int           ctx;
+        longint       ready_at;
+        logic [47:0]  fcw;
+        logic [15:0]  index;
+        logic [1:0]   kind;
+        logic [2:0]   std;
+        logic         last;
+        logic         irq;
+        logic [15:0]  pflags;
+        logic [319:0] ch;
+    } point_t;
+
+    typedef struct {
+        int     ctx;
+        longint due;
+    } withdraw_t;
+
+    point_t    pipe[$];
+    withdraw_t withdraws[$];
+    int        takes_total;
+    int        returns_total;
+    int        delivered_total;
+    int        index_of [CN];
+
+    function automatic int credits_free();
+        return CREDITS - (takes_total - returns_total);
+    endfunction
+
+    function automatic bit ctx_busy(input int c);
+        foreach (pipe[i]) if (pipe[i].ctx == c) return 1;
+        foreach (withdraws[i]) if (withdraws[i].ctx == c) return 1;
+        return 0;
+    endfunction
+
+    function automatic logic [511:0] build_record(input point_t p, input int seq);
+        logic [7:0] bytes[64];
+        logic [511:0] r;
+        for (int i = 0; i < 64; i++) bytes[i] = 8'h00;
+        for (int i = 0; i < 4; i++) bytes[i] = 8'(seq >> (8 * i));
+        for (int i = 0; i < 6; i++) bytes[4+i] = p.fcw[8*i+:8];
+        bytes[10] = p.index[7:0];
+        bytes[11] = p.index[15:8];
+        bytes[12] = {5'd0, 3'(p.ctx)};
+        bytes[13] = {1'b0, p.std, 2'b00, p.kind};
+        bytes[14] = p.pflags[7:0];
+        bytes[15] = p.pflags[15:8];
+        for (int ch = 0; ch < 5; ch++) begin
+            for (int i = 0; i < 8; i++) bytes[16+8*ch+i] = p.ch[64*ch+8*i+:8];
+        end
+        for (int i = 0; i < 64; i++) r[8*i+:8] = bytes[i];
+        return r;
+    endfunction
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pipe.delete();
+            withdraws.delete();
+            returns_total   <= 0;
+            return_valid    <= 1'b0;
+            s_db_valid      <= 1'b0;
+        end else begin
+            point_t p;
+
+            // Pipeline credit returns
+            if (credit_return) returns_total <= returns_total + 1;
+
+            // Withdrawals return both credits
+            return_valid <= 1'b0;
+            if ((withdraws.size() != 0) && (withdraws[0].due <= cycle)) begin
+                return_valid  <= 1'b1;
+                return_ctx    <= CW'(withdraws[0].ctx);
+                returns_total <= returns_total + 1 + (credit_return ? 1 : 0);
+                void'(withdraws.pop_front());
+            end
+
+            // Record hand-over, sequence numbers by arrival order
+            if (s_db_valid && s_db_ready) begin
+                p = pipe.pop_front();
+                expected_record[record_key(p.ctx, seq_model[p.ctx])] = build_record(p, seq_model[p.ctx]);
+                expected_done[record_key(p.ctx, seq_model[p.ctx])]   = {p.irq, p.last};
+                seq_model[p.ctx] = seq_model[p.ctx] + 1;
+                delivered_total  = delivered_total + 1;
+                s_db_valid <= 1'b0;
+            end
+            if ((!s_db_valid || s_db_ready) && (pipe.size() != 0) && (pipe[0].ready_at <= cycle)) begin
+                p = pipe[0];
+                s_db_valid                      <= 1'b1;
+                s_db_point                      <= PTW'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+                s_db_point[`TNX_PT_CTX]         <= CW'(p.ctx);
+                s_db_point[`TNX_PT_FCW]         <= p.fcw;
+                s_db_point[`TNX_PT_INDEX]       <= p.index;
+                s_db_point[`TNX_PT_KIND]        <= p.kind;
+                s_db_point[`TNX_PT_STD]         <= p.std;
+                s_db_point[`TNX_PT_LAST]        <= p.last;
+                s_db_point[`TNX_PT_IRQ]         <= p.irq;
+                s_db_ch                         <= p.ch;
+                s_db_pflags                     <= p.pflags;
+            end
+
+        end
+    end
+
+    // Takes are decided on the values of the current cycle, as the
+    // scheduler sees the credits, so they are driven at the falling edge.
+    always @(negedge clk) begin
+        int     pick;
+        int     eligible[$];
+        point_t p;
+
+        eligible.delete();
+        take_valid = 1'b0;
+        if (!rst_n) begin
+            takes_total = 0;
+        end else begin
+            // Take a point for a context with ring room
+            if (traffic_on && (credits_free() > 0) && chance(rate_mode ? 1000 : stall_mode ? 500 : 120)) begin
+                for (int c = 0; c < CN; c++) begin
+                    if (enabled[c] && ring_credit[c] && !ring_halted[c]) eligible.push_back(c);
+                end
+                if (eligible.size() != 0) begin
+                    pick = eligible[$urandom_range(eligible.size() - 1)];
+                    take_valid  = 1'b1;
+                    take_ctx    = CW'(pick);
+                    takes_total = takes_total + 1;
+                    if (!rate_mode && chance(60)) begin
+                        withdraws.push_back('{ctx: pick, due: cycle + 1 + $urandom_range(30)});
+                    end else begin
+                        p.ctx      = pick;
+                        p.ready_at = rate_mode ? cycle + 2 : cycle + 8 + $urandom_range(stall_mode ? 40 : 150);
+                        if ((pipe.size() != 0) && (p.ready_at < pipe[pipe.size()-1].ready_at))
+                            p.ready_at = pipe[pipe.size()-1].ready_at;
+                        p.fcw      = {$urandom, $urandom};
+                        p.index    = 16'(index_of[pick]);
+                        p.kind     = 2'($urandom_range(1));
+                        p.std      = 3'($urandom_range(4));
+                        p.last     = chance(100);
+                        p.irq      = chance(300);
+                        p.pflags   = 16'($urandom);
+                        p.ch       = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                      $urandom, $urandom, $urandom};
+                        index_of[pick] = p.last ? 0 : index_of[pick] + 1;
+                        pipe.push_back(p);
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // AXI4 slave, write side
+    // ------------------------------------------------------------------------
+    typedef struct {
+        longint addr;
+        longint due;
+        logic [1:0] resp;
+    } wburst_t;
+
+    longint  aw_queue[$];
+    wburst_t b_queue[$];
+    logic [127:0] w_beats[4];
+    int      w_count;
+    longint  stall_until;
+    typedef struct {
+        int ctx;
+        bit err;
+        bit irq;
+        bit last;
+    } done_t;
+
+    done_t   done_expect[$];
+    int      writes_total;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            aw_queue.delete();
+            b_queue.delete();
+            done_expect.delete();
+            m_axi_awready <= 1'b0;
+            m_axi_wready  <= 1'b0;
+            m_axi_bvalid  <= 1'b0;
+            w_count       <= 0;
+        end else begin
+            wburst_t b;
+            longint  addr;
+            int      c;
+            int      seq;
+
+            if (stall_mode && (cycle >= stall_until + 2000) && chance(2)) stall_until = cycle + 5000;
+
+            m_axi_awready <= (stall_mode && (cycle < stall_until)) ? 1'b0 : 1'(rate_mode || chance(600));
+            m_axi_wready  <= 1'(rate_mode || chance(stall_mode ? 900 : 700));
+
+            if (m_axi_awvalid && m_axi_awready) aw_queue.push_back(longint'(m_axi_awaddr));
+
+            if (m_axi_wvalid && m_axi_wready) begin
+                if (aw_queue.size() == 0) fail("W beat without an accepted AW");
+                w_beats[w_count] = m_axi_wdata;
+                if (m_axi_wlast != (w_count == 3)) fail("WLAST not on the fourth beat");
+                if (w_count == 3) begin
+                    addr = aw_queue.pop_front();
+                    for (int i = 0; i < 4; i++) memory[(addr >> 4) + i] = w_beats[i];
+                    b.addr = addr;
+                    b.due  = cycle + 1 + (rate_mode ? 0 : $urandom_range(stall_mode ? 10 : 60));
+                    c      = ctx_of_addr(addr);
+                    if (c < 0) fail($sformatf("record written outside every ring at %h", addr));
+                    b.resp = ((c >= 0) && (c < 4) && !recovering[c] && chance(write_err_permille)) ? SLVERR : OKAY;
+                    if ((b_queue.size() != 0) && (b.due < b_queue[b_queue.size()-1].due))
+                        b.due = b_queue[b_queue.size()-1].due;
+                    b_queue.push_back(b);
+                    writes_total = writes_total + 1;
+                    w_count <= 0;
+                end else begin
+                    w_count <= w_count + 1;
+                end
+            end
+
+            // Responses in order, each held until accepted
+            if (m_axi_bvalid && m_axi_bready) begin
+                b   = b_queue.pop_front();
+                c   = ctx_of_addr(b.addr);
+                seq = int'(memory[b.addr>>4][31:0]);
+                if (expected_done.exists(record_key(c, seq))) begin
+                    done_expect.push_back('{ctx: c, err: (b.resp != OKAY),
+                                            irq: expected_done[record_key(c, seq)][1],
+                                            last: expected_done[record_key(c, seq)][0]});
+                end else begin
+                    fail($sformatf("response for an unknown record ctx %0d seq %0d", c, seq));
+                end
+                m_axi_bvalid <= 1'b0;
+            end
+            if ((!m_axi_bvalid || m_axi_bready) && (b_queue.size() != 0) && (b_queue[0].due <= cycle)
+                && (rate_mode || chance(700))) begin
+                m_axi_bvalid <= 1'b1;
+                m_axi_bresp  <= b_queue[0].resp;
+                m_axi_bid    <= 4'd0;
+            end
+        end
+    end
+
+    // Response reports follow the responses in order
+    always @(posedge clk) begin
+        if (rst_n && rec_done_valid) begin
+            done_t d;
+            if (done_expect.size() == 0) begin
+                fail("record done without a response");
+            end else begin
+                d = done_expect.pop_front();
+                if ((int'(rec_done_ctx) != d.ctx) || (rec_done_err != d.err)
+                    || (rec_done_irq != d.irq) || (rec_done_last != d.last))
+                    fail($sformatf("record done ctx %0d err %0d irq %0d last %0d, expected %0d %0d %0d %0d",
+                                   rec_done_ctx, rec_done_err, rec_done_irq, rec_done_last,
+                                   d.ctx, d.err, d.irq, d.last));
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Firmware: consume records, recover halted rings
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ring_reset <= '0;
+            for (int c = 0; c < CN; c++) begin
+                tail_of[c]    = 0;
+                seq_model[c]  = 0;
+                next_check[c] = 0;
+                index_of[c]   = 0;
+                enabled[c]    = 1'b1;
+                recovering[c] = 1'b0;
+                restart_wait[c] = 0;
+                pause_until[c]  = 0;
+            end
+            expected_record.delete();
+            expected_done.delete();
+        end else begin
+            ring_reset <= '0;
+            for (int c = 0; c < CN; c++) begin
+                int           head;
+                longint       addr;
+                logic [511:0] got;
+                logic [511:0] want;
+
+                head = int'(ring_head[c*HW+:HW]);
+
+                // Firmware falls behind now and then, so rings fill up
+                if (!rate_mode && (cycle >= pause_until[c]) && chance(1)) pause_until[c] = cycle + 500 + $urandom_range(2500);
+                if (((head + 1) & ((1 << size_log2_of[c]) - 1)) == tail_of[c]) full_seen = full_seen + 1;
+
+                // Consume at the tail
+                if ((head != tail_of[c]) && (restart_wait[c] == 0) && (recovering[c] || !traffic_on || (cycle >= pause_until[c]))
+                    && chance((recovering[c] || rate_mode) ? 1000 : 300)) begin
+                    addr = longint'(base_of[c]) + 64 * tail_of[c];
+                    for (int i = 0; i < 4; i++) got[128*i+:128] = memory[(addr >> 4) + i];
+                    if (!expected_record.exists(record_key(c, next_check[c]))) begin
+                        fail($sformatf("ctx %0d: no record with sequence %0d was handed over", c, next_check[c]));
+                    end else begin
+                        want = expected_record[record_key(c, next_check[c])];
+                        if (got !== want)
+                            fail($sformatf("ctx %0d slot %0d: record\n  got  %h\n  want %h", c, tail_of[c], got, want));
+                        expected_record.delete(record_key(c, next_check[c]));
+                    end
+                    next_check[c]  = next_check[c] + 1;
+                    tail_of[c]     = (tail_of[c] + 1) & ((1 << size_log2_of[c]) - 1);
+                    consumed_total = consumed_total + 1;
+                end
+
+                // Halt: stop taking, drain, check the head stood still, restart
+                if (ring_halted[c] && !recovering[c]) begin
+                    recovering[c] = 1'b1;
+                    enabled[c]    = 1'b0;
+                    halt_head[c]  = head;
+                    halts_total   = halts_total + 1;
+                end
+                if (recovering[c] && (restart_wait[c] == 0) && (head != halt_head[c])) begin
+                    fail($sformatf("ctx %0d: head moved from %0d to %0d while halted", c, halt_head[c], head));
+                    halt_head[c] = head;
+                end
+                if (recovering[c] && ring_halted[c] && !ctx_inflight[c] && !ctx_busy(c)
+                    && (head == tail_of[c]) && (restart_wait[c] == 0)) begin
+                    discarded_total = discarded_total + (seq_model[c] - next_check[c]);
+                    for (int s = next_check[c]; s < seq_model[c]; s++) expected_record.delete(record_key(c, s));
+                    next_check[c] = seq_model[c];
+                    tail_of[c]    = 0;
+                    place_ring(c);
+                    ring_reset[c] <= 1'b1;
+                    restart_wait[c] = 6;
+                end else if (restart_wait[c] != 0) begin
+                    restart_wait[c] = restart_wait[c] - 1;
+                    if (restart_wait[c] == 0) begin
+                        recovering[c] = 1'b0;
+                        enabled[c]    = 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // AXI4 slave, read side, bursts of different IDs interleaved by beat
+    // ------------------------------------------------------------------------
+    typedef struct {
+        longint addr;
+        int     len;
+        int     beat;
+        longint due;
+    } rburst_t;
+
+    rburst_t ar_by_id[4][$];
+    int      r_id_now;
+    longint  reads_beats;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (int i = 0; i < 4; i++) ar_by_id[i].delete();
+            m_axi_arready <= 1'b0;
+            m_axi_rvalid  <= 1'b0;
+            r_id_now      <= 0;
+        end else begin
+            rburst_t ar;
+            int      candidates[$];
+            int      id;
+            bit      moved;
+
+            candidates.delete();
+
+            m_axi_arready <= 1'(chance(500));
+            if (m_axi_arvalid && m_axi_arready) begin
+                ar.addr = longint'(m_axi_araddr);
+                ar.len  = int'(m_axi_arlen);
+                ar.beat = 0;
+                ar.due  = cycle + 2 + $urandom_range(40);
+                if (m_axi_arid > 4'd3) fail("read ID out of range");
+                else ar_by_id[int'(m_axi_arid)].push_back(ar);
+            end
+
+            moved = 1'b0;
+            if (m_axi_rvalid && m_axi_rready) begin
+                reads_beats = reads_beats + 1;
+                ar_by_id[r_id_now][0].beat = ar_by_id[r_id_now][0].beat + 1;
+                if (ar_by_id[r_id_now][0].beat > ar_by_id[r_id_now][0].len) void'(ar_by_id[r_id_now].pop_front());
+                m_axi_rvalid <= 1'b0;
+                moved = 1'b1;
+            end
+            if ((!m_axi_rvalid || moved) && chance(stall_mode ? 500 : 800)) begin
+                for (int i = 1; i < 4; i++) begin
+                    if ((ar_by_id[i].size() != 0) && (ar_by_id[i][0].due <= cycle)) candidates.push_back(i);
+                end
+                if (candidates.size() != 0) begin
+                    id = candidates[$urandom_range(candidates.size() - 1)];
+                    ar = ar_by_id[id][0];
+                    r_id_now     <= id;
+                    m_axi_rvalid <= 1'b1;
+                    m_axi_rid    <= 4'(id);
+                    m_axi_rdata  <= read_pattern(ar.addr + 16 * ar.beat);
+                    m_axi_rresp  <= read_fails(ar.addr + 16 * ar.beat) ? SLVERR : OKAY;
+                    m_axi_rlast  <= (ar.beat == ar.len);
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Read clients
+    // ------------------------------------------------------------------------
+    typedef struct {
+        int     ctx;
+        longint addr;
+    } list_t;
+
+    list_t  list_expect[$];
+    longint cal_next;
+    int     cal_left;
+    longint lim_next;
+    int     lim_left;
+    int     list_done;
+    int     cal_loads;
+    int     lim_loads;
+
+    function automatic longint load_start();
+        longint page;
+        int     pos;
+        page = 64'h20_0000 + $urandom_range(255);
+        pos  = chance(500) ? 240 + $urandom_range(15) : $urandom_range(255);
+        return (page << 12) + 16 * pos;
+    endfunction
+
+    function automatic int load_beats();
+        int r;
+        r = $urandom_range(99);
+        if (r < 40) return 1 + $urandom_range(16);
+        if (r < 90) return 1 + $urandom_range(300);
+        return 4096;
+    endfunction
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            list_expect.delete();
+            list_req_valid <= 1'b0;
+            cal_req_valid  <= 1'b0;
+            lim_req_valid  <= 1'b0;
+            cal_rd_ready   <= 1'b0;
+            lim_rd_ready   <= 1'b0;
+            cal_left       <= 0;
+            lim_left       <= 0;
+        end else begin
+            list_t l;
+
+            // List prefetch
+            if (list_req_valid && list_req_ready) begin
+                list_expect.push_back('{ctx: int'(list_req_ctx), addr: longint'(list_req_addr)});
+                list_req_valid <= 1'b0;
+            end else if (!list_req_valid && traffic_on && chance(30)) begin
+                list_req_valid <= 1'b1;
+                list_req_ctx   <= CW'($urandom_range(CN - 1));
+                list_req_addr  <= AXI_ADDR_W'((64'h30_0000 + $urandom_range(65535)) * 16);
+            end
+            if (list_rsp_valid) begin
+                if (list_expect.size() == 0) begin
+                    fail("list response without a request");
+                end else begin
+                    l = list_expect.pop_front();
+                    if ((int'(list_rsp_ctx) != l.ctx) || (list_rsp_data != read_pattern(l.addr))
+                        || (list_rsp_err != read_fails(l.addr)))
+                        fail($sformatf("list response for %h ctx %0d wrong", l.addr, l.ctx));
+                    list_done = list_done + 1;
+                end
+            end
+
+            // Calibration load
+            cal_rd_ready <= 1'(chance(stall_mode ? 300 : 700));
+            if (cal_req_valid && cal_req_ready) begin
+                cal_req_valid <= 1'b0;
+                cal_next      <= longint'(cal_req_addr);
+                cal_left      <= int'(cal_req_beats);
+                cal_loads     = cal_loads + 1;
+            end else if (!cal_req_valid && (cal_left == 0) && traffic_on && chance(5)) begin
+                cal_req_valid <= 1'b1;
+                cal_req_addr  <= AXI_ADDR_W'(load_start());
+                cal_req_beats <= 16'(load_beats());
+            end
+            if (cal_rd_valid && cal_rd_ready) begin
+                if (cal_left == 0) fail("calibration beat without a load");
+                if ((cal_rd_data != read_pattern(cal_next)) || (cal_rd_err != read_fails(cal_next))
+                    || (cal_rd_last != (cal_left == 1)))
+                    fail($sformatf("calibration beat at %h wrong", cal_next));
+                cal_next <= cal_next + 16;
+                cal_left <= cal_left - 1;
+            end
+
+            // Limit load
+            lim_rd_ready <= 1'(chance(stall_mode ? 300 : 600));
+            if (lim_req_valid && lim_req_ready) begin
+                lim_req_valid <= 1'b0;
+                lim_next      <= longint'(lim_req_addr);
+                lim_left      <= int'(lim_req_beats);
+                lim_loads     = lim_loads + 1;
+            end else if (!lim_req_valid && (lim_left == 0) && traffic_on && chance(5)) begin
+                lim_req_valid <= 1'b1;
+                lim_req_addr  <= AXI_ADDR_W'(load_start());
+                lim_req_beats <= 16'(load_beats());
+            end
+            if (lim_rd_valid && lim_rd_ready) begin
+                if (lim_left == 0) fail("limit beat without a load");
+                if ((lim_rd_data != read_pattern(lim_next)) || (lim_rd_err != read_fails(lim_next))
+                    || (lim_rd_last != (lim_left == 1)))
+                    fail($sformatf("limit beat at %h wrong", lim_next));
+                lim_next <= lim_next + 16;
+                lim_left <= lim_left - 1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Sequence
+    // ------------------------------------------------------------------------
+    function automatic bit drained();
+        if ((pipe.size() != 0) || (withdraws.size() != 0) || s_db_valid) return 0;
+        if ((ctx_inflight != '0) || (credits_free() != CREDITS)) return 0;
+        if (list_req_valid || cal_req_valid || lim_req_valid) return 0;
+        if ((list_expect.size() != 0) || (cal_left != 0) || (lim_left != 0)) return 0;
+        for (int c = 0; c < CN; c++) begin
+            if (recovering[c] || (int'(ring_head[c*HW+:HW]) != tail_of[c])) return 0;
+        end
+        return 1;
+    endfunction
+
+    always @(posedge clk) cycle <= cycle + 1;
+
+    initial begin
+        int     resets_done;
+        longint next_reset;
+        longint watchdog;
+
+        if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+        if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 40000;
+        write_err_permille = 0;
+        read_err_permille  = 0;
+        stall_mode         = 1'b0;
+        reset_mode         = 1'b0;
+        rate_mode          = 1'b0;
+        case (test_name)
+            "errors": begin
+                write_err_permille = 15;
+                read_err_permille  = 20;
+            end
+            "stall": stall_mode = 1'b1;
+            "reset": reset_mode = 1'b1;
+            "rate": rate_mode = 1'b1;
+            default: ;
+        endcase
+
+        cycle           = 0;
+        errors          = 0;
+        traffic_on      = 1'b0;
+        stall_until     = -100000;
+        delivered_total = 0;
+        consumed_total  = 0;
+        discarded_total = 0;
+        halts_total     = 0;
+        full_seen       = 0;
+        writes_total    = 0;
+        reads_beats     = 0;
+        list_done       = 0;
+        cal_loads       = 0;
+        lim_loads       = 0;
+        resets_done     = 0;
+        for (int c = 0; c < CN; c++) place_ring(c);
+
+        rst_n = 1'b0;
+        repeat (4) @(posedge clk);
+        #0.2 rst_n = 1'b1;
+        traffic_on = 1'b1;
+
+        next_reset = cycle + 3000 + $urandom_range(6000);
+        while (cycle < run_cycles) begin
+            @(posedge clk);
+            if (reset_mode && (cycle >= next_reset)) begin
+                #0.2 rst_n = 1'b0;
+                repeat (1 + $urandom_range(3)) @(posedge clk);
+                #0.2 rst_n = 1'b1;
+                resets_done = resets_done + 1;
+                next_reset  = cycle + 3000 + $urandom_range(6000);
+            end
+        end
+
+        traffic_on = 1'b0;
+        watchdog   = cycle + 200000;
+        while (!drained() && (cycle < watchdog)) @(posedge clk);
+        repeat (20) @(posedge clk);
+
+        if (!drained()) fail("watchdog: traffic did not drain");
+        for (int c = 0; c < CN; c++) begin
+            if (next_check[c] != seq_model[c])
+                fail($sformatf("ctx %0d: %0d records handed over, %0d checked", c, seq_model[c], next_check[c]));
+        end
+        if (consumed_total == 0) fail("no record was checked");
+        if ((test_name == "errors") && (halts_total == 0)) fail("no ring halted");
+        if (reset_mode && (resets_done == 0)) fail("no reset was applied");
+
+        if (!rate_mode && (full_seen == 0)) fail("no ring was ever full");
+        if (rate_mode && (delivered_total * 64 <= run_cycles)) fail($sformatf("%0d records in %0d cycles, fewer than one per 64 cycles", delivered_total, run_cycles));
+        $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d full-ring cycles %0d writes %0d read beats %0d lists %0d loads %0d/%0d resets %0d",
+                 real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total, full_seen, writes_total, reads_beats,
+                 list_done, cal_loads, lim_loads, resets_done);
+        if (errors == 0) $display("TEST PASS %s", test_name);
+        else $display("TEST FAIL %s errors %0d", test_name, errors);
+        $finish;
+    end
+
+endmodule
