@@ -20,6 +20,7 @@ TOP_TESTS  :=
 
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
+-include dv/model/model.mk
 
 .PHONY: all lint elab test tests-run clean
 
@@ -58,7 +59,7 @@ clean:
 # Synthesis and pre-placement timing (outside CI)
 # ----------------------------------------------------------------------------
 FLOW_HOME ?= /opt/orfs/flow
-SYN_FILES := $(abspath $(shell awk '/^-f /{while ((getline line < $$2) > 0) print line; next} !/^\+/{print}' $(RTL_F)) rtl/tnx_ram_macro.v)
+SYN_FILES := $(abspath $(shell awk '/^-f /{while ((getline line < $$2) > 0) if (line !~ /^\+/) print line; next} !/^\+/{print}' $(RTL_F)) rtl/tnx_ram_macro.v)
 SYN_WORK  := $(abspath $(BUILD)/syn)
 
 .PHONY: synth

@@ -632,7 +632,9 @@ although each still consumes its sequence number. A write of the ring base or
 size restarts the ring. Until then a submit to the context is rejected with
 code 14.
 
-Up to four record bursts are outstanding. All record writes use AWID 0.
+Up to four record bursts are outstanding. All record writes use AWID 0, with
+WSTRB all ones. Every request of the master has AWCACHE and ARCACHE 0b0011
+and AWPROT and ARPROT 0.
 
 11 Memory Reads
 ===============
@@ -640,7 +642,8 @@ Up to four record bursts are outstanding. All record writes use AWID 0.
 The master reads frequency lists, calibration tables and limit lines. List
 reads are single 16-byte beats (ARLEN 0) with ARID 1 and go first.
 Calibration loads (ARID 2) and limit loads (ARID 3) use INCR bursts of at
-most 16 beats that never cross a 4 KB boundary.
+most 16 beats that never cross a 4 KB boundary. Read beats with an ID that
+has no request outstanding are accepted and dropped.
 
 A calibration table holds 64 bytes per grid point, point k at
 CAL_ADDR + 64 k. Term t of a point is bits [64t +: 38] of its 512 bits, with

@@ -33,3 +33,8 @@ export CORE_UTILIZATION       = 40
 export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*
+
+# The generated sine, window and log tables are inferred as read-only memories
+# and mapped to logic. Every RAM array above 4,096 bits is a macro already
+# (tnx_ram_macro), so only these tables pass the raised limit.
+export SYNTH_MEMORY_MAX_BITS  = 32768

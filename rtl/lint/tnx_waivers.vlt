@@ -1,5 +1,5 @@
 // ============================================================================
 // tnx_waivers.vlt
-// Verilator lint waivers, each with its reason
+// Lint waivers of the shipped build, each with its reason
 // ============================================================================
 `verilator_config
