@@ -1,0 +1,229 @@
+==========================
+Tayberry-NEXT Testbench
+==========================
+
+1 Design
+========
+
+The top-level testbench ``tnx_tb_top`` holds one or four ``tnx_top``
+instances (parameter ``NINST``) with ``i_instance_id`` 0 to ``NINST`` - 1.
+Every instance has its own AXI4-Lite host model and its own AXI4 slave port,
+and all ports share one sparse memory. The instances share the eight ADC
+streams, which a plant model forms from the DAC words of every instance, and
+each instance's sideband inputs carry the outputs of all instances (zero for
+an absent one). A command interpreter runs a case file, and monitors check
+both bus protocols, the records and the reset state. The bench is
+module-based SystemVerilog with tasks.
+
+The components are listed in the following table.
+
+=========================== ==================================================
+File                        Content
+=========================== ==================================================
+``tnx_tb_pkg.sv``           shared state, random source, memory, ring tracking
+``tnx_tb_top.sv``           clock, reset, instance slots, watchdog, verdict
+``tnx_tb_commands.svh``     case file parser and command execution
+``tnx_tb_axil_master.sv``   AXI4-Lite host model with access tasks
+``tnx_tb_axil_monitor.sv``  AXI4-Lite slave response monitor
+``tnx_tb_axi_mem.sv``       AXI4 slave port onto the shared memory
+``tnx_tb_axi_monitor.sv``   AXI4 master protocol monitor
+``tnx_tb_plant.sv``         FIR paths, ADC quantization, noise, overrange
+``tb.mk``                   builds and case targets
+=========================== ==================================================
+
+2 Clock, Reset and Time
+=======================
+
+The clock period is 2.222 ns (450 MHz). Cycle c is the clock period that
+begins at the c-th rising edge, and every log line names the cycle in which
+the logged transfer or word was present at the port. The DAC word seen in
+cycle c carries samples t = 4c + l and the ADC word driven in cycle c carries
+samples t = 4c + l, lane l = 0 first in time, so a plant path of DELAY samples
+is matched by a LATENCY register value of DELAY.
+
+``rst_n`` is shared by all instances and is held low for the first 16 cycles,
+which is logged as ``X 0 reset``. The ``reset`` commands drive it low from the
+cycle after the command and log the first low cycle. The memory ports and
+monitors are reset with the engine, so transactions in flight are dropped.
+
+3 Components
+============
+
+3.1 Host Model
+--------------
+
+The host model issues one register access at a time. In 30 % of the writes,
+drawn from the case seed, AWVALID leads or trails WVALID by one to three
+cycles, and in 30 % of the accesses BREADY or RREADY rises one to three cycles
+after the response is due. A write of ``resetwr`` and a read of ``resetrd``
+are presented without skew in the first cycle in which ``rst_n`` is high.
+Every read is logged in ``regs.log``.
+
+3.2 Memory Model
+----------------
+
+Memory is an associative array of 16-byte lines, zero where never written.
+Each port accepts up to eight write and eight read requests and answers in
+request order with the request's ID. The response latency is drawn uniformly
+from the ``axilat`` range and counts from the last W beat of a write or from
+the AR transfer of a read, and no response overtakes an earlier one. A write
+burst that touches a write error window receives SLVERR and does not change
+memory, and every beat of a read burst that touches a read error window
+carries SLVERR. An OKAY write updates memory, under WSTRB, when its B
+response is taken, and every write burst is logged at that cycle.
+
+Backpressure is set per channel in percent. For AW, W and AR it is the share
+of cycles in which the ready is low. For B and R it is the share of cycles in
+which a due response is held back, and a response once valid is held until it
+is taken. ``awstall`` forces AWREADY low from the second cycle after the
+command for the given number of cycles, on every instance.
+
+3.3 Plant
+---------
+
+For every pair i (the DAC of instance i) and stream s a path holds real taps
+h[i][s][k] and an integer delay DELAY of at least 8 samples. The ADC code is
+
+  adc_s(t) = clip(floor(0.25 x sum over i, k of h[i][s][k] x dac_i(t - DELAY - k) + n + 0.5), -2048, 2047)
+
+so that a tap of 1.0 maps DAC full scale (8192) to ADC full scale (2048). The
+noise n is Gaussian with sigma in ADC LSB, from a generator seeded by the case
+seed, and zero when sigma is 0. The overrange bit of a stream is set in a
+cycle in which any of its four lanes clipped. A forced overrange window
+(``ovr``) starts in the second cycle after the command, sets the stream's bit
+and drives every sample of the stream to full scale (2047, or -2048 where the
+unclipped value is negative). DAC history is kept for 4,096 samples, so DELAY
+plus the number of taps may not exceed 4,080. Paths that are never set are
+zero.
+
+3.4 Monitors
+------------
+
+The checks made on every cycle are listed in the following table. A failed
+check is logged with its cycle and fails the case.
+
+================ ============================================================
+Monitor          Check
+================ ============================================================
+AXI4 master      AWVALID, WVALID and ARVALID held, and their payloads stable,
+                 until ready; INCR bursts of 16-byte beats, at most 16 beats,
+                 no 4 KB crossing; WLAST on exactly the last beat; ARID 1 to
+                 3 and single beats for ARID 1; valids, BREADY and RREADY low
+                 in reset
+AXI4-Lite slave  BVALID and RVALID held, BRESP, RRESP and RDATA stable, until
+                 ready; responses OKAY or SLVERR; a response only after its
+                 request; ready and valid outputs low in reset
+Records          every write burst is a 4-beat record with AWID 0 at a
+                 64-byte aligned address inside its context's ring, at the
+                 ring index the bench expects; per-context sequence numbers
+                 from 0 after reset without gaps or repeats
+Converters       DAC words zero and sideband valid bits low in reset
+================ ============================================================
+
+Reset checks start one edge into a reset, because registered outputs of a
+synchronous reset clear at its first edge.
+
+The record monitor learns each ring from the RING_BASE_LO, RING_BASE_HI and
+RING_SIZE writes that received OKAY. The ring index restarts at 0 on such a
+write and on reset and advances on every OKAY record. After an error response
+the context's index is no longer checked until its ring is written again,
+and sequence numbers are checked across the error but restart freely after
+that ring write, because records assembled after the halt are dropped with
+their numbers.
+
+4 Command Format
+================
+
+A case file holds one command per line. ``#`` starts a comment and numbers
+are decimal or 0x hexadecimal. Commands run in order, and each completes
+before the next starts unless it is marked as background. The commands are
+listed in the following table.
+
+=============================================== ==============================================
+Command                                         Action
+=============================================== ==============================================
+``ninst N``                                     first line of a case that needs four instances
+``seed N``                                      seed for latency, backpressure, skew and noise
+``timeout CYCLES``                              watchdog for the whole case (2,000,000)
+``inst K``                                      later register commands go to instance K
+``reset [CYCLES]``                              ``rst_n`` low for CYCLES (16)
+``resetwr CYCLES ADDR DATA [okay|slverr]``      reset, then a write in the first cycle after it
+``resetrd CYCLES ADDR EXP [MASK]``              reset, then a read in the first cycle after it
+``wr ADDR DATA [okay|slverr]``                  write, response compared (okay)
+``rd ADDR EXP [MASK] [okay|slverr]``            read, (data & MASK) and response compared
+``rdlog ADDR``                                  read, logged only
+``poll ADDR EXP MASK TIMEOUT``                  read until (data & MASK) = EXP with OKAY
+``wait CYCLES``                                 idle cycles
+``mem ADDR DATA128``                            preload a 16-byte line, WDATA order
+``mem64 ADDR DATA64``                           preload 8 bytes at an 8-byte aligned address
+``fir PAIR STREAM DELAY TAP0 [TAP1 ...]``       set a plant path (up to 256 taps)
+``noise SIGMA``                                 noise sigma in ADC LSB, 0 for none
+``ovr STREAM CYCLES``                           forced overrange, background
+``axibp aw|w|b|ar|r PERCENT``                   backpressure of one channel
+``axilat MIN MAX``                              response latency range in cycles
+``axierr wr|rd LO HI``, ``axierr off``          SLVERR for bursts touching [LO, HI)
+``awstall CYCLES``                              AWREADY low, background
+``waitrec INST CTX N TIMEOUT``                  wait for N OKAY records in the ring
+``waitirq INST TIMEOUT``                        wait for ``irq`` high
+``trace dac|adc on|off``                        DAC or ADC trace
+``end``                                         optional end of the commands
+=============================================== ==============================================
+
+Values in parentheses are the defaults. ``waitrec`` counts the OKAY records
+seen since the ring was last written or reset. ``poll``, ``waitrec`` and
+``waitirq`` fail when TIMEOUT cycles pass. The whole file is parsed before
+the first cycle, and an unknown command, a wrong number of arguments or an
+unparsable value fails the case at once. A case ends 1,000 cycles after its
+last command.
+
+5 Logs
+======
+
+Every case writes its logs into the folder given by ``+out``. The files and
+their line formats are listed in the following table. Addresses and data are
+hexadecimal without prefix, cycles and samples decimal, and responses are the
+2-bit code in decimal (0 OKAY, 2 SLVERR).
+
+=============== ================================================================
+File            Line
+=============== ================================================================
+``records.log`` ``W <inst> <cycle> <addr> <beats> <bresp> <beat0> <beat1> ...``
+                per write burst at its B transfer, each beat as 32 digits in
+                WDATA order, and ``X <cycle> reset`` at every reset
+``regs.log``    ``R <inst> <cycle> <addr> <data> <resp>`` per register read
+``dac.log``     ``<cycle> <inst> s0 s1 s2 s3`` while the DAC trace is on
+``adc.log``     ``<cycle> <32 samples> <ovr>`` while the ADC trace is on,
+                samples stream-major and lane-minor, ovr as two digits
+``sim.log``     simulator output, closing with the verdict
+``check.log``   output of the record checker, where it exists
+=============== ================================================================
+
+6 Running
+=========
+
+``make test-<case>`` runs ``dv/tests/cases/<case>.cmd`` on the build for its
+instance count (``build/tb/obj_n1`` or ``build/tb/obj_n4``), which compiles
+the RTL, every bound checker in ``dv/checkers`` and the bench with assertions
+on, random initial state and the case's seed as the simulator seed. It then
+runs ``dv/model/check_case.py`` on the logs where that checker exists. The
+case passes only if the bench printed ``PASS`` and exited with 0 and the
+checker passed. The first line of ``build/results/<case>.txt`` is ``PASS`` or
+``FAIL``, followed by the reason and the run's cycle and transfer counts.
+
+The simulator option ``+axi_requests`` prints every AW and AR request of the
+engine with its cycle, ID, address and length.
+
+The bench prints ``PASS`` or ``FAIL <first error>`` as its last line and exits
+non-zero on failure. A failing concurrent assertion stops the simulator at
+once, so the case result then quotes the first assertion message instead.
+The watchdog fails the case when the cycle count reaches the ``timeout``
+value.
+
+7 Limitations
+=============
+
+The memory model answers every port in order, so the engine's handling of
+reordered responses of different IDs is not exercised. The record monitor
+checks placement and numbering only; frequencies, flags and channel values
+are left to the record checker. Register side effects are known to the bench
+only for the ring registers.

@@ -1,0 +1,577 @@
+// ============================================================================
+// tnx_tb_commands.svh
+// Case file parser and command execution
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Register map used by the bench
+// ----------------------------------------------------------------------------
+localparam bit [15:0] CTX_BASE       = 16'h1000;
+localparam bit [15:0] CTX_STRIDE     = 16'h0100;
+localparam bit [7:0]  CR_RING_BASE_LO = 8'h20;
+localparam bit [7:0]  CR_RING_BASE_HI = 8'h24;
+localparam bit [7:0]  CR_RING_SIZE    = 8'h28;
+localparam int        RING_SIZE_RESET = 4;
+localparam int        TAP_MAX         = 256;
+
+// ----------------------------------------------------------------------------
+// Case state
+// ----------------------------------------------------------------------------
+typedef struct {
+    int    number;
+    string words [$];
+} case_line_t;
+
+case_line_t case_lines [$];
+string      case_path   = "";
+string      out_dir     = ".";
+int         current_inst = 0;
+bit [31:0]  shadow_base_lo [MAX_INST][CTX_N];
+bit [31:0]  shadow_base_hi [MAX_INST][CTX_N];
+bit [31:0]  shadow_size    [MAX_INST][CTX_N];
+
+function automatic void reset_shadows();
+    for (int i = 0; i < MAX_INST; i++)
+        for (int c = 0; c < CTX_N; c++) begin
+            shadow_base_lo[i][c] = '0;
+            shadow_base_hi[i][c] = '0;
+            shadow_size[i][c]    = RING_SIZE_RESET;
+        end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Text helpers
+// ----------------------------------------------------------------------------
+function automatic int hex_digit(byte character);
+    if (character >= "0" && character <= "9") return int'(character) - int'("0");
+    if (character >= "a" && character <= "f") return int'(character) - int'("a") + 10;
+    if (character >= "A" && character <= "F") return int'(character) - int'("A") + 10;
+    return -1;
+endfunction
+
+function automatic bit parse_number(string text, output longint unsigned value);
+    int start;
+    int digit;
+    value = 0;
+    if (text.len() == 0) return 1'b0;
+    if (text.len() > 2 && text[0] == "0" && (text[1] == "x" || text[1] == "X")) begin
+        for (int n = 2; n < text.len(); n++) begin
+            if (text[n] == "_") continue;
+            digit = hex_digit(text[n]);
+            if (digit < 0) return 1'b0;
+            value = (value << 4) | 64'(digit);
+        end
+        return 1'b1;
+    end
+    start = 0;
+    for (int n = start; n < text.len(); n++) begin
+        if (text[n] < "0" || text[n] > "9") return 1'b0;
+        value = value * 10 + 64'(text[n] - "0");
+    end
+    return 1'b1;
+endfunction
+
+function automatic bit parse_wide_hex(string text, int digits, output bit [127:0] value);
+    int start;
+    int digit;
+    value = '0;
+    start = (text.len() > 2 && text[0] == "0" && (text[1] == "x" || text[1] == "X")) ? 2 : 0;
+    if (text.len() - start == 0 || text.len() - start > digits) return 1'b0;
+    for (int n = start; n < text.len(); n++) begin
+        digit = hex_digit(text[n]);
+        if (digit < 0) return 1'b0;
+        value = (value << 4) | 128'(digit);
+    end
+    return 1'b1;
+endfunction
+
+function automatic bit parse_real(string text, output real value);
+    value = 0.0;
+    if (text.len() == 0) return 1'b0;
+    for (int n = 0; n < text.len(); n++)
+        if (!((text[n] >= "0" && text[n] <= "9") || text[n] == "." || text[n] == "-"
+              || text[n] == "+" || text[n] == "e" || text[n] == "E"))
+            return 1'b0;
+    return $sscanf(text, "%f", value) == 1;
+endfunction
+
+function automatic bit parse_resp(string text, output bit [1:0] resp);
+    resp = RESP_OKAY;
+    if (text == "okay") return 1'b1;
+    if (text == "slverr") begin
+        resp = RESP_SLVERR;
+        return 1'b1;
+    end
+    return 1'b0;
+endfunction
+
+function automatic bit is_resp(string text);
+    return text == "okay" || text == "slverr";
+endfunction
+
+function automatic void split_line(string text, ref string words [$]);
+    string word;
+    word = "";
+    words.delete();
+    for (int n = 0; n < text.len(); n++) begin
+        if (text[n] == "#") break;
+        if (text[n] == " " || text[n] == "\t" || text[n] == "\r" || text[n] == "\n") begin
+            if (word.len() > 0) words.push_back(word);
+            word = "";
+        end else begin
+            word = {word, string'(text[n])};
+        end
+    end
+    if (word.len() > 0) words.push_back(word);
+endfunction
+
+// ----------------------------------------------------------------------------
+// Case file
+// ----------------------------------------------------------------------------
+function automatic void open_logs();
+    void'($value$plusargs("out=%s", out_dir));
+    records_fd = $fopen({out_dir, "/records.log"}, "w");
+    regs_fd    = $fopen({out_dir, "/regs.log"}, "w");
+    if (records_fd == 0 || regs_fd == 0)
+        tb_error($sformatf("cannot open logs in %s", out_dir));
+endfunction
+
+function automatic void read_case();
+    int         fd;
+    int         number;
+    string      text;
+    case_line_t entry;
+
+    if (!$value$plusargs("cmd=%s", case_path)) begin
+        tb_error("no case file given (+cmd=FILE)");
+        finish_run();
+    end
+    fd = $fopen(case_path, "r");
+    if (fd == 0) begin
+        tb_error($sformatf("cannot open case file %s", case_path));
+        finish_run();
+    end
+
+    number = 0;
+    while (!$feof(fd)) begin
+        text = "";
+        if ($fgets(text, fd) == 0) break;
+        number++;
+        entry.number = number;
+        split_line(text, entry.words);
+        if (entry.words.size() > 0) begin
+            if (!check_syntax(entry)) finish_run();
+            case_lines.push_back(entry);
+        end
+    end
+    $fclose(fd);
+endfunction
+
+// Arity and number formats, checked before the run starts
+function automatic bit check_syntax(case_line_t entry);
+    string           name;
+    int              count;
+    bit              good;
+    longint unsigned number;
+    bit [127:0]      wide;
+    real             tap;
+
+    name  = entry.words[0];
+    count = entry.words.size() - 1;
+    good  = 1'b1;
+
+    case (name)
+        "ninst", "seed", "timeout", "inst", "wait", "noise", "awstall", "rdlog":
+            good = count == 1;
+        "reset":
+            good = count <= 1;
+        "resetwr", "wr":
+            good = (name == "wr") ? (count == 2 || count == 3) : (count == 3 || count == 4);
+        "resetrd":
+            good = count == 3 || count == 4;
+        "rd":
+            good = count >= 2 && count <= 4;
+        "poll", "waitrec":
+            good = count == 4;
+        "mem", "mem64", "ovr", "axibp", "axilat", "waitirq", "trace":
+            good = count == 2;
+        "fir":
+            good = count >= 4 && count <= 3 + TAP_MAX;
+        "axierr":
+            good = count == 1 || count == 3;
+        "end":
+            good = count == 0;
+        default: begin
+            tb_error($sformatf("%s:%0d: unknown command '%s'", case_path, entry.number, name));
+            return 1'b0;
+        end
+    endcase
+    if (!good) begin
+        tb_error($sformatf("%s:%0d: wrong number of arguments to '%s'", case_path, entry.number, name));
+        return 1'b0;
+    end
+
+    // Every argument must be a number unless the command names it
+    for (int n = 1; n <= count; n++) begin
+        string word;
+        bit    word_good;
+        word      = entry.words[n];
+        word_good = parse_number(word, number);
+        if (is_resp(word) && (name == "wr" || name == "rd" || name == "resetwr")) word_good = 1'b1;
+        if (name == "mem" && n == 2) word_good = parse_wide_hex(word, 32, wide);
+        if (name == "mem64" && n == 2) word_good = parse_wide_hex(word, 16, wide);
+        if ((name == "fir" && n >= 4) || name == "noise") word_good = parse_real(word, tap);
+        if (name == "axibp" && n == 1) word_good = word inside {"aw", "w", "b", "ar", "r"};
+        if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "off"};
+        if (name == "trace" && n == 1) word_good = word inside {"dac", "adc"};
+        if (name == "trace" && n == 2) word_good = word inside {"on", "off"};
+        if (!word_good) begin
+            tb_error($sformatf("%s:%0d: cannot parse '%s'", case_path, entry.number, word));
+            return 1'b0;
+        end
+    end
+    if (name == "axierr" && (entry.words[1] == "off") != (count == 1)) begin
+        tb_error($sformatf("%s:%0d: malformed axierr", case_path, entry.number));
+        return 1'b0;
+    end
+    return 1'b1;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Host access by instance
+// ----------------------------------------------------------------------------
+task automatic host_write(int inst, bit [15:0] address, bit [31:0] data, bit no_skew,
+                          output bit [1:0] resp);
+    case (inst)
+        0:       slot[0].u_host.write_raw(address, data, no_skew, resp);
+        1:       slot[1].u_host.write_raw(address, data, no_skew, resp);
+        2:       slot[2].u_host.write_raw(address, data, no_skew, resp);
+        default: slot[3].u_host.write_raw(address, data, no_skew, resp);
+    endcase
+    if (resp == RESP_OKAY) note_register_write(inst, address, data);
+endtask
+
+task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
+                         output bit [1:0] resp);
+    case (inst)
+        0:       slot[0].u_host.read_raw(address, data, resp);
+        1:       slot[1].u_host.read_raw(address, data, resp);
+        2:       slot[2].u_host.read_raw(address, data, resp);
+        default: slot[3].u_host.read_raw(address, data, resp);
+    endcase
+endtask
+
+// Ring registers that were accepted move the bench's view of the ring
+function automatic void note_register_write(int inst, bit [15:0] address, bit [31:0] data);
+    int              ctx;
+    bit [7:0]        offset;
+    longint unsigned base;
+
+    if (address < CTX_BASE || address >= CTX_BASE + 16'(CTX_N) * CTX_STRIDE) return;
+    ctx    = int'(address[10:8]);
+    offset = address[7:0];
+    case (offset)
+        CR_RING_BASE_LO: shadow_base_lo[inst][ctx] = data;
+        CR_RING_BASE_HI: shadow_base_hi[inst][ctx] = data;
+        CR_RING_SIZE:    shadow_size[inst][ctx] = data;
+        default:         return;
+    endcase
+    base = 64'({shadow_base_hi[inst][ctx][ADDR_W-33:0], shadow_base_lo[inst][ctx][31:6], 6'b0});
+    ring_reprogram(inst, ctx, base, int'(shadow_size[inst][ctx][4:0]));
+endfunction
+
+function automatic string resp_text(bit [1:0] resp);
+    return (resp == RESP_OKAY) ? "okay" : (resp == RESP_SLVERR) ? "slverr" : $sformatf("resp %0d", resp);
+endfunction
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+// The marker and the bench's ring state change one edge into the reset, so
+// that a burst completing at the asserting edge is still logged before it.
+task automatic apply_reset(int cycles);
+    if (cycles < 1) cycles = 1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    if (records_fd != 0) $fdisplay(records_fd, "X %0d reset", cycle);
+    rings_reset_all();
+    reset_shadows();
+    repeat (cycles - 1) @(posedge clk);
+    rst_n <= 1'b1;
+endtask
+
+// ----------------------------------------------------------------------------
+// Commands
+// ----------------------------------------------------------------------------
+function automatic longint unsigned number_at(case_line_t entry, int n);
+    longint unsigned value;
+    void'(parse_number(entry.words[n], value));
+    return value;
+endfunction
+
+task automatic run_case();
+    foreach (case_lines[n]) begin
+        if (case_lines[n].words[0] == "end") break;
+        run_command(case_lines[n]);
+    end
+endtask
+
+task automatic run_command(case_line_t entry);
+    string           name;
+    string           where;
+    int              count;
+    bit [1:0]        resp;
+    bit [1:0]        exp_resp;
+    bit [31:0]       data;
+    bit [31:0]       expected;
+    bit [31:0]       mask;
+    bit [15:0]       address;
+    longint unsigned start;
+    longint unsigned limit;
+    int              inst;
+    int              ctx;
+
+    name  = entry.words[0];
+    count = entry.words.size() - 1;
+    where = $sformatf("%s:%0d", case_path, entry.number);
+
+    case (name)
+
+        // Setup
+        "ninst": begin
+            if (number_at(entry, 1) != 64'(NINST)) begin
+                tb_error($sformatf("%s: case needs %0d instances, bench built with %0d", where,
+                                   number_at(entry, 1), NINST));
+                finish_run();
+            end
+        end
+        "seed":    reseed(number_at(entry, 1));
+        "timeout": watchdog_limit = number_at(entry, 1);
+        "inst": begin
+            if (number_at(entry, 1) >= 64'(NINST))
+                tb_error($sformatf("%s: instance %0d is not built", where, number_at(entry, 1)));
+            else current_inst = int'(number_at(entry, 1));
+        end
+
+        // Reset
+        "reset": apply_reset((count == 1) ? int'(number_at(entry, 1)) : RESET_CYCLES);
+        "resetwr": begin
+            exp_resp = RESP_OKAY;
+            if (count == 4) void'(parse_resp(entry.words[4], exp_resp));
+            address = 16'(number_at(entry, 2));
+            data    = 32'(number_at(entry, 3));
+            apply_reset(int'(number_at(entry, 1)));
+            host_write(current_inst, address, data, 1'b1, resp);
+            if (resp != exp_resp)
+                tb_error($sformatf("%s: write %04h = %08h answered %s, expected %s", where,
+                                   address, data, resp_text(resp), resp_text(exp_resp)));
+        end
+        "resetrd": begin
+            address  = 16'(number_at(entry, 2));
+            expected = 32'(number_at(entry, 3));
+            mask     = (count == 4) ? 32'(number_at(entry, 4)) : 32'hFFFF_FFFF;
+            apply_reset(int'(number_at(entry, 1)));
+            host_read(current_inst, address, data, resp);
+            if (resp != RESP_OKAY || (data & mask) != (expected & mask))
+                tb_error($sformatf("%s: read %04h gave %08h %s, expected %08h mask %08h okay", where,
+                                   address, data, resp_text(resp), expected, mask));
+        end
+
+        // Registers
+        "wr": begin
+            exp_resp = RESP_OKAY;
+            if (count == 3 && !parse_resp(entry.words[3], exp_resp))
+                tb_error($sformatf("%s: response must be okay or slverr", where));
+            address = 16'(number_at(entry, 1));
+            data    = 32'(number_at(entry, 2));
+            host_write(current_inst, address, data, 1'b0, resp);
+            if (resp != exp_resp)
+                tb_error($sformatf("%s: write %04h = %08h answered %s, expected %s", where,
+                                   address, data, resp_text(resp), resp_text(exp_resp)));
+        end
+        "rd": begin
+            address  = 16'(number_at(entry, 1));
+            expected = 32'(number_at(entry, 2));
+            mask     = 32'hFFFF_FFFF;
+            exp_resp = RESP_OKAY;
+            for (int n = 3; n <= count; n++) begin
+                if (is_resp(entry.words[n])) void'(parse_resp(entry.words[n], exp_resp));
+                else mask = 32'(number_at(entry, n));
+            end
+            host_read(current_inst, address, data, resp);
+            if (resp != exp_resp || (data & mask) != (expected & mask))
+                tb_error($sformatf("%s: read %04h gave %08h %s, expected %08h mask %08h %s", where,
+                                   address, data, resp_text(resp), expected, mask,
+                                   resp_text(exp_resp)));
+        end
+        "rdlog": host_read(current_inst, 16'(number_at(entry, 1)), data, resp);
+        "poll": begin
+            address  = 16'(number_at(entry, 1));
+            expected = 32'(number_at(entry, 2));
+            mask     = 32'(number_at(entry, 3));
+            limit    = number_at(entry, 4);
+            start    = cycle;
+            forever begin
+                host_read(current_inst, address, data, resp);
+                if (resp == RESP_OKAY && (data & mask) == (expected & mask)) break;
+                if (cycle - start >= limit) begin
+                    tb_error($sformatf("%s: poll %04h for %08h mask %08h timed out, last %08h %s",
+                                       where, address, expected, mask, data, resp_text(resp)));
+                    break;
+                end
+            end
+        end
+        "wait": begin
+            for (longint unsigned n = 0; n < number_at(entry, 1); n++) @(posedge clk);
+        end
+
+        // Memory
+        "mem": begin
+            bit [127:0] line;
+            void'(parse_wide_hex(entry.words[2], 32, line));
+            if (number_at(entry, 1) % 16 != 0)
+                tb_error($sformatf("%s: mem address is not 16-byte aligned", where));
+            else memory_lines[number_at(entry, 1) >> 4] = line;
+        end
+        "mem64": begin
+            bit [127:0] half;
+            bit [15:0]  strobe;
+            void'(parse_wide_hex(entry.words[2], 16, half));
+            if (number_at(entry, 1) % 8 != 0) begin
+                tb_error($sformatf("%s: mem64 address is not 8-byte aligned", where));
+            end else begin
+                strobe = number_at(entry, 1) % 16 == 0 ? 16'h00FF : 16'hFF00;
+                if (strobe[8]) half = half << 64;
+                memory_write(number_at(entry, 1) >> 4, half, strobe);
+            end
+        end
+
+        // Plant
+        "fir": begin
+            int  pair;
+            int  stream;
+            int  delay;
+            real tap;
+            pair   = int'(number_at(entry, 1));
+            stream = int'(number_at(entry, 2));
+            delay  = int'(number_at(entry, 3));
+            if (pair >= MAX_INST || stream >= STREAM_N || delay < 8
+                || delay + count - 3 > HIST_LEN - 16) begin
+                tb_error($sformatf("%s: fir path out of range", where));
+            end else begin
+                path_taps[pair][stream] = {};
+                for (int n = 4; n <= count; n++) begin
+                    void'(parse_real(entry.words[n], tap));
+                    path_taps[pair][stream].push_back(tap);
+                end
+                path_delay[pair][stream] = delay;
+                path_on[pair][stream]    = 1'b1;
+            end
+        end
+        "noise": void'(parse_real(entry.words[1], noise_sigma));
+        "ovr": begin
+            int stream;
+            stream = int'(number_at(entry, 1));
+            if (stream >= STREAM_N) begin
+                tb_error($sformatf("%s: stream %0d out of range", where, stream));
+            end else begin
+                ovr_from[stream]  = cycle + 2;
+                ovr_until[stream] = cycle + 2 + number_at(entry, 2);
+            end
+        end
+
+        // Memory port behaviour
+        "axibp": begin
+            int percent;
+            percent = int'(number_at(entry, 2));
+            if (percent > 100) tb_error($sformatf("%s: percentage above 100", where));
+            case (entry.words[1])
+                "aw":    backpressure[CHAN_AW] = percent;
+                "w":     backpressure[CHAN_W]  = percent;
+                "b":     backpressure[CHAN_B]  = percent;
+                "ar":    backpressure[CHAN_AR] = percent;
+                default: backpressure[CHAN_R]  = percent;
+            endcase
+        end
+        "axilat": begin
+            latency_min = int'(number_at(entry, 1));
+            latency_max = int'(number_at(entry, 2));
+            if (latency_max < latency_min) tb_error($sformatf("%s: latency range reversed", where));
+        end
+        "axierr": begin
+            case (entry.words[1])
+                "off": begin
+                    write_error_on = 1'b0;
+                    read_error_on  = 1'b0;
+                end
+                "wr": begin
+                    write_error_on   = 1'b1;
+                    write_error_low  = number_at(entry, 2);
+                    write_error_high = number_at(entry, 3);
+                end
+                default: begin
+                    read_error_on   = 1'b1;
+                    read_error_low  = number_at(entry, 2);
+                    read_error_high = number_at(entry, 3);
+                end
+            endcase
+        end
+        "awstall": begin
+            awstall_from  = cycle + 2;
+            awstall_until = cycle + 2 + number_at(entry, 1);
+        end
+
+        // Waits on results
+        "waitrec": begin
+            inst  = int'(number_at(entry, 1));
+            ctx   = int'(number_at(entry, 2));
+            limit = number_at(entry, 4);
+            start = cycle;
+            if (inst >= NINST || ctx >= CTX_N) begin
+                tb_error($sformatf("%s: no context %0d in instance %0d", where, ctx, inst));
+            end else begin
+                while (rings[inst][ctx].okay_records < number_at(entry, 3)) begin
+                    if (cycle - start >= limit) begin
+                        tb_error($sformatf("%s: %0d of %0d records from inst %0d ctx %0d in %0d cycles",
+                                           where, rings[inst][ctx].okay_records, number_at(entry, 3),
+                                           inst, ctx, limit));
+                        break;
+                    end
+                    @(posedge clk);
+                end
+            end
+        end
+        "waitirq": begin
+            inst  = int'(number_at(entry, 1));
+            limit = number_at(entry, 2);
+            start = cycle;
+            if (inst >= NINST) begin
+                tb_error($sformatf("%s: instance %0d is not built", where, inst));
+            end else begin
+                while (!irq_bus[inst]) begin
+                    if (cycle - start >= limit) begin
+                        tb_error($sformatf("%s: no interrupt from inst %0d in %0d cycles", where,
+                                           inst, limit));
+                        break;
+                    end
+                    @(posedge clk);
+                end
+            end
+        end
+
+        // Traces
+        "trace": begin
+            bit on;
+            on = entry.words[2] == "on";
+            if (entry.words[1] == "dac") begin
+                if (on && dac_fd == 0) dac_fd = $fopen({out_dir, "/dac.log"}, "w");
+                trace_dac = on;
+            end else begin
+                if (on && adc_fd == 0) adc_fd = $fopen({out_dir, "/adc.log"}, "w");
+                trace_adc = on;
+            end
+        end
+
+        default: tb_error($sformatf("%s: unknown command '%s'", where, name));
+    endcase
+endtask

@@ -1,0 +1,71 @@
+# Ring fill and drain by tail writes; a full ring stalls only its context
+seed 51
+timeout 800000
+
+# Context 0: ring of 16 records, holds 15
+wr 0x1020 0x00100000
+wr 0x1028 4
+# Context 1: ring of 256 records
+wr 0x1120 0x00110000
+wr 0x1128 8
+wr 0x0004 1
+
+# Context 0: 40 points
+wr 0x1000 0x01000100
+wr 0x1004 0x00280000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+
+# First fill: 15 records, then nothing more
+waitrec 0 0 15 100000
+wait 3000
+rd 0x102C 15
+rd 0x1040 15
+rd 0x1048 1
+rd 0x1038 0x00000001 0x0000001F
+
+# Context 1 runs while context 0 is full
+wr 0x1100 0x01000100
+wr 0x1104 0x00140000
+wr 0x1108 0x55555555
+wr 0x110C 0x00001555
+wr 0x1110 0x8E38E38E
+wr 0x1114 0x000038E3
+wr 0x1118 256
+wr 0x111C 64
+waitrec 0 1 20 100000
+rd 0x1140 20
+rd 0x102C 15
+rd 0x1040 15
+
+# Partial drain: five slots free
+wr 0x1030 5
+waitrec 0 0 20 100000
+wait 3000
+rd 0x102C 4
+rd 0x1040 20
+rd 0x1048 2
+
+# Full drain, twice
+wr 0x1030 4
+waitrec 0 0 35 100000
+wait 3000
+rd 0x102C 3
+rd 0x1048 3
+wr 0x1030 3
+waitrec 0 0 40 100000
+poll 0x1038 0x00000000 0x0000000F 20000
+rd 0x102C 8
+rd 0x1040 40
+rd 0x1048 3
+
+# Counter clears
+wr 0x1048 0
+rd 0x1048 0
+wr 0x1040 0
+rd 0x1040 0
+rd 0x1140 20
