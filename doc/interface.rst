@@ -28,8 +28,8 @@ cycle, so the sample rate fs is 1.8 GS/s. Absolute sample time at a port is
 t = 4 x cycle + lane, with lane 0 first in time.
 
 Reset is ``rst_n``, synchronous and active low, and covers the whole
-instance. There is no other clock domain. While ``rst_n`` is low no port
-accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
+instance. There is no other clock domain. From the first clock edge at which
+``rst_n`` is low until it rises, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
 ``s_axil_arready`` are low, and every valid output (``s_axil_bvalid``,
 ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
 the sideband valid bits) is low. ``m_axi_bready`` and ``m_axi_rready`` are
@@ -358,7 +358,15 @@ Offset  Name         Access Reset        Fields
 
 CTRL[0] can be written at any time. While it is low no new point is
 selected, a claim that has not won falls, and points already handed to the
-synthesizer complete. A RAMP value outside 4 to 10 receives SLVERR.
+synthesizer complete. The enable does not hold back descriptors: a context
+without a running sweep starts its oldest queued descriptor (STATUS[0] rises)
+whether or not the enable is set. A RAMP write whose field [3:0] is outside 4
+to 10 receives SLVERR.
+
+The settle check of a submit uses R as it is at the submit. If R is raised
+later above the settle of a queued descriptor, that descriptor's points are
+played with the ramp up reaching into the dwell, and their results are not
+accurate. Firmware raises R only with no descriptor queued.
 
 The interrupt output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.
