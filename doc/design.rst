@@ -155,6 +155,17 @@ infinity) and sets the exponent to 32 minus the shift. An all-zero pair has
 mantissas 0 and exponent 0. ``tnx_db`` renormalizes its inputs, so an
 unnormalized mantissa keeps full accuracy.
 
+``tnx_vec`` holds up to three points, each from acceptance until ``tnx_db``
+takes it. A point's grid position takes ten pipeline stages, its
+interpolation one shared interpolator and its correction a twelve-stage
+complex multiply-add. A point read of entries k and k + 1 takes the seven
+calibration RAMs for two cycles, during which ``s_rd_ready`` is low. A load
+ends on its beat count rather than on ``s_rd_last``, its done or error pulse
+follows the last beat by one cycle, and a load start while a load runs is
+ignored. The grid inputs of a bank must stay stable while points bound to it
+are in flight, which ``tnx_ctx`` guarantees by refusing loads into a bank in
+use.
+
 3.5 Records and Credits
 -----------------------
 

@@ -207,7 +207,9 @@ x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
 A point below f0 uses k = 0 with fraction 0, and a point at or beyond the
 last grid point uses the last point with fraction 0. Both set the clamped flag
 unless the point falls exactly on the last grid point. Each term is
-interpolated as t(k) + (t(k + 1) - t(k)) x fraction.
+interpolated as t(k) + (t(k + 1) - t(k)) x fraction. Because m is truncated, a tuning word
+exactly on grid point k can give position k - 1 with fraction 255/256, which
+interpolates to within 1/256 of a step of the grid point.
 
 5.4 Limit Lines
 ---------------

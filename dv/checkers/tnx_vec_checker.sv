@@ -1,42 +1,55 @@
 // ============================================================================
 // tnx_vec_checker.sv
-// Handshake, ordering and pipeline checks of tnx_vec
+// Handshake, slot, load and ordering checks of tnx_vec
 // ============================================================================
 
 `include "tnx_defs.vh"
 
 module tnx_vec_checker #(
-    parameter INFLIGHT_W = 2
+    parameter SLOTS  = 3,
+    parameter SLOT_W = 2
 ) (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  s_res_valid,
-    input wire                                  s_res_ready,
-    input wire [`TNX_PT_W-1:0]                  s_res_point,
-    input wire                                  s_res_aborted,
-    input wire [`TNX_CHAN_N*`TNX_ACC_W-1:0]     s_res_i,
-    input wire [`TNX_CHAN_N*`TNX_ACC_W-1:0]     s_res_q,
-    input wire                                  m_vec_valid,
-    input wire                                  m_vec_ready,
-    input wire [`TNX_PT_W-1:0]                  m_vec_point,
-    input wire [`TNX_CHAN_N*`TNX_BFP_W-1:0]     m_vec_num,
-    input wire [`TNX_CHAN_N*`TNX_BFP_W-1:0]     m_vec_den,
-    input wire [`TNX_CHAN_N*8-1:0]              m_vec_chflags,
-    input wire [`TNX_CHAN_N-1:0]                m_vec_limit_ch,
-    input wire [`TNX_PF_W-1:0]                  m_vec_pflags,
-    input wire                                  o_cal_load_done,
-    input wire                                  o_cal_load_err,
-    input wire                                  m_rd_req_valid,
-    input wire                                  in_busy_reg,
-    input wire [INFLIGHT_W-1:0]                 inflight_reg,
-    input wire                                  meta_valid,
-    input wire                                  meta_ready,
-    input wire                                  norm_valid,
-    input wire                                  tail_ref,
-    input wire                                  out_ready
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              s_res_valid,
+    input wire                              s_res_ready,
+    input wire [`TNX_PT_W-1:0]              s_res_point,
+    input wire                              s_res_aborted,
+    input wire [`TNX_CHAN_N*`TNX_ACC_W-1:0] s_res_i,
+    input wire [`TNX_CHAN_N*`TNX_ACC_W-1:0] s_res_q,
+    input wire                              m_vec_valid,
+    input wire                              m_vec_ready,
+    input wire [`TNX_PT_W-1:0]              m_vec_point,
+    input wire [`TNX_CHAN_N*`TNX_BFP_W-1:0] m_vec_num,
+    input wire [`TNX_CHAN_N*`TNX_BFP_W-1:0] m_vec_den,
+    input wire [`TNX_CHAN_N*8-1:0]          m_vec_chflags,
+    input wire [`TNX_CHAN_N-1:0]            m_vec_limit_ch,
+    input wire [`TNX_PF_W-1:0]              m_vec_pflags,
+    input wire                              i_cal_load_start,
+    input wire                              o_cal_load_done,
+    input wire                              o_cal_load_err,
+    input wire                              m_rd_req_valid,
+    input wire                              m_rd_req_ready,
+    input wire [15:0]                       m_rd_req_beats,
+    input wire                              s_rd_valid,
+    input wire                              s_rd_ready,
+    input wire                              load_active,
+    input wire                              accept,
+    input wire                              in_busy_reg,
+    input wire [SLOTS-1:0]                  slot_busy_reg,
+    input wire [SLOTS-1:0]                  slot_taken_reg,
+    input wire [SLOTS-1:0]                  slot_complete_reg,
+    input wire [SLOT_W-1:0]                 alloc_slot_reg,
+    input wire [SLOT_W-1:0]                 out_slot_reg,
+    input wire                              grid_valid,
+    input wire                              read_valid,
+    input wire                              interp_busy,
+    input wire                              take,
+    input wire [SLOT_W-1:0]                 take_slot,
+    input wire                              complete,
+    input wire [SLOT_W-1:0]                 complete_slot,
+    input wire [SLOTS-1:0]                  seq_ready
 );
-
-    localparam INFLIGHT = 2;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -50,26 +63,50 @@ module tnx_vec_checker #(
 
     a_out_hold: assert property (m_vec_valid && !m_vec_ready |=> m_vec_valid && $stable(m_vec_point) && $stable(m_vec_num) && $stable(m_vec_den) && $stable(m_vec_chflags) && $stable(m_vec_limit_ch) && $stable(m_vec_pflags));
 
-    a_ready_in_reset: assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_res_ready);
+    a_ready_in_reset: assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_res_ready && !s_rd_ready && !m_rd_req_valid);
+
+    a_request_hold: assert property (m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(m_rd_req_beats));
 
     // ------------------------------------------------------------------------
-    // Pipeline invariants
+    // Table load
     // ------------------------------------------------------------------------
-    a_inflight_bound: assert property (inflight_reg <= INFLIGHT);
+    a_start_when_idle: assert property (i_cal_load_start |-> !load_active);
 
-    a_busy_blocks_input: assert property (in_busy_reg |-> !s_res_ready);
+    a_beat_while_loading: assert property (s_rd_valid && s_rd_ready |-> load_active);
 
-    a_meta_room: assert property (s_res_valid && s_res_ready |-> meta_ready);
+    a_request_while_loading: assert property (m_rd_req_valid |-> load_active);
 
-    a_out_room: assert property (tail_ref |-> out_ready);
+    a_done_or_error: assert property (!(o_cal_load_done && o_cal_load_err));
 
-    a_result_has_point: assert property (norm_valid |-> meta_valid);
+    a_end_of_load: assert property (o_cal_load_done || o_cal_load_err |-> !load_active && $past(load_active));
 
-    // Aborted points carry no correction and no limit
+    // Entries k and k + 1 are read in the two cycles after the grid result,
+    // and the load waits in both
+    a_point_reads_first: assert property (grid_valid |=> !s_rd_ready ##1 !s_rd_ready);
+
+    // ------------------------------------------------------------------------
+    // Slots and shared resources
+    // ------------------------------------------------------------------------
+    a_accept_free_slot: assert property (accept |-> !slot_busy_reg[alloc_slot_reg] && !in_busy_reg);
+
+    a_interp_free: assert property (read_valid |-> !interp_busy);
+
+    a_take_ready: assert property (take |-> seq_ready[take_slot]);
+
+    a_complete_taken: assert property (complete |-> slot_busy_reg[complete_slot] && slot_taken_reg[complete_slot] && !slot_complete_reg[complete_slot]);
+
+    a_output_busy: assert property (m_vec_valid |-> slot_busy_reg[out_slot_reg]);
+
+    // ------------------------------------------------------------------------
+    // Flags
+    // ------------------------------------------------------------------------
     a_aborted_plain: assert property (m_vec_valid && m_vec_pflags[`TNX_PF_ABORTED] |-> m_vec_limit_ch == 0 && !m_vec_pflags[`TNX_PF_UNCORR] && !m_vec_pflags[`TNX_PF_CLAMPED]);
 
-    // The calibration store is held idle
-    a_cal_idle: assert property (!o_cal_load_done && !o_cal_load_err && !m_rd_req_valid);
+    a_channel0_plain: assert property (m_vec_valid |-> !m_vec_limit_ch[0]);
+
+    a_clamp_needs_correction: assert property (m_vec_valid && m_vec_pflags[`TNX_PF_CLAMPED] |-> m_vec_limit_ch != 0);
+
+    a_corrected_or_uncorrected: assert property (m_vec_valid && m_vec_pflags[`TNX_PF_UNCORR] |-> m_vec_limit_ch == 0);
 
     // ------------------------------------------------------------------------
     // One output per input, in order

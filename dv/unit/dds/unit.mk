@@ -20,7 +20,7 @@ DDS_TIMEOUT := timeout 900
 DDS_BIN     := $(DDS_BUILD)/obj_dds/Vtb_dds
 SC_BIN      := $(DDS_BUILD)/obj_sincos/Vtb_sincos
 
-UNIT_TESTS += dds-sincos dds-sfdr dds-ramp dds-abort dds-random
+UNIT_TESTS += test-dds-sincos test-dds-sfdr test-dds-ramp test-dds-abort test-dds-random
 
 .PHONY: test-dds-sincos test-dds-sfdr test-dds-ramp test-dds-abort test-dds-random lint-dds
 

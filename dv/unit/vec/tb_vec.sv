@@ -47,12 +47,25 @@ module tb_vec;
     wire                        margin_valid;
     wire [`TNX_CTX_W-1:0]       margin_ctx;
     wire [`TNX_MARGIN_W-1:0]    margin_value;
+    reg                         cal_load_start;
+    reg                         cal_load_bank;
+    reg  [AXI_ADDR_W-1:0]       cal_load_addr;
+    reg  [`TNX_CAL_POINTS_W-1:0] cal_load_points;
     wire                        cal_load_done;
     wire                        cal_load_err;
+    reg  [2*`TNX_FCW_W-1:0]     cal_f0;
+    reg  [63:0]                 cal_mant;
+    reg  [11:0]                 cal_shift;
+    reg  [2*`TNX_CAL_POINTS_W-1:0] cal_points;
     wire                        cal_rd_req_valid;
+    reg                         cal_rd_req_ready;
     wire [AXI_ADDR_W-1:0]       cal_rd_req_addr;
     wire [15:0]                 cal_rd_req_beats;
+    reg                         cal_rd_valid;
     wire                        cal_rd_ready;
+    reg  [127:0]                cal_rd_data;
+    reg                         cal_rd_last;
+    reg                         cal_rd_err;
     wire                        lim_load_done;
     wire                        lim_load_err;
     wire                        lim_rd_req_valid;
@@ -81,25 +94,25 @@ module tb_vec;
         .m_vec_chflags     (vec_chflags),
         .m_vec_limit_ch    (vec_limit_ch),
         .m_vec_pflags      (vec_pflags),
-        .i_cal_load_start  (1'b0),
-        .i_cal_load_bank   (1'b0),
-        .i_cal_load_addr   ({AXI_ADDR_W{1'b0}}),
-        .i_cal_load_points ({`TNX_CAL_POINTS_W{1'b0}}),
+        .i_cal_load_start  (cal_load_start),
+        .i_cal_load_bank   (cal_load_bank),
+        .i_cal_load_addr   (cal_load_addr),
+        .i_cal_load_points (cal_load_points),
         .o_cal_load_done   (cal_load_done),
         .o_cal_load_err    (cal_load_err),
-        .i_cal_f0          ({2 * `TNX_FCW_W{1'b0}}),
-        .i_cal_recip_mant  (64'd0),
-        .i_cal_recip_shift (12'd0),
-        .i_cal_points      ({2 * `TNX_CAL_POINTS_W{1'b0}}),
+        .i_cal_f0          (cal_f0),
+        .i_cal_recip_mant  (cal_mant),
+        .i_cal_recip_shift (cal_shift),
+        .i_cal_points      (cal_points),
         .m_rd_req_valid    (cal_rd_req_valid),
-        .m_rd_req_ready    (1'b0),
+        .m_rd_req_ready    (cal_rd_req_ready),
         .m_rd_req_addr     (cal_rd_req_addr),
         .m_rd_req_beats    (cal_rd_req_beats),
-        .s_rd_valid        (1'b0),
+        .s_rd_valid        (cal_rd_valid),
         .s_rd_ready        (cal_rd_ready),
-        .s_rd_data         (128'd0),
-        .s_rd_last         (1'b0),
-        .s_rd_err          (1'b0)
+        .s_rd_data         (cal_rd_data),
+        .s_rd_last         (cal_rd_last),
+        .s_rd_err          (cal_rd_err)
     );
 
     tnx_db #(
@@ -145,17 +158,27 @@ module tb_vec;
     integer     stim_fd;
     integer     out_fd;
     integer     cycle = 0;
+    integer     sent = 0;
+    integer     received = 0;
+    integer     load_events = 0;
+    integer     loads_started = 0;
+    integer     load_stalls = 0;
     reg         burst;
     integer     burst_first;
     integer     burst_last;
     integer     burst_count;
     reg [8*256-1:0] stim_path;
     reg [8*256-1:0] out_path;
+    reg [8*256-1:0] mem_path;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
         if (cycle > WATCHDOG) begin
-            $display("tb_vec: watchdog after %0d cycles", cycle);
+            $display("tb_vec: watchdog after %0d cycles, %0d points sent, %0d out, %0d load results",
+                     cycle, sent, received, load_events);
+            $display("tb_vec: slots busy %b items %b terms %b taken %b complete %b, sequencer state %0d",
+                     dut_vec.slot_busy_reg, dut_vec.slot_items_reg, dut_vec.slot_terms_reg,
+                     dut_vec.slot_taken_reg, dut_vec.slot_complete_reg, dut_vec.u_correct.state_reg);
             $fdisplay(out_fd, "WATCHDOG %0d", cycle);
             $fclose(out_fd);
             $fatal(1, "watchdog");
@@ -205,16 +228,87 @@ module tb_vec;
         end
     end
 
+
+    // ------------------------------------------------------------------------
+    // Table memory and read client of tnx_dma
+    // ------------------------------------------------------------------------
+    localparam MEM_BEATS = 32768;
+
+    reg [127:0] mem [0:MEM_BEATS-1];
+    reg         serving;
+    integer     serve_base;
+    integer     serve_total;
+    integer     serve_next;
+    integer     error_beat;
+    integer     gap_percent;
+    integer     request_percent;
+    reg         fire;
+    reg         pending;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            serving          <= 1'b0;
+            cal_rd_valid     <= 1'b0;
+            cal_rd_req_ready <= 1'b0;
+        end else begin
+            fire    = cal_rd_valid && cal_rd_ready;
+            pending = cal_rd_valid && !fire;
+            if (!pending) begin
+                if (serving && serve_next < serve_total && $urandom_range(0, 99) >= gap_percent) begin
+                    cal_rd_valid <= 1'b1;
+                    cal_rd_data  <= mem[serve_base+serve_next];
+                    cal_rd_err   <= (serve_next == error_beat);
+                    cal_rd_last  <= (serve_next == serve_total - 1);
+                    serve_next   <= serve_next + 1;
+                end else begin
+                    cal_rd_valid <= 1'b0;
+                end
+            end
+            if (serving && fire && cal_rd_last) begin
+                serving <= 1'b0;
+            end
+            if (!serving && cal_rd_req_valid && cal_rd_req_ready) begin
+                serving     <= 1'b1;
+                serve_base  <= cal_rd_req_addr[AXI_ADDR_W-1:4];
+                serve_total <= cal_rd_req_beats;
+                serve_next  <= 0;
+            end
+            cal_rd_req_ready <= !serving && !(cal_rd_req_valid && cal_rd_req_ready) && ($urandom_range(0, 99) < request_percent);
+        end
+    end
+
+    // Load results and beats held back by point reads
+
+    always @(posedge clk) begin
+        if (rst_n && cal_rd_valid && !cal_rd_ready) begin
+            load_stalls <= load_stalls + 1;
+        end
+        if (rst_n && (cal_load_done || cal_load_err)) begin
+            $fdisplay(out_fd, "D %0d %0d %0d", cal_load_done, cal_load_err, load_stalls);
+            load_events <= load_events + 1;
+            load_stalls <= 0;
+        end
+    end
+
+
+    always @(posedge clk) begin
+        if (rst_n && db_valid && db_ready) begin
+            received <= received + 1;
+        end
+    end
+
     // ------------------------------------------------------------------------
     // Points
     // ------------------------------------------------------------------------
-    reg [55:0] fields [0:20];
+    localparam FIELDS = 24;
+
+    reg [55:0] fields [0:FIELDS-1];
 
     task automatic send_point;
         integer k;
         integer gap;
         begin
-            for (k = 0; k < 21; k = k + 1) begin
+            for (k = 0; k < FIELDS; k = k + 1) begin
                 if ($fscanf(stim_fd, "%h", fields[k]) != 1) begin
                     $fatal(1, "stimulus field %0d unreadable", k);
                 end
@@ -234,6 +328,9 @@ module tb_vec;
             res_point[`TNX_PT_LAST]         = fields[8][0];
             res_aborted                     = fields[9][0];
             res_ovr                         = fields[10][CHN-1:0];
+            res_point[`TNX_PT_FCW]          = fields[21][47:0];
+            res_point[`TNX_PT_BANK]         = fields[22][0];
+            res_point[`TNX_PT_BANK_VALID]   = fields[23][0];
             for (k = 0; k < CHN; k = k + 1) begin
                 res_i[k*ACC_W+:ACC_W] = fields[11+2*k];
                 res_q[k*ACC_W+:ACC_W] = fields[12+2*k];
@@ -255,6 +352,66 @@ module tb_vec;
                 burst_count = burst_count + 1;
             end
             res_valid = 1'b0;
+            sent = sent + 1;
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Calibration commands
+    // ------------------------------------------------------------------------
+    reg [55:0] args [0:4];
+
+    task automatic read_args;
+        input integer count;
+        integer k;
+        begin
+            for (k = 0; k < count; k = k + 1) begin
+                if ($fscanf(stim_fd, "%h", args[k]) != 1) begin
+                    $fatal(1, "command argument %0d unreadable", k);
+                end
+            end
+        end
+    endtask
+
+    // Grid of a bank, as tnx_ctx presents it
+    task automatic set_grid;
+        begin
+            read_args(5);
+            cal_f0[args[0][0]*`TNX_FCW_W+:`TNX_FCW_W]                  = args[1][47:0];
+            cal_mant[args[0][0]*32+:32]                                = args[2][31:0];
+            cal_shift[args[0][0]*6+:6]                                 = args[3][5:0];
+            cal_points[args[0][0]*`TNX_CAL_POINTS_W+:`TNX_CAL_POINTS_W] = args[4][`TNX_CAL_POINTS_W-1:0];
+        end
+    endtask
+
+    task automatic start_load;
+        begin
+            read_args(4);
+            error_beat      = (args[3] == 56'hFFFF) ? -1 : args[3];
+            cal_load_bank   = args[0][0];
+            cal_load_addr   = args[1][AXI_ADDR_W-1:0];
+            cal_load_points = args[2][`TNX_CAL_POINTS_W-1:0];
+            cal_load_start  = 1'b1;
+            @(negedge clk);
+            cal_load_start  = 1'b0;
+            loads_started   = loads_started + 1;
+        end
+    endtask
+
+    // A load that ran beside points may have ended already
+    task automatic wait_load;
+        begin
+            while (load_events < loads_started) begin
+                @(negedge clk);
+            end
+        end
+    endtask
+
+    task automatic wait_idle;
+        begin
+            while (received != sent) begin
+                @(negedge clk);
+            end
         end
     endtask
 
@@ -285,6 +442,24 @@ module tb_vec;
         res_ovr     = {CHN{1'b0}};
         res_i       = {CHN * ACC_W{1'b0}};
         res_q       = {CHN * ACC_W{1'b0}};
+        cal_load_start  = 1'b0;
+        cal_load_bank   = 1'b0;
+        cal_load_addr   = {AXI_ADDR_W{1'b0}};
+        cal_load_points = {`TNX_CAL_POINTS_W{1'b0}};
+        cal_f0          = {2 * `TNX_FCW_W{1'b0}};
+        cal_mant        = 64'd0;
+        cal_shift       = 12'd0;
+        cal_points      = {2 * `TNX_CAL_POINTS_W{1'b0}};
+        error_beat      = -1;
+        if (!$value$plusargs("gap=%d", gap_percent)) begin
+            gap_percent = 30;
+        end
+        if (!$value$plusargs("request=%d", request_percent)) begin
+            request_percent = 25;
+        end
+        if ($value$plusargs("mem=%s", mem_path)) begin
+            $readmemh(mem_path, mem);
+        end
 
         repeat (8) @(negedge clk);
         rst_n = 1'b1;
@@ -302,12 +477,25 @@ module tb_vec;
                     burst = 1'b0;
                     $fdisplay(out_fd, "T %0.2f", (burst_last - burst_first) * 1.0 / (burst_count - 1));
                 end
+                "G": begin
+                    set_grid();
+                end
+                "L": begin
+                    start_load();
+                end
+                "W": begin
+                    wait_load();
+                end
+                "Q": begin
+                    wait_idle();
+                end
                 default: begin
                     $fatal(1, "unknown stimulus command");
                 end
             endcase
         end
 
+        wait_idle();
         drain = 0;
         while (drain < 400) begin
             @(negedge clk);

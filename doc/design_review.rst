@@ -1,0 +1,89 @@
+===================================
+Tayberry-NEXT Design Review Results
+===================================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. They worked concrete cases
+through it (operations meeting on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. The clock and per-stage
+logic, the 56-bit accumulator width, the macro shapes, the AXI bandwidth, the
+accuracy at -70 dBFS and the fairness bound without conflicts were found
+sound. A second reading of the plan against the requirements added the cases
+of section 3. Every finding that held is listed with its fix and the test or
+run that covers it.
+
+2 Plan Review
+=============
+
+The findings of the first review are listed in the following table.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits from issue    ``test-ctl_dr1_awstall``,
+      600 cycles: the record path fills and            to the last W beat or withdrawal;    ``test-sig_dr1_aborts``,
+      the demodulator, which cannot stall,             pending-start queue and record       ``test-dma_stall``,
+      drops a result. Eight aborts in one LAT          buffer of eight                      ``test-demod-cut``
+      window overflow a four-entry start queue
+DR-2  A 1,024-point grid from 1 to 800 MHz    high     Load registers take f0 and step;     ``test-vec-cal``
+      has a step near 2^36.8; its reciprocal           the shared divider gives a
+      as a 32-bit fraction is 0, so every              normalized 32-bit mantissa and a
+      point uses k = 0                                 shift; 8-bit fraction
+DR-3  An exact sine rounded to 14 bits gives  high     Triangular dither of one LSB from    ``test-dds-sfdr``
+      spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point
+                                                       start
+DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``,
+      demodulator running LAT behind aborts            point's slot; the demodulator        ``test-demod-cut``,
+      a finished point or records silence              emits a zero result with the flag    ``test-dds-abort``
+      without the flag                                 in order
+DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-ctl_tables``,
+      no point in flight is never released;            and points in flight and release on  ``test-ctx-cal``,
+      a swap during a load binds a half-               any sweep end; swap during a load    ``test-ctx-limit``
+      loaded bank; a submit names a loading            and a submit naming a loading line
+      limit line                                       are refused
+DR-6  Instances with different guards or      high     Each tone carries its guard;         ``test-sched-dr6``,
+      dwells disagree on a conflict, so one            conflict below the larger guard      ``test-quad_guards``
+      plays a tone inside another's capture
+DR-7  A neighbour ramping on 8 bins away      high     The guard minimum covers the ramp    ``test-quad_iso_ramp``,
+      during a dwell leaks -24 to -52 dB               splatter; the verification plan      ``test-quad_iso_steady``
+                                                       gives the smallest guard per ramp
+                                                       length
+DR-8  A conflicting context that is never     high     Conflicting contexts stay credited;  ``test-sched-dr8a``,
+      the candidate is never counted as                the candidate is the largest         ``test-sched-dr8b``,
+      deferred and never becomes urgent; a             deficit; urgency after three         ``test-quad_dr8_served``,
+      single-context instance never claims             deferrals or at once when nothing    ``test-quad_dr8_continuous``
+      against a continuous neighbour                   else can run
+DR-9  A claim replaced while up lets two      high     Every ending claim falls for at      ``test-sched-dr9``,
+      urgent claims each record the other as           least one cycle; word and guard      ``test-quad_abort_race``
+      ahead, so both wait forever                      never change while up
+DR-10 A descending linear sweep passes the    medium   Step on the magnitude with the sign  ``test-ctl_sweep_down``,
+      checks and the unsigned divide puts              applied; exact last point            ``test-ctx-linear``
+      point 1 near 800.6 MHz
+===== ======================================= ======== ==================================== ================================
+
+3 Second Reading
+================
+
+The cases of the second reading are listed in the following table.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+SR-1  Aborting the playing context every 16   high     Starts are at least 64 cycles        ``test-sig_abort_burst``,
+      cycles makes zero results arrive faster          apart; the result FIFO holds four    ``test-demod-cut``
+      than the back end takes them; a later            entries and an assertion checks
+      capture loses its result                         that it never overflows
+SR-2  A limit line is reloaded while a point  high     A line stays in use while a point    ``test-ctx-limit``
+      of an aborted sweep that uses it is              limited by it holds a pipeline
+      still in the pipeline                            credit
+SR-3  Only the candidate's deferrals count,   high     Every backlogged context passed      ``test-sched-deferral``
+      so a second conflicting context waits            over for a conflict with a larger
+      seven points                                     deficit than the one served is
+                                                       counted
+SR-4  A bad list entry ends the sweep when    medium   The error travels with its entry     ``test-ctl_list_errors``,
+      fetched, so the record count depends             and ends the sweep when it would     ``test-ctx-list``
+      on memory timing                                 become the head point
+===== ======================================= ======== ==================================== ================================
