@@ -72,9 +72,14 @@ never takes) a point of the aborted context in the abort cycle, and drops any
 claim it holds for that context.
 
 ``i_defer_inc[c]`` and ``i_ovf_inc[c]`` are one-cycle count pulses for the
-deferral and ring overflow counters. ``i_busy`` is high while any pipeline
+deferral and ring overflow counters, one cycle after their event. The
+scheduler samples the backlog at each issue, so a context's deficit is reset
+only when it is out of the backlog at an issue, and the one-cycle head gap
+after a take never clears it. The scheduler decides once every backlogged
+head has been scanned against the sideband, one context per cycle. ``i_busy`` is high while any pipeline
 credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
-held credit belongs to a point bound to bank ``b`` or limited by line ``l``.
+held credit belongs to a point bound to a valid bank ``b`` (BANK_VALID set) or
+limited by line ``l`` (LIM_EN set).
 Together with its own count of descriptors and bound sweeps, the context unit
 uses them to refuse table loads and global-setting writes.
 
