@@ -1,0 +1,184 @@
+// ============================================================================
+// tnx_ctx_checker.sv
+// Bound assertions for the context unit
+// ============================================================================
+
+`include "tnx_defs.vh"
+
+module tnx_ctx_checker (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [15:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [15:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+
+    // Selection and abort
+    input logic [`TNX_CTX_N-1:0] o_head_valid,
+    input logic [`TNX_CTX_N-1:0] i_take,
+    input logic                  o_abort_valid,
+    input logic [`TNX_CTX_W-1:0] o_abort_ctx,
+
+    // List requests
+    input logic                  m_list_req_valid,
+    input logic                  m_list_req_ready,
+    input logic [`TNX_CTX_W-1:0] m_list_req_ctx,
+    input logic [          39:0] m_list_req_addr,
+
+    // Internal state
+    input logic [`TNX_CTX_N*3-1:0] queue_count,
+    input logic [`TNX_CTX_N*3-1:0] list_count,
+    input logic [  `TNX_CTX_N-1:0] running,
+    input logic                    submit_done,
+    input logic [  `TNX_CTX_W-1:0] submit_ctx,
+    input logic                    pending_full
+);
+
+    localparam CN = `TNX_CTX_N;
+
+    // ------------------------------------------------------------------------
+    // AXI4-Lite handshakes
+    // ------------------------------------------------------------------------
+    a_aw_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+        s_axil_awaddr
+    ));
+    a_w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+        s_axil_wdata
+    ));
+    a_ar_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+        s_axil_araddr
+    ));
+    a_b_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+        s_axil_bresp
+    ));
+    a_r_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+        s_axil_rdata
+    ) && $stable(
+        s_axil_rresp
+    ));
+
+    // ------------------------------------------------------------------------
+    // Reset
+    // ------------------------------------------------------------------------
+    a_reset_quiet :
+    assert property (@(posedge clk)
+        !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid
+                   && !s_axil_rvalid && o_head_valid == '0 && !o_abort_valid
+                   && !m_list_req_valid);
+
+    // ------------------------------------------------------------------------
+    // List requests
+    // ------------------------------------------------------------------------
+    a_list_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_list_req_valid && !m_list_req_ready |=> m_list_req_valid
+                                                 && $stable(
+        m_list_req_addr
+    ) && $stable(
+        m_list_req_ctx
+    ));
+    a_list_align :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_list_req_valid |-> m_list_req_addr[3:0] == 4'd0);
+
+    // ------------------------------------------------------------------------
+    // Abort
+    // ------------------------------------------------------------------------
+    a_abort_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) o_abort_valid |=> !o_abort_valid);
+
+    // ------------------------------------------------------------------------
+    // Submit into a full queue
+    // ------------------------------------------------------------------------
+    a_submit_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        submit_done |-> queue_count[submit_ctx*3+:3] < 3'd4);
+
+    a_counter_room :
+    assert property (@(posedge clk) disable iff (!rst_n) !pending_full);
+
+    // ------------------------------------------------------------------------
+    // Per-context rules
+    // ------------------------------------------------------------------------
+    genvar c;
+    generate
+        for (c = 0; c < CN; c = c + 1) begin : g_ctx
+            a_take_valid :
+            assert property (@(posedge clk) disable iff (!rst_n) i_take[c] |-> o_head_valid[c]);
+            a_take_drop :
+            assert property (@(posedge clk) disable iff (!rst_n) i_take[c] |=> !o_head_valid[c]);
+            a_abort_drop :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                o_abort_valid && o_abort_ctx == c |=> !o_head_valid[c]);
+            a_abort_no_take :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                o_abort_valid && o_abort_ctx == c |-> !i_take[c]);
+            a_head_running :
+            assert property (@(posedge clk) disable iff (!rst_n) o_head_valid[c] |-> running[c]);
+            a_queue_range :
+            assert property (@(posedge clk) disable iff (!rst_n) queue_count[c*3+:3] <= 3'd4);
+            a_list_range :
+            assert property (@(posedge clk) disable iff (!rst_n) list_count[c*3+:3] <= 3'd4);
+        end
+    endgenerate
+
+endmodule
+
+bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .o_head_valid    (o_head_valid),
+    .i_take          (i_take),
+    .o_abort_valid   (o_abort_valid),
+    .o_abort_ctx     (o_abort_ctx),
+    .m_list_req_valid(m_list_req_valid),
+    .m_list_req_ready(m_list_req_ready),
+    .m_list_req_ctx  (m_list_req_ctx),
+    .m_list_req_addr (m_list_req_addr[39:0]),
+    .queue_count     (queue_count),
+    .list_count      (list_count),
+    .running         (running),
+    .submit_done     (submit_done),
+    .submit_ctx      (submit_ctx),
+    .pending_full    (pending_full)
+);

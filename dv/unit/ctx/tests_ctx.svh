@@ -1,0 +1,773 @@
+// ============================================================================
+// tests_ctx.svh
+// Directed and random tests of the context unit
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Registers, reset values and refusals
+// ----------------------------------------------------------------------------
+task automatic test_regs();
+    logic [31:0] data;
+
+    // Reset values
+    rd_expect(`TNX_REG_ID, `TNX_ID_VALUE, `TNX_RESP_OKAY, "id");
+    rd_expect(`TNX_REG_CTRL, 32'd0, `TNX_RESP_OKAY, "ctrl reset");
+    rd_expect(`TNX_REG_STATUS, 32'(INSTANCE) << 4, `TNX_RESP_OKAY, "status reset");
+    rd_expect(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp reset");
+    rd_expect(`TNX_REG_LATENCY, 32'd0, `TNX_RESP_OKAY, "latency reset");
+    rd_expect(`TNX_REG_GUARD_MIN, 32'd0, `TNX_RESP_OKAY, "guard min reset");
+    rd_expect(`TNX_REG_GUARD_BINS, 32'd8, `TNX_RESP_OKAY, "guard bins reset");
+    rd_expect(`TNX_REG_IRQ_STATUS, 32'd0, `TNX_RESP_OKAY, "irq status reset");
+    rd_expect(`TNX_REG_IRQ_ENABLE, 32'd0, `TNX_RESP_OKAY, "irq enable reset");
+    rd_expect(`TNX_REG_CAL_STATUS, 32'd0, `TNX_RESP_OKAY, "cal status reset");
+    rd_expect(`TNX_REG_LIM_STATUS, 32'd0, `TNX_RESP_OKAY, "lim status reset");
+    rd_expect(`TNX_REG_LIM_INUSE, 32'd0, `TNX_RESP_OKAY, "lim inuse reset");
+    for (int c = 0; c < CN; c++) begin
+        rd_expect(creg(c, `TNX_CR_RING_SIZE), 32'd4, `TNX_RESP_OKAY, "ring size reset");
+        rd_expect(creg(c, `TNX_CR_STATUS), 32'd0, `TNX_RESP_OKAY, "ctx status reset");
+        rd_expect(creg(c, `TNX_CR_WORST_MARGIN), 32'h0007_FFFF, `TNX_RESP_OKAY, "worst margin reset");
+        rd_expect(creg(c, `TNX_CR_POINTS_DONE), 32'd0, `TNX_RESP_OKAY, "points done reset");
+    end
+    check(!enable && ramp_log2 == 4'd4 && lat == 10'd0 && guard_bins == 8'd8 && !irq, "setting outputs at reset");
+
+    // Unmapped and read-only addresses
+    rd_expect(16'h0030, 32'd0, `TNX_RESP_SLVERR, "unmapped global");
+    rd_expect(16'h1800, 32'd0, `TNX_RESP_SLVERR, "context 8");
+    rd_expect(16'h2000, 32'd0, `TNX_RESP_SLVERR, "above contexts");
+    rd_expect(creg(3, 8'h50), 32'd0, `TNX_RESP_SLVERR, "unmapped context offset");
+    wr(`TNX_REG_ID, 32'h1234, `TNX_RESP_SLVERR, "id is read-only");
+    rd_expect(`TNX_REG_ID, `TNX_ID_VALUE, `TNX_RESP_OKAY, "id unchanged");
+    wr(`TNX_REG_STATUS, 32'hFFFF, `TNX_RESP_SLVERR, "status is read-only");
+    wr(`TNX_REG_CAL_STATUS, 32'hFFFF, `TNX_RESP_SLVERR, "cal status is read-only");
+    wr(`TNX_REG_LIM_STATUS, 32'hFFFF, `TNX_RESP_SLVERR, "lim status is read-only");
+    wr(`TNX_REG_LIM_INUSE, 32'hFFFF, `TNX_RESP_SLVERR, "lim inuse is read-only");
+    wr(16'h0100, 32'h1, `TNX_RESP_SLVERR, "unmapped write");
+    wr(creg(2, `TNX_CR_RING_HEAD), 32'h1, `TNX_RESP_SLVERR, "ring head is read-only");
+    rd_expect(creg(2, `TNX_CR_CTRL), 32'd0, `TNX_RESP_OKAY, "ctx ctrl reads 0");
+    rd_expect(`TNX_REG_CAL_CTRL, 32'd0, `TNX_RESP_OKAY, "cal ctrl reads 0");
+
+    // Global settings
+    wr(`TNX_REG_RAMP, 32'd3, `TNX_RESP_SLVERR, "ramp below range");
+    wr(`TNX_REG_RAMP, 32'd11, `TNX_RESP_SLVERR, "ramp above range");
+    rd_expect(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp unchanged");
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 10");
+    check(ramp_log2 == 4'd10, "ramp output");
+    busy = 1'b1;
+    wr(`TNX_REG_LATENCY, 32'd77, `TNX_RESP_SLVERR, "latency while busy");
+    wr(`TNX_REG_RAMP, 32'd5, `TNX_RESP_SLVERR, "ramp while busy");
+    wr(`TNX_REG_GUARD_MIN, 32'd5, `TNX_RESP_SLVERR, "guard min while busy");
+    wr(`TNX_REG_GUARD_BINS, 32'd5, `TNX_RESP_SLVERR, "guard bins while busy");
+    wr(`TNX_REG_CTRL, 32'd1, `TNX_RESP_OKAY, "enable while busy");
+    rd_expect(`TNX_REG_STATUS, (32'(INSTANCE) << 4) | 32'd1, `TNX_RESP_OKAY, "status busy");
+    check(enable && lat == 10'd0 && ramp_log2 == 4'd10, "busy refusals leave settings");
+    busy = 1'b0;
+    wr(`TNX_REG_LATENCY, 32'd1023, `TNX_RESP_OKAY, "latency");
+    wr(`TNX_REG_GUARD_MIN, 32'hCAFE_F00D, `TNX_RESP_OKAY, "guard min");
+    wr(`TNX_REG_GUARD_BINS, 32'd17, `TNX_RESP_OKAY, "guard bins");
+    check(lat == 10'd1023 && guard_min == 32'hCAFE_F00D && guard_bins == 8'd17, "setting outputs");
+    rd_expect(`TNX_REG_LATENCY, 32'd1023, `TNX_RESP_OKAY, "latency readback");
+    wr(`TNX_REG_CTRL, 32'd0, `TNX_RESP_OKAY, "disable");
+    check(!enable, "enable cleared");
+
+    // Interrupt enable and status
+    wr(`TNX_REG_IRQ_ENABLE, 32'hFFFF_FFFF, `TNX_RESP_OKAY, "irq enable");
+    rd_expect(`TNX_REG_IRQ_ENABLE, 32'h000F_FFFF, `TNX_RESP_OKAY, "irq enable readback");
+    wr(`TNX_REG_IRQ_STATUS, 32'hFFFF_FFFF, `TNX_RESP_OKAY, "irq clear idle");
+    check(!irq, "irq idle");
+
+    // Ring registers
+    wr(creg(5, `TNX_CR_RING_BASE_LO), 32'h1234_5678, `TNX_RESP_OKAY, "ring base lo");
+    rd_expect(creg(5, `TNX_CR_RING_BASE_LO), 32'h1234_5640, `TNX_RESP_OKAY, "ring base lo readback");
+    wr(creg(5, `TNX_CR_RING_BASE_HI), 32'hFFFF_FFAB, `TNX_RESP_OKAY, "ring base hi");
+    rd_expect(creg(5, `TNX_CR_RING_BASE_HI), 32'h0000_00AB, `TNX_RESP_OKAY, "ring base hi readback");
+    check(ring_base[5*AW+:AW] == 40'hAB_1234_5640, "ring base output");
+    wr(creg(5, `TNX_CR_RING_SIZE), 32'd3, `TNX_RESP_SLVERR, "ring size 3");
+    wr(creg(5, `TNX_CR_RING_SIZE), 32'd17, `TNX_RESP_SLVERR, "ring size 17");
+    wr(creg(5, `TNX_CR_RING_SIZE), 32'd10, `TNX_RESP_OKAY, "ring size 10");
+    check(ring_size_log2[5*5+:5] == 5'd10, "ring size output");
+    wr(creg(5, `TNX_CR_RING_TAIL), 32'd1024, `TNX_RESP_SLVERR, "tail at size");
+    wr(creg(5, `TNX_CR_RING_TAIL), 32'h0001_0000, `TNX_RESP_SLVERR, "tail far above size");
+    wr(creg(5, `TNX_CR_RING_TAIL), 32'd1023, `TNX_RESP_OKAY, "tail below size");
+    check(ring_tail[5*16+:16] == 16'd1023, "tail output");
+    check(ring_resets[5] == 3, $sformatf("ring reset pulses %0d, expected 3", ring_resets[5]));
+    wr(creg(5, `TNX_CR_RING_SIZE), 32'd16, `TNX_RESP_OKAY, "ring size 16");
+    rd_expect(creg(5, `TNX_CR_RING_TAIL), 32'd0, `TNX_RESP_OKAY, "tail reset by size write");
+    wr(creg(5, `TNX_CR_RING_TAIL), 32'd65535, `TNX_RESP_OKAY, "tail 65535 at size 16");
+    ctx_inflight[5] = 1'b1;
+    wr(creg(5, `TNX_CR_RING_BASE_LO), 32'h40, `TNX_RESP_SLVERR, "base while in flight");
+    wr(creg(5, `TNX_CR_RING_SIZE), 32'd5, `TNX_RESP_SLVERR, "size while in flight");
+    wr(creg(5, `TNX_CR_RING_TAIL), 32'd7, `TNX_RESP_OKAY, "tail while in flight");
+    ctx_inflight[5] = 1'b0;
+    rd_expect(creg(5, `TNX_CR_RING_SIZE), 32'd16, `TNX_RESP_OKAY, "size unchanged");
+    ring_head[5*16+:16] = 16'hBEEF;
+    ring_halted[5] = 1'b1;
+    rd_expect(creg(5, `TNX_CR_RING_HEAD), 32'h0000_BEEF, `TNX_RESP_OKAY, "ring head");
+    rd_expect(creg(5, `TNX_CR_STATUS), 32'h10, `TNX_RESP_OKAY, "halted status");
+    ring_halted[5] = 1'b0;
+
+    // Staging words read back
+    for (int w = 0; w < 7; w++) wr(creg(6, 8'(4 * w)), 32'hA000_0000 + 32'(w), `TNX_RESP_OKAY, "staging");
+    for (int w = 0; w < 7; w++) rd_expect(creg(6, 8'(4 * w)), 32'hA000_0000 + 32'(w), `TNX_RESP_OKAY, "staging readback");
+
+    // Abort of an idle context
+    wr(creg(6, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "idle abort");
+    check(aborts[6] == 1, "idle abort pulse");
+    wr(creg(6, `TNX_CR_CTRL), 32'd0, `TNX_RESP_OKAY, "ctrl without abort");
+    check(aborts[6] == 1, "no pulse without abort bit");
+endtask
+
+// ----------------------------------------------------------------------------
+// Descriptor checks in their order
+// ----------------------------------------------------------------------------
+task automatic test_checks();
+    desc_t       base;
+    desc_t       d;
+    logic [1:0]  resp;
+    int          c;
+    int          q;
+    bit          r;
+
+    c = 1;
+    take_enable = 1'b0;
+    base = linear_desc(c, 0, 48'h1000, 48'h2000, 10, 256, 64);
+
+    d = base; d[0][1:0] = 2'd2;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "kind 2"); expect_code(c, 2, "kind 2");
+    d = base; d[0][1:0] = 2'd3; d[0][27:24] = 0;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "kind 3"); expect_code(c, 2, "kind before weight");
+    d = base; d[0][4:2] = 3'd5;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "std 5"); expect_code(c, 3, "std 5");
+    d = base; d[1][31:16] = 0;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "points 0"); expect_code(c, 4, "points 0");
+    d = base; d[6] = 255;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "dwell 255"); expect_code(c, 5, "dwell 255");
+    d = base; d[6] = 1048577;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "dwell max+1"); expect_code(c, 5, "dwell max+1");
+    d = base; d[7] = 63;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "settle 63"); expect_code(c, 6, "settle 63");
+    d = base; d[7] = 1048577;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "settle max+1"); expect_code(c, 6, "settle max+1");
+    wr(`TNX_REG_RAMP, 32'd8, `TNX_RESP_OKAY, "ramp 256");
+    d = base; d[7] = 255;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "settle below ramp"); expect_code(c, 6, "settle below ramp");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp 16");
+    d = base; d[0][27:24] = 0;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "weight 0"); expect_code(c, 7, "weight 0");
+    d = base; d[2] = FCW_MAX[31:0] + 1; d[3][15:0] = FCW_MAX[47:32];
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "f_start high"); expect_code(c, 8, "f_start high");
+    d = base; d[4] = 32'hFFFF_FFFF; d[5][15:0] = 16'hFFFF;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "f_stop high"); expect_code(c, 8, "f_stop high");
+    d = base; d[0][12] = 1'b1; d[2] = 32'h0000_1008;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "list unaligned"); expect_code(c, 9, "list unaligned");
+    d = base; d[0][11:8] = 4'b0001;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "RL mask"); expect_code(c, 10, "RL mask");
+    d = base; d[0][11:8] = 4'b0110;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "RL two pairs"); expect_code(c, 10, "RL two pairs");
+    d = base; d[0][1:0] = 2'd1; d[0][11:8] = 4'b0000;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "NEXT empty"); expect_code(c, 10, "NEXT empty");
+    d = base; d[0][1:0] = 2'd1; d[0][11:8] = 4'b0101;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "NEXT own"); expect_code(c, 10, "NEXT own");
+    d = base; d[0][14] = 1'b1; d[0][19:16] = 4'd9;
+    submit(c, d, resp); check(resp == `TNX_RESP_SLVERR, "line invalid"); expect_code(c, 11, "line invalid");
+
+    queue_status(c, q, r);
+    check(q == 0 && !r, "rejected submits queued nothing");
+
+    // Accepted submits keep the last code
+    for (int i = 0; i < 5; i++) begin
+        d = linear_desc(c, $urandom_range(0, 1), random_fcw(), random_fcw(), random_points(), 256, 64);
+        submit_linear(c, d);
+    end
+    expect_code(c, 11, "accepted submit keeps code");
+    queue_status(c, q, r);
+    check(q == 4 && r, $sformatf("four queued and one running, got %0d/%0d", q, r));
+    d = linear_desc(c, 0, 48'd5, 48'd6, 2, 300, 100);
+    submit(c, d, resp);
+    check(resp == `TNX_RESP_SLVERR, "queue full");
+    expect_code(c, 1, "queue full");
+    d[0][1:0] = 2'd3;
+    submit(c, d, resp);
+    expect_code(c, 1, "queue full before kind");
+    wr(creg(c, `TNX_CR_STATUS), 32'd0, `TNX_RESP_OKAY, "status write clears code");
+    expect_code(c, 0, "cleared code");
+
+    // Staging survives a submit
+    rd_expect(creg(c, `TNX_CR_DESC0 + 8'd4), d[1], `TNX_RESP_OKAY, "staging after submit");
+
+    take_enable = 1'b1;
+    drain(200000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Linear sweeps on every context with random selection
+// ----------------------------------------------------------------------------
+task automatic test_linear();
+    desc_t d;
+    int    total;
+    total = 0;
+    take_pct = 40;
+    for (int n = 0; n < 160; n++) begin
+        int c;
+        int q;
+        bit r;
+        c = $urandom_range(0, CN - 1);
+        queue_status(c, q, r);
+        if (q == 4) begin
+            repeat (50) @(negedge clk);
+            continue;
+        end
+        d = linear_desc(c, $urandom_range(0, 1), random_fcw(), random_fcw(), random_points(),
+                        $urandom_range(256, 1048576), $urandom_range(64, 1048576));
+        submit_linear(c, d);
+        total++;
+        if ($urandom_range(0, 9) == 0) take_pct = $urandom_range(5, 100);
+    end
+
+    // Long sweeps with a remainder that wraps often
+    for (int c = 0; c < 3; c++) begin
+        d = linear_desc(c, 0, 48'h7000_0000_0001 - 48'(c), 48'h0000_0000_0003, 4099, 256, 64);
+        submit_linear(c, d);
+    end
+    d = linear_desc(3, 1, 48'd0, FCW_MAX, 65535, 256, 64);
+    d[1][31:16] = 16'd700;
+    submit_linear(3, d);
+    take_pct = 100;
+    drain(400000);
+    $display("linear sweeps %0d, points taken %0d", total + 4, taken.sum());
+endtask
+
+// ----------------------------------------------------------------------------
+// List sweeps, bad entries and read errors
+// ----------------------------------------------------------------------------
+task automatic submit_list(input int c, input int points, input int bad_index, input int read_error_index);
+    desc_t         d;
+    logic [AW-1:0] base;
+    logic [1:0]    resp;
+    int            code;
+    base = {8'($urandom_range(0, 255)), 28'($urandom), 4'h0};
+    for (int i = 0; i < points + 1; i++) begin
+        logic [47:0] f;
+        f = random_fcw();
+        list_mem[base + AW'(8 * i)] = {16'($urandom), f};
+    end
+    if (bad_index >= 0) list_mem[base + AW'(8 * bad_index)] = {16'h0, FCW_MAX + 48'd1 + 48'($urandom_range(0, 5000))};
+    if (read_error_index >= 0) begin
+        logic [AW-1:0] a;
+        a = base + AW'(8 * read_error_index);
+        list_bad_beat[{a[AW-1:4], 4'h0}] = 1'b1;
+    end
+    d = linear_desc(c, $urandom_range(0, 1), 48'd0, 48'd0, points, 256, 64);
+    d[0][12] = 1'b1;
+    d[2] = base[31:0];
+    d[3] = {24'($urandom), base[AW-1:32]};
+    d[4] = $urandom;
+    d[5] = $urandom;
+    submit(c, d, resp);
+    check(resp == `TNX_RESP_OKAY, $sformatf("ctx %0d: list submit refused", c));
+    model_list(c, d, code);
+endtask
+
+task automatic test_list();
+    logic [31:0] irq_status;
+    int          q;
+    bit          r;
+
+    // Clean sweeps on four contexts with odd and even lengths
+    take_pct = 30;
+    for (int n = 0; n < 24; n++) begin
+        int c;
+        c = n % 4;
+        queue_status(c, q, r);
+        while (q == 4) begin
+            repeat (100) @(negedge clk);
+            queue_status(c, q, r);
+        end
+        submit_list(c, $urandom_range(1, 40), -1, -1);
+    end
+    drain(400000);
+    rd(`TNX_REG_IRQ_STATUS, irq_status);
+    check(irq_status[15:8] == 8'd0, "no list errors on clean lists");
+
+    // A bad entry ends the sweep where it would become the head point
+    take_enable = 1'b0;
+    submit_list(4, 10, 6, -1);
+    submit_list(4, 5, -1, -1);
+    submit_list(5, 9, 0, -1);
+    submit_list(5, 3, -1, -1);
+    submit_list(6, 12, -1, 7);
+    submit_list(6, 4, -1, -1);
+    submit_list(7, 7, -1, 0);
+    submit_list(7, 30, 29, -1);
+    repeat (2000) @(negedge clk);
+    rd(`TNX_REG_IRQ_STATUS, irq_status);
+    check(irq_status[15:8] == 8'hA0, $sformatf("only the first-entry errors are raised before points are taken, irq %h", irq_status));
+    take_enable = 1'b1;
+    drain(400000);
+    rd(`TNX_REG_IRQ_STATUS, irq_status);
+    check(irq_status[15:8] == 8'hF0, $sformatf("list errors raised, irq %h", irq_status));
+    expect_code(4, `TNX_ERR_LIST_ENTRY, "bad entry");
+    expect_code(5, `TNX_ERR_LIST_ENTRY, "bad first entry");
+    expect_code(6, `TNX_ERR_LIST_READ, "read error");
+    expect_code(7, `TNX_ERR_LIST_ENTRY, "bad last entry");
+    $display("list requests %0d, points taken %0d", list_requests, taken.sum());
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort discards only its own context
+// ----------------------------------------------------------------------------
+task automatic test_abort();
+    desc_t d;
+    int    q;
+    bit    r;
+
+    take_pct = 20;
+    for (int c = 0; c < CN; c++) begin
+        d = linear_desc(c, 0, random_fcw(), random_fcw(), 300, 256, 64);
+        submit_linear(c, d);
+    end
+    for (int i = 0; i < 3; i++) begin
+        d = linear_desc(3, 1, random_fcw(), random_fcw(), random_points(), 256, 64);
+        submit_linear(3, d);
+    end
+    repeat (300) @(negedge clk);
+    check(taken[3] > 0, "context 3 ran before the abort");
+    wr(creg(3, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort 3");
+    check(aborts[3] == 1, "abort pulse for 3");
+    queue_status(3, q, r);
+    check(q == 0 && !r, "abort emptied the queue");
+    d = linear_desc(3, 0, random_fcw(), random_fcw(), 20, 256, 64);
+    submit_linear(3, d);
+
+    // Abort right after a submit, while the sweep is being prepared
+    d = linear_desc(2, 0, 48'd100, 48'd900, 50, 256, 64);
+    wr(creg(2, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort 2");
+    submit_linear(2, d);
+    wr(creg(2, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort 2 in preparation");
+    d = linear_desc(2, 0, 48'd7, 48'd3, 5, 256, 64);
+    submit_linear(2, d);
+
+    // Abort a list sweep with beats still on their way
+    list_latency_max = 200;
+    submit_list(6, 40, -1, -1);
+    repeat (150) @(negedge clk);
+    wr(creg(6, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort list 6");
+    submit_list(6, 17, -1, -1);
+    submit_list(6, 3, -1, -1);
+
+    // Random aborts
+    for (int n = 0; n < 40; n++) begin
+        int c;
+        c = $urandom_range(0, CN - 1);
+        if ($urandom_range(0, 2) == 0) begin
+            wr(creg(c, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "random abort");
+        end else begin
+            queue_status(c, q, r);
+            if (q < 4) begin
+                if ($urandom_range(0, 1) == 0) begin
+                    d = linear_desc(c, 0, random_fcw(), random_fcw(), random_points(), 256, 64);
+                    submit_linear(c, d);
+                end else begin
+                    submit_list(c, $urandom_range(1, 20), -1, -1);
+                end
+            end
+        end
+        repeat ($urandom_range(0, 200)) @(negedge clk);
+    end
+    take_pct = 100;
+    drain(400000);
+    list_latency_max = 20;
+endtask
+
+// ----------------------------------------------------------------------------
+// Calibration load, reciprocal and bank binding
+// ----------------------------------------------------------------------------
+task automatic cal_program(input logic [47:0] f0, input logic [47:0] step, input int points,
+                           input logic [AW-1:0] addr);
+    wr(`TNX_REG_CAL_ADDR_LO, addr[31:0], `TNX_RESP_OKAY, "cal addr lo");
+    wr(`TNX_REG_CAL_ADDR_HI, 32'(addr[AW-1:32]), `TNX_RESP_OKAY, "cal addr hi");
+    wr(`TNX_REG_CAL_F0_LO, f0[31:0], `TNX_RESP_OKAY, "cal f0 lo");
+    wr(`TNX_REG_CAL_F0_HI, 32'(f0[47:32]), `TNX_RESP_OKAY, "cal f0 hi");
+    wr(`TNX_REG_CAL_STEP_LO, step[31:0], `TNX_RESP_OKAY, "cal step lo");
+    wr(`TNX_REG_CAL_STEP_HI, 32'(step[47:32]), `TNX_RESP_OKAY, "cal step hi");
+    wr(`TNX_REG_CAL_POINTS, 32'(points), `TNX_RESP_OKAY, "cal points");
+endtask
+
+// Starts a load and checks what reaches the vector unit
+task automatic cal_load(input logic [47:0] f0, input logic [47:0] step, input int points,
+                        input bit fail);
+    logic [AW-1:0]  addr;
+    logic [127:0]   numerator;
+    logic [31:0]    want_mant;
+    int             bits;
+    int             n;
+    bit             bank;
+    logic [31:0]    status;
+
+    addr = {8'($urandom), 28'($urandom), 4'h0};
+    cal_program(f0, step, points, addr);
+    bank = !model_active_bank;
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_OKAY, "cal load");
+    model_bank_valid[bank] = 1'b0;
+    rd(`TNX_REG_CAL_STATUS, status);
+    check(status[3] == 1'b1 || cal_load_start, "load running");
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_SLVERR, "swap during load");
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "load during load");
+    n = 0;
+    while (!cal_load_start && n < 1000) begin
+        @(posedge clk);
+        n++;
+    end
+    check(cal_load_start, "load start pulse");
+    bits = 0;
+    for (int b = 0; b < 48; b++) if (step[b]) bits = b + 1;
+    numerator = (128'd1 << (bits + 31)) - 128'd1;
+    want_mant = 32'(numerator / 128'(step));
+    @(negedge clk);
+    check(cal_load_bank == bank, "load bank is the inactive one");
+    check(cal_load_addr == addr, $sformatf("load address %h, want %h", cal_load_addr, addr));
+    check(cal_load_points == 11'(points), "load points");
+    check(cal_recip_mant[bank*32+:32] == want_mant && cal_recip_shift[bank*6+:6] == 6'(bits),
+          $sformatf("step %h: mantissa %h shift %0d, want %h %0d", step, cal_recip_mant[bank*32+:32],
+                    cal_recip_shift[bank*6+:6], want_mant, bits));
+    check(want_mant[31], "model mantissa is normalized");
+    check(cal_f0[bank*48+:48] == f0 && cal_points[bank*11+:11] == 11'(points), "bank f0 and points");
+    repeat ($urandom_range(1, 30)) @(negedge clk);
+    if (fail) cal_load_err = 1'b1;
+    else cal_load_done = 1'b1;
+    @(negedge clk);
+    cal_load_done = 1'b0;
+    cal_load_err  = 1'b0;
+    if (!fail) model_bank_valid[bank] = 1'b1;
+    rd(`TNX_REG_CAL_STATUS, status);
+    check(status[3:0] == {1'b0, model_bank_valid, model_active_bank},
+          $sformatf("cal status %h after load", status));
+endtask
+
+task automatic test_cal();
+    desc_t       d;
+    logic [31:0] data;
+    logic [47:0] step;
+
+    wr(`TNX_REG_IRQ_ENABLE, 32'h3_0000, `TNX_RESP_OKAY, "irq enable cal");
+
+    // Refused loads
+    cal_program(48'd0, 48'd0, 100, 40'h10);
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "zero step");
+    cal_program(48'd0, 48'd5, 1, 40'h10);
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "one point");
+    cal_program(48'd0, 48'd5, 1025, 40'h10);
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "1025 points");
+    wr(`TNX_REG_CAL_CTRL, 32'd3, `TNX_RESP_SLVERR, "load and swap");
+    rd_expect(`TNX_REG_CAL_STATUS, 32'd0, `TNX_RESP_OKAY, "refusals changed nothing");
+
+    // Reciprocal over many step lengths
+    for (int i = 0; i < 48; i++) begin
+        step = ({16'($urandom), 32'($urandom)} >> (47 - i)) | (48'd1 << i);
+        cal_load(48'($urandom), step, $urandom_range(2, 1024), 1'b0);
+    end
+    cal_load(48'h1234, 48'd1, 2, 1'b0);
+    cal_load(48'h1234, 48'hFFFF_FFFF_FFFF, 1024, 1'b0);
+    cal_load(48'h1234, 48'h8000_0000_0000, 1024, 1'b0);
+
+    // The 1024-point grid from 1 to 800 MHz
+    step = 48'((((64'd1 << 48) / 64'd1800) * 64'd799) / 64'd1023);
+    cal_load(48'((64'd1 << 48) / 64'd1800), step, 1024, 1'b0);
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data[16] && irq, "cal done interrupt");
+    wr(`TNX_REG_IRQ_STATUS, 32'h1_0000, `TNX_RESP_OKAY, "clear cal done");
+    check(!irq, "irq cleared");
+
+    // Swap, then a failed load into the other bank
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap");
+    model_active_bank = !model_active_bank;
+    cal_load(48'd0, 48'd999, 16, 1'b1);
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data[17], "cal error interrupt");
+
+    // Bank binding follows the active bank at the first take
+    take_enable = 1'b0;
+    d = linear_desc(0, 0, 48'd1000, 48'd2000, 50, 256, 64);
+    submit_linear(0, d);
+    repeat (200) @(negedge clk);
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap before the first take");
+    model_active_bank = !model_active_bank;
+    take_pct  = 100;
+    take_hold = 8'hFE;
+    take_enable = 1'b1;
+    repeat (60) @(negedge clk);
+    take_enable = 1'b0;
+    repeat (5) @(negedge clk);
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap while bound");
+    model_active_bank = !model_active_bank;
+    rd(`TNX_REG_CAL_STATUS, data);
+    check(data[5:4] != 2'b00, $sformatf("bank in use while bound, cal status %h", data));
+    cal_program(48'd0, 48'd77, 8, 40'h100);
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "load into a bound bank");
+    wr(creg(0, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort releases the bank");
+    repeat (5) @(negedge clk);
+    bank_busy[!model_active_bank] = 1'b1;
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "load into a busy bank");
+    bank_busy = 2'b00;
+    take_hold = 8'h00;
+    take_enable = 1'b1;
+    cal_load(48'd0, 48'd77, 8, 1'b0);
+
+    // A swap between sweeps while another context runs
+    d = linear_desc(1, 0, 48'd10, 48'd20, 200, 256, 64);
+    submit_linear(1, d);
+    d = linear_desc(2, 0, 48'd30, 48'd40, 3, 256, 64);
+    submit_linear(2, d);
+    drain(100000);
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap between sweeps");
+    model_active_bank = !model_active_bank;
+    d = linear_desc(2, 0, 48'd30, 48'd40, 3, 256, 64);
+    submit_linear(2, d);
+    drain(100000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Limit line loads and lines in use
+// ----------------------------------------------------------------------------
+task automatic test_limit();
+    desc_t       d;
+    logic [1:0]  resp;
+    logic [31:0] data;
+
+    wr(`TNX_REG_LIM_ADDR_LO, 32'h0000_1230, `TNX_RESP_OKAY, "lim addr lo");
+    wr(`TNX_REG_LIM_ADDR_HI, 32'h0000_0042, `TNX_RESP_OKAY, "lim addr hi");
+    wr(`TNX_REG_LIM_CTRL, 32'h103, `TNX_RESP_OKAY, "load line 3");
+    @(negedge clk);
+    check(lim_starts == 1 && lim_start_line == 4'd3 && lim_start_addr == 40'h42_0000_1230, "limit load start");
+    rd_expect(`TNX_REG_LIM_STATUS, 32'h1_0000, `TNX_RESP_OKAY, "limit load running");
+    rd_expect(`TNX_REG_STATUS, (32'(INSTANCE) << 4) | 32'd4, `TNX_RESP_OKAY, "status limit running");
+    wr(`TNX_REG_LIM_CTRL, 32'h104, `TNX_RESP_SLVERR, "second load");
+    d = linear_desc(4, 0, 48'd1, 48'd2, 5, 256, 64);
+    d[0][14] = 1'b1; d[0][19:16] = 4'd3;
+    submit(4, d, resp);
+    check(resp == `TNX_RESP_SLVERR, "submit on a loading line");
+    expect_code(4, 11, "submit on a loading line");
+    @(negedge clk);
+    lim_load_done = 1'b1;
+    @(negedge clk);
+    lim_load_done = 1'b0;
+    rd_expect(`TNX_REG_LIM_STATUS, 32'h0_0008, `TNX_RESP_OKAY, "line 3 valid");
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data[18], "limit done interrupt");
+
+    // A queued descriptor holds its line
+    take_enable = 1'b0;
+    submit_linear(4, d);
+    submit_linear(4, d);
+    repeat (5) @(negedge clk);
+    rd_expect(`TNX_REG_LIM_INUSE, 32'h0008, `TNX_RESP_OKAY, "line 3 in use");
+    wr(`TNX_REG_LIM_CTRL, 32'h103, `TNX_RESP_SLVERR, "load of a line in use");
+    wr(`TNX_REG_LIM_CTRL, 32'h003, `TNX_RESP_OKAY, "ctrl without load");
+    wr(`TNX_REG_LIM_CTRL, 32'h104, `TNX_RESP_OKAY, "load line 4");
+    @(negedge clk);
+    lim_load_err = 1'b1;
+    @(negedge clk);
+    lim_load_err = 1'b0;
+    rd_expect(`TNX_REG_LIM_STATUS, 32'h2_0008, `TNX_RESP_OKAY, "line 4 failed");
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data[19], "limit error interrupt");
+    take_enable = 1'b1;
+    drain(100000);
+    rd_expect(`TNX_REG_LIM_INUSE, 32'h0000, `TNX_RESP_OKAY, "line released");
+    line_busy[5] = 1'b1;
+    repeat (3) @(negedge clk);
+    rd_expect(`TNX_REG_LIM_INUSE, 32'h0020, `TNX_RESP_OKAY, "line busy in pipeline");
+    wr(`TNX_REG_LIM_CTRL, 32'h105, `TNX_RESP_SLVERR, "load of a busy line");
+    line_busy = '0;
+    repeat (3) @(negedge clk);
+    wr(`TNX_REG_LIM_CTRL, 32'h103, `TNX_RESP_OKAY, "reload line 3");
+    @(negedge clk);
+    lim_load_done = 1'b1;
+    @(negedge clk);
+    lim_load_done = 1'b0;
+    rd_expect(`TNX_REG_LIM_STATUS, 32'h0_0008, `TNX_RESP_OKAY, "line 3 valid again");
+endtask
+
+// ----------------------------------------------------------------------------
+// Counters, interrupts and record write errors
+// ----------------------------------------------------------------------------
+task automatic test_counters();
+    int          defer_model[CN];
+    int          ovf_model[CN];
+    int          done_model[CN];
+    int          margin_model[CN];
+    logic [31:0] data;
+    desc_t       d;
+    int          q;
+    bit          r;
+
+    for (int c = 0; c < CN; c++) begin
+        defer_model[c]  = 0;
+        ovf_model[c]    = 0;
+        done_model[c]   = 0;
+        margin_model[c] = 32'h7FFFF;
+    end
+    wr(`TNX_REG_IRQ_ENABLE, 32'h000F_FFFF, `TNX_RESP_OKAY, "irq enable");
+
+    // Random event traffic
+    for (int i = 0; i < 3000; i++) begin
+        @(negedge clk);
+        defer_inc    = '0;
+        ovf_inc      = '0;
+        rec_valid    = 1'b0;
+        margin_valid = 1'b0;
+        if ($urandom_range(0, 3) == 0) defer_inc = CN'($urandom) & CN'($urandom);
+        if ($urandom_range(0, 5) == 0) ovf_inc = CN'($urandom) & CN'($urandom) & CN'($urandom);
+        if ($urandom_range(0, 2) == 0) begin
+            rec_valid = 1'b1;
+            rec_ctx   = 3'($urandom);
+            rec_err   = 1'b0;
+            rec_last  = 1'b0;
+            rec_irq   = 1'b0;
+            done_model[rec_ctx]++;
+        end
+        if ($urandom_range(0, 2) == 0) begin
+            int v;
+            margin_valid = 1'b1;
+            margin_ctx   = 3'($urandom);
+            v            = $urandom_range(0, 1 << 20) - (1 << 19);
+            margin_value = 20'(v);
+            if (v < margin_model[margin_ctx]) margin_model[margin_ctx] = v;
+        end
+        for (int c = 0; c < CN; c++) begin
+            defer_model[c] += defer_inc[c];
+            ovf_model[c]   += ovf_inc[c];
+        end
+        // Pulses are spaced so that each counter gets one event per cycle at most
+        if (i % 4 == 3) begin
+            @(negedge clk);
+            defer_inc = '0;
+            ovf_inc   = '0;
+            rec_valid = 1'b0;
+            margin_valid = 1'b0;
+        end
+    end
+    @(negedge clk);
+    defer_inc    = '0;
+    ovf_inc      = '0;
+    rec_valid    = 1'b0;
+    margin_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    for (int c = 0; c < CN; c++) begin
+        rd_expect(creg(c, `TNX_CR_DEFERRALS), 32'(defer_model[c]), `TNX_RESP_OKAY, "deferrals");
+        rd_expect(creg(c, `TNX_CR_OVERFLOWS), 32'(ovf_model[c]), `TNX_RESP_OKAY, "overflows");
+        rd_expect(creg(c, `TNX_CR_POINTS_DONE), 32'(done_model[c]), `TNX_RESP_OKAY, "points done");
+        rd_expect(creg(c, `TNX_CR_WORST_MARGIN), 32'(margin_model[c]), `TNX_RESP_OKAY, "worst margin");
+    end
+
+    // Clear on write
+    for (int c = 0; c < CN; c++) begin
+        wr(creg(c, `TNX_CR_DEFERRALS), 32'd5, `TNX_RESP_OKAY, "clear deferrals");
+        wr(creg(c, `TNX_CR_OVERFLOWS), 32'd5, `TNX_RESP_OKAY, "clear overflows");
+        wr(creg(c, `TNX_CR_POINTS_DONE), 32'd5, `TNX_RESP_OKAY, "clear points");
+        wr(creg(c, `TNX_CR_WORST_MARGIN), 32'd5, `TNX_RESP_OKAY, "clear margin");
+        rd_expect(creg(c, `TNX_CR_DEFERRALS), 32'd0, `TNX_RESP_OKAY, "deferrals cleared");
+        rd_expect(creg(c, `TNX_CR_OVERFLOWS), 32'd0, `TNX_RESP_OKAY, "overflows cleared");
+        rd_expect(creg(c, `TNX_CR_POINTS_DONE), 32'd0, `TNX_RESP_OKAY, "points cleared");
+        rd_expect(creg(c, `TNX_CR_WORST_MARGIN), 32'h7FFFF, `TNX_RESP_OKAY, "margin cleared");
+    end
+
+    // Done interrupt only for a clean last record with the flag
+    @(negedge clk);
+    rec_valid = 1'b1; rec_ctx = 3'd2; rec_last = 1'b1; rec_irq = 1'b0; rec_err = 1'b0;
+    @(negedge clk);
+    rec_irq = 1'b1; rec_last = 1'b0;
+    @(negedge clk);
+    rec_last = 1'b1;
+    @(negedge clk);
+    rec_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data == 32'h0000_0004 && irq, $sformatf("done interrupt, status %h", data));
+    wr(`TNX_REG_IRQ_STATUS, 32'h0000_0004, `TNX_RESP_OKAY, "clear done");
+    check(!irq, "irq low after clear");
+    rd_expect(creg(2, `TNX_CR_POINTS_DONE), 32'd3, `TNX_RESP_OKAY, "three records done");
+
+    // A record write error halts and discards the context
+    take_enable = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+        d = linear_desc(6, 0, random_fcw(), random_fcw(), 50, 256, 64);
+        submit_linear(6, d);
+    end
+    d = linear_desc(1, 0, 48'd5, 48'd9, 5, 256, 64);
+    submit_linear(1, d);
+    repeat (100) @(negedge clk);
+    rec_valid = 1'b1; rec_ctx = 3'd6; rec_err = 1'b1; rec_last = 1'b0; rec_irq = 1'b1;
+    ring_halted[6] = 1'b1;
+    @(negedge clk);
+    rec_valid = 1'b0; rec_err = 1'b0;
+    repeat (5) @(negedge clk);
+    check(aborts[6] == 1, "record error aborts its context");
+    queue_status(6, q, r);
+    check(q == 0 && !r, "record error discards queue and sweep");
+    rd(creg(6, `TNX_CR_STATUS), data);
+    check(data[15:8] == `TNX_ERR_REC_WRITE && data[4], $sformatf("status after record error %h", data));
+    rd(`TNX_REG_IRQ_STATUS, data);
+    check(data[8+6] && irq, "record error interrupt");
+    rd_expect(creg(6, `TNX_CR_POINTS_DONE), 32'd0, `TNX_RESP_OKAY, "error record not counted");
+    take_enable = 1'b1;
+    drain(100000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset in the middle of traffic
+// ----------------------------------------------------------------------------
+task automatic test_reset();
+    desc_t      d;
+    logic [1:0] resp;
+
+    for (int round = 0; round < 3; round++) begin
+        take_pct = 30;
+        for (int c = 0; c < CN; c++) begin
+            if (c % 2 == 0) begin
+                d = linear_desc(c, 0, random_fcw(), random_fcw(), 200, 256, 64);
+                submit_linear(c, d);
+            end else begin
+                submit_list(c, 30, -1, -1);
+            end
+        end
+        wr(`TNX_REG_RAMP, 32'd9, `TNX_RESP_OKAY, "ramp before reset");
+        wr(`TNX_REG_IRQ_ENABLE, 32'hF_FFFF, `TNX_RESP_OKAY, "irq enable before reset");
+        repeat ($urandom_range(50, 400)) @(negedge clk);
+        do_reset($urandom_range(1, 10));
+
+        // First cycle after reset: a write arrives at once
+        awvalid = 1'b1;
+        awaddr  = `TNX_REG_LATENCY;
+        wvalid  = 1'b1;
+        wdata   = 32'd321;
+        bready  = 1'b1;
+        #0.1;
+        check(awready && wready, "ready in the first cycle after reset");
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        while (!bvalid) @(negedge clk);
+        check(bresp == `TNX_RESP_OKAY, "first write after reset");
+        @(negedge clk);
+        bready = 1'b0;
+        rd_expect(`TNX_REG_LATENCY, 32'd321, `TNX_RESP_OKAY, "latency after reset");
+        rd_expect(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp reset");
+        rd_expect(`TNX_REG_IRQ_ENABLE, 32'd0, `TNX_RESP_OKAY, "irq enable reset");
+        for (int c = 0; c < CN; c++) begin
+            rd_expect(creg(c, `TNX_CR_STATUS), 32'd0, `TNX_RESP_OKAY, "context status after reset");
+        end
+        check(head_valid == '0, "no head points after reset");
+
+        // Work resumes normally
+        for (int c = 0; c < CN; c++) begin
+            if (c % 2 == 1) begin
+                d = linear_desc(c, 0, random_fcw(), random_fcw(), 20, 256, 64);
+                submit_linear(c, d);
+            end else begin
+                submit_list(c, 9, -1, -1);
+            end
+        end
+        take_pct = 100;
+        drain(100000);
+    end
+endtask

@@ -1,0 +1,508 @@
+// ============================================================================
+// tnx_ctx_sweep.v
+// Running sweeps, point generation and head points
+// ============================================================================
+
+`include "tnx_defs.vh"
+
+module tnx_ctx_sweep (
+    input wire clk,
+    input wire rst_n,
+
+    // Sweep load and preparation
+    input wire                     i_load_valid,
+    input wire [   `TNX_CTX_W-1:0] i_load_ctx,
+    // verilator lint_off UNUSEDSIGNAL
+    // Frequency words and list address of the descriptor are used elsewhere.
+    input wire [            255:0] i_load_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                     i_prep_valid,
+    input wire [   `TNX_CTX_W-1:0] i_prep_ctx,
+    input wire [   `TNX_INC_W-1:0] i_prep_inc,
+    input wire [   `TNX_FCW_W-1:0] i_prep_quot,
+    input wire [`TNX_POINTS_W-1:0] i_prep_rem,
+    input wire [`TNX_POINTS_W-1:0] i_prep_last_index,
+    input wire                     i_prep_down,
+
+    // Selection and discard
+    input wire [`TNX_CTX_N-1:0] i_take,
+    input wire                  i_discard_valid,
+    input wire [`TNX_CTX_W-1:0] i_discard_ctx,
+
+    // List buffer heads
+    input  wire [         `TNX_CTX_N*3-1:0] i_list_count,
+    input  wire [`TNX_CTX_N*`TNX_FCW_W-1:0] i_list_entry,
+    input  wire [         `TNX_CTX_N*2-1:0] i_list_code,
+    output wire [           `TNX_CTX_N-1:0] o_list_pop,
+
+    // Calibration banks
+    input wire       i_active_bank,
+    input wire [1:0] i_bank_valid,
+
+    // Head points
+    output wire [              `TNX_CTX_N-1:0] o_head_valid,
+    output wire [    `TNX_CTX_N*`TNX_PT_W-1:0] o_head_point,
+    output wire [`TNX_CTX_N*`TNX_WEIGHT_W-1:0] o_head_weight,
+
+    // Sweep state
+    output wire [    `TNX_CTX_N-1:0] o_running,
+    output wire [               1:0] o_bank_used,
+    output wire [`TNX_LIM_LINES-1:0] o_line_used,
+
+    // Runtime list errors
+    output wire                  o_err_valid,
+    output wire [`TNX_CTX_W-1:0] o_err_ctx,
+    output wire [`TNX_ERR_W-1:0] o_err_code,
+    output wire [`TNX_CTX_N-1:0] o_err_flush
+);
+
+    localparam CN = `TNX_CTX_N;
+    localparam CW = `TNX_CTX_W;
+    localparam FW = `TNX_FCW_W;
+    localparam PW = `TNX_POINTS_W;
+    localparam LN = `TNX_LIM_LINES;
+    localparam HALF_W = 24;
+
+    // List entry codes
+    localparam [1:0] ENTRY_OK = 2'd0;
+    localparam [1:0] ENTRY_HIGH = 2'd1;
+
+    // ------------------------------------------------------------------------
+    // Per-context state
+    // ------------------------------------------------------------------------
+    reg                      running_reg                     [0:CN-1];
+    reg                      head_valid_reg                  [0:CN-1];
+    reg                      gen_pending_reg                 [0:CN-1];
+    reg                      gen_busy_reg                    [0:CN-1];
+    reg                      first_reg                       [0:CN-1];
+
+    reg  [              1:0] kind_reg                        [0:CN-1];
+    reg  [              2:0] std_reg                         [0:CN-1];
+    reg  [              3:0] mask_reg                        [0:CN-1];
+    reg                      list_reg                        [0:CN-1];
+    reg                      irq_reg                         [0:CN-1];
+    reg                      lim_en_reg                      [0:CN-1];
+    reg  [              3:0] line_reg                        [0:CN-1];
+    reg  [`TNX_WEIGHT_W-1:0] weight_reg                      [0:CN-1];
+    reg  [`TNX_PHASE0_W-1:0] phase_reg                       [0:CN-1];
+    reg  [ `TNX_DWELL_W-1:0] dwell_reg                       [0:CN-1];
+    reg  [`TNX_SETTLE_W-1:0] settle_reg                      [0:CN-1];
+
+    reg  [   `TNX_INC_W-1:0] inc_reg                         [0:CN-1];
+    reg  [           FW-1:0] quot_reg                        [0:CN-1];
+    reg  [           PW-1:0] step_rem_reg                    [0:CN-1];
+    reg  [           PW-1:0] last_index_reg                  [0:CN-1];
+    reg                      down_reg                        [0:CN-1];
+
+    reg  [           FW-1:0] fcw_reg                         [0:CN-1];
+    reg  [           PW-1:0] index_reg                       [0:CN-1];
+    reg  [           PW-1:0] acc_reg                         [0:CN-1];
+    reg                      last_reg                        [0:CN-1];
+
+    reg                      bound_reg                       [0:CN-1];
+    reg                      bank_reg                        [0:CN-1];
+    reg                      bank_valid_reg                  [0:CN-1];
+
+
+    // verilator lint_off UNUSEDSIGNAL
+    wire [             31:0] load_word1 = i_load_desc[63:32];
+    // verilator lint_on UNUSEDSIGNAL
+
+    // ------------------------------------------------------------------------
+    // Generator request and grant
+    // ------------------------------------------------------------------------
+    reg  [           CN-1:0] gen_want;
+    reg  [           CW-1:0] gen_rr_reg;
+    reg                      grant_found;
+    reg  [           CW-1:0] grant_ctx;
+    reg  [           CW-1:0] probe;
+
+    always @(*) begin : p_gen_want
+        integer c;
+        for (c = 0; c < CN; c = c + 1) begin
+            gen_want[c] = gen_pending_reg[c] && !gen_busy_reg[c]
+                && (!list_reg[c] || i_list_count[c*3+:3] != 3'd0)
+                && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
+        end
+    end
+
+    always @(*) begin : p_grant
+        integer c;
+        grant_found = 1'b0;
+        grant_ctx   = {CW{1'b0}};
+        for (c = CN - 1; c >= 0; c = c - 1) begin
+            probe = gen_rr_reg + c[CW-1:0];
+            if (gen_want[probe]) begin
+                grant_found = 1'b1;
+                grant_ctx   = probe;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Generator pipeline
+    // ------------------------------------------------------------------------
+    // Stage registers: s0 grant, s1 operands, s2 remainder sum, s3 carry
+    // decision, s4 low half, then write back with the high half.
+    reg               s0_valid_reg;
+    reg [     CW-1:0] s0_ctx_reg;
+
+    reg               s1_valid_reg;
+    reg [     CW-1:0] s1_ctx_reg;
+    reg               s1_first_reg;
+    reg               s1_list_reg;
+    reg               s1_down_reg;
+    reg [        1:0] s1_code_reg;
+    reg [     FW-1:0] s1_fcw_reg;
+    reg [     FW-1:0] s1_quot_reg;
+    reg [     PW-1:0] s1_step_rem_reg;
+    reg [     PW-1:0] s1_acc_reg;
+    reg [     PW-1:0] s1_index_reg;
+    reg [     PW-1:0] s1_last_index_reg;
+
+    reg               s2_valid_reg;
+    reg [     CW-1:0] s2_ctx_reg;
+    reg               s2_first_reg;
+    reg               s2_list_reg;
+    reg               s2_down_reg;
+    reg [        1:0] s2_code_reg;
+    reg [     FW-1:0] s2_fcw_reg;
+    reg [     FW-1:0] s2_quot_reg;
+    reg [       PW:0] s2_acc_sum_reg;
+    reg [     PW-1:0] s2_index_reg;
+    reg [     PW-1:0] s2_last_index_reg;
+
+    reg               s3_valid_reg;
+    reg [     CW-1:0] s3_ctx_reg;
+    reg               s3_list_reg;
+    reg               s3_down_reg;
+    reg [        1:0] s3_code_reg;
+    reg [     FW-1:0] s3_fcw_reg;
+    reg [     FW-1:0] s3_quot_reg;
+    reg               s3_carry_reg;
+    reg [     PW-1:0] s3_acc_reg;
+    reg [     PW-1:0] s3_index_reg;
+    reg               s3_last_reg;
+
+    reg               s4_valid_reg;
+    reg [     CW-1:0] s4_ctx_reg;
+    reg               s4_list_reg;
+    reg               s4_down_reg;
+    reg [        1:0] s4_code_reg;
+    reg [     FW-1:0] s4_fcw_reg;
+    reg [FW-1:HALF_W] s4_quot_reg;
+    reg [   HALF_W:0] s4_low_reg;
+    reg [     PW-1:0] s4_acc_reg;
+    reg [     PW-1:0] s4_index_reg;
+    reg               s4_last_reg;
+
+    function automatic kill;
+        input valid;
+        input [CW-1:0] ctx;
+        begin
+            kill = valid && i_discard_valid && i_discard_ctx == ctx;
+        end
+    endfunction
+
+    // Remainder accumulator and carry into the tuning word
+    wire [PW+1:0] acc_diff = {1'b0, s2_acc_sum_reg} - {2'b00, s2_last_index_reg};
+    wire acc_carry = !s2_first_reg && !acc_diff[PW+1];
+
+    // Signed step in two halves, carry registered between them
+    wire [HALF_W-1:0] step_low = s3_down_reg ? ~s3_quot_reg[HALF_W-1:0] : s3_quot_reg[HALF_W-1:0];
+    wire [HALF_W-1:0] step_high = s4_down_reg ? ~s4_quot_reg[FW-1:HALF_W] : s4_quot_reg[FW-1:HALF_W];
+    wire low_carry_in = s3_down_reg ? !s3_carry_reg : s3_carry_reg;
+    wire [HALF_W:0]   sum_low = {1'b0, s3_fcw_reg[HALF_W-1:0]} + {1'b0, step_low}
+                                + {{HALF_W{1'b0}}, low_carry_in};
+    wire [HALF_W-1:0] sum_high = s4_fcw_reg[FW-1:HALF_W] + step_high
+                                 + {{HALF_W-1{1'b0}}, s4_low_reg[HALF_W]};
+
+    wire [FW-1:0] write_fcw = s4_list_reg ? s4_fcw_reg : {sum_high, s4_low_reg[HALF_W-1:0]};
+    wire write_valid = s4_valid_reg && !kill(s4_valid_reg, s4_ctx_reg);
+    wire write_error = s4_list_reg && s4_code_reg != ENTRY_OK;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_rr_reg   <= {CW{1'b0}};
+            s0_valid_reg <= 1'b0;
+            s1_valid_reg <= 1'b0;
+            s2_valid_reg <= 1'b0;
+            s3_valid_reg <= 1'b0;
+            s4_valid_reg <= 1'b0;
+        end else begin
+            s0_valid_reg <= grant_found;
+            s1_valid_reg <= s0_valid_reg && !kill(s0_valid_reg, s0_ctx_reg);
+            s2_valid_reg <= s1_valid_reg && !kill(s1_valid_reg, s1_ctx_reg);
+            s3_valid_reg <= s2_valid_reg && !kill(s2_valid_reg, s2_ctx_reg);
+            s4_valid_reg <= s3_valid_reg && !kill(s3_valid_reg, s3_ctx_reg);
+            if (grant_found) gen_rr_reg <= grant_ctx + 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        // Grant
+        s0_ctx_reg <= grant_ctx;
+
+        // Operands
+        s1_ctx_reg <= s0_ctx_reg;
+        s1_first_reg <= first_reg[s0_ctx_reg];
+        s1_list_reg <= list_reg[s0_ctx_reg];
+        s1_down_reg <= down_reg[s0_ctx_reg];
+        s1_code_reg <= i_list_code[s0_ctx_reg*2+:2];
+        s1_fcw_reg <= list_reg[s0_ctx_reg] ? i_list_entry[s0_ctx_reg*FW+:FW] : fcw_reg[s0_ctx_reg];
+        s1_quot_reg <= quot_reg[s0_ctx_reg];
+        s1_step_rem_reg <= step_rem_reg[s0_ctx_reg];
+        s1_acc_reg <= acc_reg[s0_ctx_reg];
+        s1_index_reg <= index_reg[s0_ctx_reg];
+        s1_last_index_reg <= last_index_reg[s0_ctx_reg];
+
+        // Remainder sum and index
+        s2_ctx_reg <= s1_ctx_reg;
+        s2_first_reg <= s1_first_reg;
+        s2_list_reg <= s1_list_reg;
+        s2_down_reg <= s1_down_reg;
+        s2_code_reg <= s1_code_reg;
+        s2_fcw_reg <= s1_fcw_reg;
+        s2_quot_reg <= s1_first_reg ? {FW{1'b0}} : s1_quot_reg;
+        s2_acc_sum_reg    <= s1_first_reg ? {(PW + 1) {1'b0}} : {1'b0, s1_acc_reg} + {1'b0, s1_step_rem_reg};
+        s2_index_reg <= s1_first_reg ? {PW{1'b0}} : s1_index_reg + 1'b1;
+        s2_last_index_reg <= s1_last_index_reg;
+
+        // Carry decision and last flag
+        s3_ctx_reg <= s2_ctx_reg;
+        s3_list_reg <= s2_list_reg;
+        s3_down_reg <= s2_down_reg;
+        s3_code_reg <= s2_code_reg;
+        s3_fcw_reg <= s2_fcw_reg;
+        s3_quot_reg <= s2_quot_reg;
+        s3_carry_reg <= acc_carry;
+        s3_acc_reg <= acc_carry ? acc_diff[PW-1:0] : s2_acc_sum_reg[PW-1:0];
+        s3_index_reg <= s2_index_reg;
+        s3_last_reg <= s2_index_reg == s2_last_index_reg;
+
+        // Low half of the tuning word
+        s4_ctx_reg <= s3_ctx_reg;
+        s4_list_reg <= s3_list_reg;
+        s4_down_reg <= s3_down_reg;
+        s4_code_reg <= s3_code_reg;
+        s4_fcw_reg <= s3_fcw_reg;
+        s4_quot_reg <= s3_quot_reg[FW-1:HALF_W];
+        s4_low_reg <= sum_low;
+        s4_acc_reg <= s3_acc_reg;
+        s4_index_reg <= s3_index_reg;
+        s4_last_reg <= s3_last_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Context state update
+    // ------------------------------------------------------------------------
+    wire [CN-1:0] take_hit;
+    wire [CN-1:0] bundle_bank;
+    wire [CN-1:0] bundle_bank_valid;
+
+    genvar g;
+    generate
+        for (g = 0; g < CN; g = g + 1) begin : g_head
+            assign take_hit[g] = i_take[g] && head_valid_reg[g];
+            assign bundle_bank[g] = bound_reg[g] ? bank_reg[g] : i_active_bank;
+            assign bundle_bank_valid[g] = bound_reg[g] ? bank_valid_reg[g] : i_bank_valid[i_active_bank];
+        end
+    endgenerate
+
+    always @(posedge clk) begin : p_context
+        integer c;
+        if (!rst_n) begin
+            for (c = 0; c < CN; c = c + 1) begin
+                running_reg[c]     <= 1'b0;
+                head_valid_reg[c]  <= 1'b0;
+                gen_pending_reg[c] <= 1'b0;
+                gen_busy_reg[c]    <= 1'b0;
+                first_reg[c]       <= 1'b0;
+                bound_reg[c]       <= 1'b0;
+                list_reg[c]        <= 1'b0;
+                lim_en_reg[c]      <= 1'b0;
+            end
+        end else begin
+            for (c = 0; c < CN; c = c + 1) begin
+                if (i_discard_valid && i_discard_ctx == c[CW-1:0]) begin
+                    running_reg[c]     <= 1'b0;
+                    head_valid_reg[c]  <= 1'b0;
+                    gen_pending_reg[c] <= 1'b0;
+                    gen_busy_reg[c]    <= 1'b0;
+                    bound_reg[c]       <= 1'b0;
+                end else begin
+                    // Load from the queue
+                    if (i_load_valid && i_load_ctx == c[CW-1:0]) begin
+                        running_reg[c]     <= 1'b1;
+                        head_valid_reg[c]  <= 1'b0;
+                        gen_pending_reg[c] <= 1'b0;
+                        first_reg[c]       <= 1'b1;
+                        bound_reg[c]       <= 1'b0;
+                        kind_reg[c]        <= i_load_desc[`TNX_D0_KIND];
+                        std_reg[c]         <= i_load_desc[`TNX_D0_STD];
+                        mask_reg[c]        <= i_load_desc[`TNX_D0_MASK];
+                        list_reg[c]        <= i_load_desc[`TNX_D0_LIST];
+                        irq_reg[c]         <= i_load_desc[`TNX_D0_IRQ];
+                        lim_en_reg[c]      <= i_load_desc[`TNX_D0_LIM_EN];
+                        line_reg[c]        <= i_load_desc[`TNX_D0_LINE];
+                        weight_reg[c]      <= i_load_desc[`TNX_D0_WEIGHT];
+                        phase_reg[c]       <= load_word1[`TNX_D1_PHASE];
+                        fcw_reg[c]         <= {i_load_desc[3*32+:16], i_load_desc[2*32+:32]};
+                        dwell_reg[c]       <= i_load_desc[6*32+:`TNX_DWELL_W];
+                        settle_reg[c]      <= i_load_desc[7*32+:`TNX_SETTLE_W];
+                    end
+
+                    // Preparation done, first point wanted
+                    if (i_prep_valid && i_prep_ctx == c[CW-1:0]) begin
+                        inc_reg[c]         <= i_prep_inc;
+                        quot_reg[c]        <= i_prep_quot;
+                        step_rem_reg[c]    <= i_prep_rem;
+                        last_index_reg[c]  <= i_prep_last_index;
+                        down_reg[c]        <= i_prep_down;
+                        gen_pending_reg[c] <= 1'b1;
+                    end
+
+                    // Grant
+                    if (grant_found && grant_ctx == c[CW-1:0]) begin
+                        gen_pending_reg[c] <= 1'b0;
+                        gen_busy_reg[c]    <= 1'b1;
+                    end
+
+                    // Write back
+                    if (write_valid && s4_ctx_reg == c[CW-1:0]) begin
+                        gen_busy_reg[c] <= 1'b0;
+                        first_reg[c]    <= 1'b0;
+                        if (write_error) begin
+                            running_reg[c] <= 1'b0;
+                            bound_reg[c]   <= 1'b0;
+                        end else begin
+                            head_valid_reg[c] <= 1'b1;
+                            fcw_reg[c]        <= write_fcw;
+                            index_reg[c]      <= s4_index_reg;
+                            acc_reg[c]        <= s4_acc_reg;
+                            last_reg[c]       <= s4_last_reg;
+                        end
+                    end
+
+                    // Take
+                    if (take_hit[c]) begin
+                        head_valid_reg[c] <= 1'b0;
+                        if (!bound_reg[c]) begin
+                            bound_reg[c]      <= 1'b1;
+                            bank_reg[c]       <= i_active_bank;
+                            bank_valid_reg[c] <= i_bank_valid[i_active_bank];
+                        end
+                        if (last_reg[c]) begin
+                            running_reg[c] <= 1'b0;
+                            bound_reg[c]   <= 1'b0;
+                        end else begin
+                            gen_pending_reg[c] <= 1'b1;
+                        end
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Bank and line use
+    // ------------------------------------------------------------------------
+    // A point taken in the last two cycles keeps its bank and line marked in
+    // use, to cover the cycles before the scheduler reports it in flight.
+    reg [   1:0] bank_used_reg;
+    reg [   1:0] bank_recent_reg;
+    reg [LN-1:0] line_used_reg;
+    reg [LN-1:0] line_recent_reg;
+    reg [   1:0] bank_used_next;
+    reg [   1:0] bank_take_next;
+    reg [LN-1:0] line_used_next;
+    reg [LN-1:0] line_take_next;
+
+    always @(*) begin : p_use
+        integer c;
+        bank_used_next = 2'b00;
+        bank_take_next = 2'b00;
+        line_used_next = {LN{1'b0}};
+        line_take_next = {LN{1'b0}};
+        for (c = 0; c < CN; c = c + 1) begin
+            if (running_reg[c] && bound_reg[c]) bank_used_next[bank_reg[c]] = 1'b1;
+            if (take_hit[c]) bank_take_next[bundle_bank[c]] = 1'b1;
+            if (running_reg[c] && lim_en_reg[c]) line_used_next[line_reg[c]] = 1'b1;
+            if (take_hit[c] && lim_en_reg[c]) line_take_next[line_reg[c]] = 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bank_used_reg   <= 2'b00;
+            bank_recent_reg <= 2'b00;
+            line_used_reg   <= {LN{1'b0}};
+            line_recent_reg <= {LN{1'b0}};
+        end else begin
+            bank_recent_reg <= bank_take_next;
+            line_recent_reg <= line_take_next;
+            bank_used_reg   <= bank_used_next | bank_take_next | bank_recent_reg;
+            line_used_reg   <= line_used_next | line_take_next | line_recent_reg;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // List errors
+    // ------------------------------------------------------------------------
+    reg                  err_valid_reg;
+    reg [        CW-1:0] err_ctx_reg;
+    reg [`TNX_ERR_W-1:0] err_code_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            err_valid_reg <= 1'b0;
+        end else begin
+            err_valid_reg <= write_valid && write_error;
+        end
+        err_ctx_reg  <= s4_ctx_reg;
+        err_code_reg <= (s4_code_reg == ENTRY_HIGH) ? `TNX_ERR_LIST_ENTRY : `TNX_ERR_LIST_READ;
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    generate
+        for (g = 0; g < CN; g = g + 1) begin : g_out
+            wire [`TNX_PT_W-1:0] point;
+
+            assign point[`TNX_PT_CTX] = g[CW-1:0];
+            assign point[`TNX_PT_SLOT] = {`TNX_SLOT_W{1'b0}};
+            assign point[`TNX_PT_FCW] = fcw_reg[g];
+            assign point[`TNX_PT_PHASE] = phase_reg[g];
+            assign point[`TNX_PT_DWELL] = dwell_reg[g];
+            assign point[`TNX_PT_SETTLE] = settle_reg[g];
+            assign point[`TNX_PT_INC] = inc_reg[g];
+            assign point[`TNX_PT_GUARD] = {`TNX_GUARD_W{1'b0}};
+            assign point[`TNX_PT_KIND] = kind_reg[g];
+            assign point[`TNX_PT_STD] = std_reg[g];
+            assign point[`TNX_PT_MASK] = mask_reg[g];
+            assign point[`TNX_PT_LIM_EN] = lim_en_reg[g];
+            assign point[`TNX_PT_LINE] = line_reg[g];
+            assign point[`TNX_PT_INDEX] = index_reg[g];
+            assign point[`TNX_PT_DEFERRED] = 1'b0;
+            assign point[`TNX_PT_LAST] = last_reg[g];
+            assign point[`TNX_PT_IRQ] = irq_reg[g];
+            assign point[`TNX_PT_BANK] = bundle_bank[g];
+            assign point[`TNX_PT_BANK_VALID] = bundle_bank_valid[g];
+
+            assign o_head_valid[g] = head_valid_reg[g];
+            assign o_head_point[g*`TNX_PT_W+:`TNX_PT_W] = point;
+            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = weight_reg[g];
+            assign o_running[g] = running_reg[g];
+            assign o_list_pop[g] = s0_valid_reg && s0_ctx_reg == g[CW-1:0] && list_reg[g];
+            assign o_err_flush[g] = write_valid && write_error && s4_ctx_reg == g[CW-1:0];
+        end
+    endgenerate
+
+    assign o_bank_used = bank_used_reg;
+    assign o_line_used = line_used_reg;
+    assign o_err_valid = err_valid_reg;
+    assign o_err_ctx   = err_ctx_reg;
+    assign o_err_code  = err_code_reg;
+
+endmodule
