@@ -65,7 +65,15 @@ BANK_VALID   1     the bound bank held a valid table when bound
 head point. ``o_head_valid[c]`` is low in the cycle after a take and rises
 again when the next point is ready, so the scheduler never sees a stale head.
 
-An abort is a one-cycle ``o_abort_valid`` with ``o_abort_ctx``. It reaches
+Until a sweep's first take, the BANK and BANK_VALID fields of its head
+bundle follow the active bank, and the binding uses their value in the take
+cycle, so the scheduler copies the bundle in that cycle. ``i_bank_busy`` and
+``i_line_busy`` must cover a taken point within two cycles of the take,
+because the sweep's own hold on its bank and line ends two cycles after its
+last take.
+
+An abort is a one-cycle ``o_abort_valid`` with ``o_abort_ctx``, never high
+in two consecutive cycles. It reaches
 ``tnx_sched`` and ``tnx_dds`` in the same cycle. ``o_head_valid`` of the
 aborted context is low from the next cycle. The scheduler never issues (and
 never takes) a point of the aborted context in the abort cycle, and drops any
@@ -198,7 +206,10 @@ and the head moves one cycle later. A discarded record gives no
 3.6 Memory Reads
 ----------------
 
-``tnx_dma`` serves three read clients: the frequency list prefetch of
+List responses of one context return in request order, and every accepted
+list request is answered exactly once, also after an abort, so the context
+unit can drop the beats of a discarded sweep by count. ``tnx_dma`` serves
+three read clients: the frequency list prefetch of
 ``tnx_ctx`` (one 16-byte beat per request, answered on ``m_list_rsp_*``
 without backpressure), the calibration load of ``tnx_vec`` and the limit load
 of ``tnx_db``. A load client requests a start address and a beat count, and

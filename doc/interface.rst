@@ -204,9 +204,12 @@ A sweep binds to the active bank when its first point is selected and keeps
 it to its end. For a point of tuning word F, with e the bit length of step
 and m = floor((2^(e+31) - 1) / step), the grid position is
 x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
-A point below f0 uses k = 0 with fraction 0, and a point at or beyond the
-last grid point uses the last point with fraction 0. Both set the clamped flag
-unless the point falls exactly on the last grid point. Each term is
+A point below f0 uses k = 0 with fraction 0 and sets the clamped flag. A
+point whose position reaches the last grid point (k >= points - 1) uses the
+last point with fraction 0, and sets the clamped flag unless its position is
+exactly k = points - 1 with fraction 0. The flag is decided from the computed
+position, so a tuning word less than 1/256 of a step beyond the last grid
+point is not flagged. Each term is
 interpolated as t(k) + (t(k + 1) - t(k)) x fraction. Because m is truncated, a tuning word
 exactly on grid point k can give position k - 1 with fraction 255/256, which
 interpolates to within 1/256 of a step of the grid point.
@@ -314,7 +317,9 @@ take effect in the order in which they are accepted. A write that receives
 SLVERR has no effect at all. A write to an unmapped address or to a read-only
 register receives SLVERR. A read of an unmapped address returns 0 with
 SLVERR, and a read of a write-only register returns 0 with OKAY. Reserved
-bits read 0 and are ignored on write.
+bits read 0 and are ignored on write, and so are address bits [1:0]. A write
+to CAL_CTRL or LIM_CTRL that sets no action bit receives OKAY and has no
+effect.
 
 7.2 Global Registers
 --------------------
@@ -449,8 +454,8 @@ LIM_STATUS[17].
 ----------
 
 A descriptor is eight words written to DESC0 to DESC7 of a context. The write
-to DESC7 submits all eight. The staging words keep their values after a
-submit. The fields are listed in the following table.
+to DESC7 stores its word and submits all eight, also when the submit is then
+rejected. The staging words keep their values after a submit. The fields are listed in the following table.
 
 ====== ======= ================================================================
 Word   Bits    Field

@@ -184,6 +184,9 @@ module tnx_ctx #(
     wire [           CN*32-1:0] points_done;
     wire [           CN*32-1:0] deferrals;
     wire [           CN*32-1:0] overflows;
+
+    // A halted ring has no credit but is not full, so it counts no overflow
+    wire [              CN-1:0] ovf_count = i_ovf_inc & ~i_ring_halted;
     wire [CN*`TNX_MARGIN_W-1:0] worst_margin;
     // verilator lint_off UNUSEDSIGNAL
     // Read only by the bound checker.
@@ -418,7 +421,7 @@ module tnx_ctx #(
         .i_rec_done_ctx  (i_rec_done_ctx),
         .i_rec_done_err  (i_rec_done_err),
         .i_defer_inc     (i_defer_inc),
-        .i_ovf_inc       (i_ovf_inc),
+        .i_ovf_inc       (ovf_count),
         .i_margin_valid  (i_margin_valid),
         .i_margin_ctx    (i_margin_ctx),
         .i_margin_value  (i_margin_value),

@@ -228,6 +228,21 @@ module tnx_ctx_regs #(
             decode = {id, word_addr[10:8], offset[4:2]};
         end
     endfunction
+
+    // Defined bits of each staging word; reserved bits read 0
+    function automatic [31:0] desc_mask;
+        input [2:0] word;
+        begin
+            case (word)
+                3'd0:    desc_mask = 32'h0F0F_7F1F;
+                3'd3:    desc_mask = 32'h0000_FFFF;
+                3'd5:    desc_mask = 32'h0000_FFFF;
+                3'd6:    desc_mask = 32'h001F_FFFF;
+                3'd7:    desc_mask = 32'h001F_FFFF;
+                default: desc_mask = 32'hFFFF_FFFF;
+            endcase
+        end
+    endfunction
     // verilator lint_on UNUSEDSIGNAL
 
     // ------------------------------------------------------------------------
@@ -300,6 +315,7 @@ module tnx_ctx_regs #(
 
     wire [11:0] wr_decoded = decode(i_wr_addr);
     wire [`TNX_ERR_W-1:0] check_code;
+    wire [`TNX_ERR_W-1:0] submit_code;
     wire [2:0] wqueue_count = i_queue_count[wctx_reg*3+:3];
     wire wctx_idle = wqueue_count == 3'd0 && !i_running[wctx_reg] && !i_ctx_inflight[wctx_reg];
     wire [31:0] wring_mask = (32'd1 << ring_size_reg[wctx_reg]) - 32'd1;
@@ -318,6 +334,10 @@ module tnx_ctx_regs #(
         .i_line_valid (line_valid_reg),
         .o_code       (check_code)
     );
+
+    // A halted ring refuses submits until the ring is restarted
+    assign submit_code = (check_code != `TNX_ERR_NONE) ? check_code :
+                         i_ring_halted[wctx_reg] ? `TNX_ERR_REC_WRITE : `TNX_ERR_NONE;
 
 
     always @(posedge clk) begin
@@ -369,7 +389,7 @@ module tnx_ctx_regs #(
                 end
 
                 WS_DECIDE: begin
-                    if (check_code == `TNX_ERR_NONE) begin
+                    if (submit_code == `TNX_ERR_NONE) begin
                         ws_reg <= WS_SUBMIT;
                     end else begin
                         ws_reg    <= WS_IDLE;
@@ -600,8 +620,8 @@ module tnx_ctx_regs #(
             end
 
             // Error codes, an event wins over a clear in the same cycle
-            if (ws_reg == WS_DECIDE && check_code != `TNX_ERR_NONE) begin
-                err_code_reg[wctx_reg] <= check_code;
+            if (ws_reg == WS_DECIDE && submit_code != `TNX_ERR_NONE) begin
+                err_code_reg[wctx_reg] <= submit_code;
             end
             if (i_list_err_valid) err_code_reg[i_list_err_ctx] <= i_list_err_code;
             if (i_rec_done_valid && i_rec_done_err)
@@ -719,7 +739,7 @@ module tnx_ctx_regs #(
             R_LIM_ADDR_HI: rvalue = {{32 - HI_W{1'b0}}, lim_addr_hi_reg};
             R_LIM_STATUS: rvalue = {14'd0, lim_failed_reg, lim_running_reg, line_valid_reg};
             R_LIM_INUSE: rvalue = {{32 - LN{1'b0}}, line_used_reg};
-            C_DESC: rvalue = staging_reg[{rctx_reg, rword_reg}];
+            C_DESC: rvalue = staging_reg[{rctx_reg, rword_reg}] & desc_mask(rword_reg);
             C_RING_BASE_LO: rvalue = {ring_lo_reg[rctx_reg], 6'd0};
             C_RING_BASE_HI: rvalue = {{32 - HI_W{1'b0}}, ring_hi_reg[rctx_reg]};
             C_RING_SIZE: rvalue = {{32 - `TNX_RSIZE_W{1'b0}}, ring_size_reg[rctx_reg]};

@@ -90,3 +90,12 @@ test-$(1): $(TB_OUT)/obj_n$(call tb_ninst,$(1))/Vtnx_tb_top
 endef
 
 $(foreach case,$(TB_CASES),$(eval $(call TB_CASE_RULE,$(case))))
+
+# ----------------------------------------------------------------------------
+# Cases compared against a reference run
+# ----------------------------------------------------------------------------
+test-sig_ident_mix:   test-sig_ident_alone
+test-quad_ident_mix:  test-quad_ident_alone
+test-quad_iso_steady: test-quad_iso_base_steady
+test-quad_iso_ramp:   test-quad_iso_base_ramp
+test-cal_swap_live:   test-cal_swap_alone

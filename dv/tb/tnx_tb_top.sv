@@ -331,6 +331,20 @@ module tnx_tb_top
     end
 
     // ------------------------------------------------------------------------
+    // Sideband rules across all instances
+    // ------------------------------------------------------------------------
+    tnx_sched_sideband_checker u_sideband_checker (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .active_valid (tone_active_valid),
+        .active_word  (tone_active_word),
+        .active_guard (tone_active_guard),
+        .claim_valid  (tone_claim_valid),
+        .claim_word   (tone_claim_word),
+        .claim_guard  (tone_claim_guard)
+    );
+
+    // ------------------------------------------------------------------------
     // Command interpreter
     // ------------------------------------------------------------------------
     `include "tnx_tb_commands.svh"

@@ -1,0 +1,652 @@
+===========================================
+Tayberry-NEXT Signal-Path Verification Plan
+===========================================
+
+1 Reference Model
+=================
+
+The transaction-level reference model replays a case file point by point. It
+applies the register writes of the case with the response that the case
+declares, runs the descriptor checks of the Interface Specification (section
+8.2) on every submit, expands each accepted sweep into its points (section
+8.3) and keeps the calibration banks and limit lines that the case loads. For
+every point it predicts the header, the flags and the five channel values.
+Because the order in which contexts are served and the moment of an abort
+depend on timing, the model does not predict a global record order. It
+predicts, for each context, the list of points between two aborts (a group),
+and the checker decides whether the records of the context are a legal
+outcome.
+
+The channel values are predicted from the plant of the case. The model
+evaluates the noise-free ADC signal of each channel over the capture window
+of section 4.3, using the undithered stimulus of section 4.2 with its ramps,
+the plant FIR taps and the difference between the path delay and LAT, and
+demodulates it in double precision with the Kaiser window. This gives the
+true accumulators, including window leakage of the negative-frequency image.
+The channel pairs of section 5.1, the calibration interpolation of section
+5.3 and the limit interpolation of section 5.4 are then applied exactly as
+written. Only the own pair's stimulus is modelled, so a plant impulse
+response must fit within the settle time minus the ramp. Where another
+instance has a path into a stream that a channel uses, the channel is still
+compared with the truth while the own path is the stronger one, on the
+assumption that the other tone is far outside the guard. A channel whose
+streams carry more of another instance than of its own pair is not compared,
+and the zero flag of a channel without an own path is then left open.
+
+The model and checker are NumPy only. SciPy is not needed, because the truth
+is evaluated directly on the capture samples rather than through freqz.
+
+2 Record Checker
+================
+
+The checker is called by the testbench after every case as
+``python3 dv/model/check_case.py <case.cmd> <output folder>``. It prints its
+figures and the first failures, and its last line is ``PASS`` or
+``FAIL <reason>``. A missing or unparsed log, a read that does not follow the
+case, a missing reference run or a crash is a failure.
+
+2.1 Invariants
+--------------
+
+The following invariants are checked on every case, for every instance and
+context, from reset to reset.
+
+===================== ========================================================
+Invariant             Rule
+===================== ========================================================
+grouping              the records of a context are, group by group, a prefix
+                      of the group's points. A group must complete unless it
+                      was aborted, its ring can fill, a record or list read
+                      can fail, or a reset or disable ends the case
+aborted record        only as the last record of an aborted group, with
+                      magnitude, phase and margin 0, the aborted and no-limit
+                      flags, and no overrange or zero flag
+sequence              0, 1, 2 ... per context after each reset, a gap only
+                      after a record that received an error response
+ring                  record h of a ring configuration at base + 64 x (h mod
+                      size), never more than size - 1 records while the tail
+                      is not written
+header                tuning word, point index, kind and standard exact, last
+                      flag on the last point, header deferred and aborted
+                      flags equal to every channel's
+flags                 uncorrected, clamped, zero and no-limit exactly as
+                      predicted, no deferral in a one-instance case
+margin                limit - magnitude of the record for a corrected channel
+                      of a limited sweep, otherwise 0
+counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
+                      RING_HEAD of every logged read, against the records
+                      completed before the read
+===================== ========================================================
+
+Counter reads are compared with a window, because a record completes a few
+cycles before its OKAY is counted. The lower bound counts records completed
+32 cycles before the read, and the upper bound those completed by the read.
+A counter clear is placed between the reads logged before and after it.
+
+2.2 Value Tolerances
+--------------------
+
+Each channel value is compared with the truth of section 1 in dB and degrees.
+The tolerance is derived per point and channel, so that a weak channel is
+checked no more tightly than its noise allows. The terms are listed in the
+following table.
+
+====================== =======================================================
+Term                   Value
+====================== =======================================================
+random error           6 sigma, where sigma is the accumulator noise from ADC
+                       rounding (1/12 LSB squared), the case noise and the DAC
+                       rounding and dither through the path, propagated
+                       through the channel's numerator and denominator
+implementation budget  0.0105 dB and 0.053 degree (window and LO rounding,
+                       block floating point, CORDIC and log, output rounding)
+folded quantization    without noise (sigma below 0.5 LSB), 0.5 LSB of
+                       amplitude per channel involved, because the rounding
+                       error of a rational tone is periodic and folds onto
+                       the fundamental
+====================== =======================================================
+
+A channel whose stream can clip, or whose overrange flag the ADC trace
+confirms, is not compared with the truth, and neither are the ratio channels
+of a point whose channel 0 overranged. The overrange flag is checked instead,
+and the NumPy comparison of section 2.3 still applies.
+
+2.3 Converter Traces
+--------------------
+
+When a case enables the DAC trace, every record is located in the trace in
+play order by matching the first R + 48 samples of its predicted stimulus
+(tolerance 3 LSB). Every complete point must then match the formula of
+section 4.2 within 2 LSB over all of its samples (dither 1 LSB, rounding 0.5
+LSB and the synthesizer's own error), which also checks the phase reset to
+the start phase at sample 0. The samples after the last ramp-down sample in
+the point's last cycle must be zero.
+
+With T0 known, the abort window of section 9 is checked. The write response
+of an abort lies between the register reads logged before and after it. A
+point that started before the abort and whose last dwell sample leaves the
+DAC more than 16 cycles after the later read must be aborted. A point cut by
+an abort issued after its last dwell sample must not be. A point of the
+aborted group that starts after the later read must not exist.
+
+When a case enables the ADC trace as well, the captured samples of section
+4.3 are demodulated in double precision with NumPy, with the unrounded window
+and LO, and every channel must agree with the record within 0.02 dB and 0.1
+degree. Channels that carry more of another instance than of their own pair
+are left out, because their value is then window leakage of a tone off the
+point's frequency, which the accuracy target does not cover. The overrange flag of each channel must equal the OR of the stream's
+overrange bits over the capture cycles. An overrange bit only in a first or
+last capture cycle that also holds samples outside the window may set the
+flag or not.
+
+2.4 Four-Instance Checks
+------------------------
+
+A case with four instances and the DAC trace is checked across instances as
+well. Every record is located in its own instance's trace as in section 2.3,
+which gives the cycles in which its point was on the DAC (for a cut point,
+up to four zero cycles after its ramp down). Each point carries the tone of
+the Interface Specification (section 6.1): the word F[47:16] and the guard
+from its dwell and its instance's GUARD_MIN and GUARD_BINS at submission. Two
+points of different instances whose tones conflict must never be on the DAC
+in the same cycle. The active tone on the sideband starts earlier than the
+first DAC sample, so this is a weaker form of the rule in section 6.2, which
+holds for the sideband outputs.
+
+A DEFERRALS read is bounded from above as well as from below. It may not
+exceed three for every deferred record of the context that started before
+the read, three more while a point of the context is still waiting, and
+three per abort of the context, because a point is passed over at most three
+times and a withdrawn point leaves no record.
+
+Directives in a case select further checks. They are listed in the following
+table.
+
+=========================================== ===================================================
+Directive                                   Check
+=========================================== ===================================================
+``#@ tie A B CTX K``                        points K - 1 of instances A and B started in one
+                                            cycle with equal lengths, so both claimed point K
+                                            in one cycle, the lower index played point K first
+                                            and the other started only after it ended, with the
+                                            deferred flag
+``#@ passover INST CTX N``                  at most N - 1 + 3 points of the instance between two
+                                            points of the context (N contexts backlogged with
+                                            equal weights), and at most three conflicting points
+                                            of other instances started while a point waited
+                                            from the ramp down of its instance's previous point
+``#@ deferred INST CTX K FLAG``             the deferred flag of point K
+``#@ isolation REF INST CTX CH LIMIT``      magnitude of channel CH against the same records of
+                                            the run REF, at most LIMIT dB apart
+=========================================== ===================================================
+
+The isolation check also reports the shift that the other instances' DAC
+words would cause without the ADC. The plant paths are applied to the DAC
+trace of every instance, unrounded, and the channel is demodulated once with
+the own pair alone and once with all pairs.
+
+3 Top-Level Cases
+=================
+
+The cases are written by ``dv/model/gen_cases.py`` on fixed seeds and run by
+``make test-<case>``. They run on one instance. The cases are listed in the
+following table.
+
+=========================== ==================================================
+Case                        Checks
+=========================== ==================================================
+sig_rl_sweep                raw RL sweeps, ascending (33 points), descending
+                            (33 points) and one point, against the truth
+sig_next_sweep              raw NEXT sweeps over pairs 1 to 3, ascending and
+                            descending, LAT 72
+sig_ovr_settle_dwell        forced overrange during settle, during the dwell
+                            and after the capture, and a stream that clips,
+                            with both traces
+sig_abort_dwell             an abort in the dwell of point 1 while points 2
+                            to 5 and a second descriptor are queued, a new
+                            descriptor after the abort, and a second abort
+                            while context 1 runs
+sig_dr4_aborts              13 aborts at offsets of 13 cycles over the
+                            168-cycle period of two interleaved contexts, S
+                            64, D 256, R 16, LAT 600, so an older point of the
+                            context is always pending capture
+sig_dr1_aborts              eight backlogged contexts of the shortest points
+                            at LAT 1023, AWREADY low for 5,000 cycles, eight
+                            aborts in a row, then every context again
+sig_odd_lengths             D 4097, 1001 and 4099, S 67, 130 and 1025, LAT 66,
+                            with both traces
+sig_demod_70dbfs            channel 0 at -1 dBFS, channels 1 to 4 at -70,
+                            -60, -40 and -20 dBFS, D 4096, both traces
+sig_demod_70dbfs_incident   channel 0 at -70 dBFS, D 4096, both traces
+sig_ident_alone             context 3 alone, noise off, reference run
+sig_ident_mix               the same context 3 with seven others under random
+                            weights, two aborts, a ring of 16 that fills, W
+                            and B backpressure
+sig_random_mix1             three rounds of random descriptors of every kind
+                            and standard, lists with a bad entry, P = 1,
+                            descending sweeps, a limit line, a rejected
+                            submit, backpressure on all five channels and
+                            aborts
+sig_random_mix2             the same with a loaded and swapped calibration
+                            bank, so corrected channels carry margins
+=========================== ==================================================
+
+The bit-identity comparison needs two runs. The line
+``#@ identical sig_ident_alone 0 3`` in sig_ident_mix tells the checker to
+compare the records of instance 0, context 3 byte for byte with
+``records.log`` of the sibling output folder ``sig_ident_alone``, so
+test-sig_ident_alone must run first. A missing reference run fails the case.
+
+4 Four-Instance Cases
+=====================
+
+The cases are written by ``dv/model/gen_quad_cases.py`` on fixed seeds and
+run on the four-instance build. Each enables the DAC trace, so the checks of
+section 2.4 apply to all of them. They are listed in the following table.
+
+======================== ========================================================
+Case                     Checks
+======================== ========================================================
+quad_same_word           instance 2 holds 400 MHz with a 40 MHz guard while
+                         instances 0 and 1 wait at 380 and 420 MHz, so both start
+                         in one cycle when it ends. Both then claim 100 MHz in the
+                         same cycle (``tie``). Both traces on
+quad_guards              GUARD_BINS 8, 1, 4 and 16 and GUARD_MIN 2 MHz on
+                         instance 2. Instance 1 claims a tone 3 bins from
+                         instance 0's dwells, then all four sweep 300 to 310 MHz
+                         with dwells of 256 to 16,384. Every point completes
+quad_dr8_served          four contexts of weight 1, context 0 just served and its
+                         next point on a 262,144-sample neighbour point
+                         (``passover`` with N = 4, ``deferred``)
+quad_dr8_continuous      one context 2 bins from a neighbour that plays 40 points
+                         back to back (``passover`` on both instances)
+quad_abort_race          an urgent claim held behind a 2,097,152-sample point is
+                         aborted 24 times while a queued context of its instance
+                         conflicts with a neighbour that claims every 84 cycles.
+                         The abort offsets cover the neighbour's period in steps
+                         of about 7 cycles. No deadlock, every point completes
+quad_iso_base_steady     reference for quad_iso_steady with the neighbour disabled
+quad_iso_steady          a -60 dB NEXT result of instance 0 (D 65,536) with a
+                         steady -1.5 dBFS neighbour tone 8 bins away on the same
+                         stream (``isolation``, 0.05 dB)
+quad_iso_base_ramp       reference for quad_iso_ramp with the neighbour disabled
+quad_iso_ramp            the same result with R 1024 and a neighbour exactly at
+                         the guard minimum of section 5, ramping on and off about
+                         ten times per capture (``isolation``, 0.05 dB)
+quad_ident_alone         context 3 of instance 0 with instances 1 to 3 idle, noise
+                         off
+quad_ident_mix           the same with instances 1 to 3 running eight contexts
+                         each between 720 and 800 MHz under random weights
+                         (``identical`` against quad_ident_alone)
+======================== ========================================================
+
+The two-run cases need their reference run first: test-quad_iso_base_steady
+before test-quad_iso_steady, test-quad_iso_base_ramp before test-quad_iso_ramp
+and test-quad_ident_alone before test-quad_ident_mix. A missing reference run
+fails the case.
+
+The other instances in quad_ident_mix have paths only into their own incident
+streams, which instance 0 does not capture. The case therefore checks that
+scheduling, the sideband and the shared memory leave the records untouched.
+Physical coupling of a neighbour tone is the subject of the isolation cases.
+
+5 Isolation and Guard Minimum
+=============================
+
+5.1 Guard Table
+---------------
+
+``dv/model/guard_table.py`` computes the smallest guard minimum for each ramp
+length at D = 4096. A neighbour tone at offset nu (cycles per sample) that
+ramps on at sample n0 of the capture adds
+
+  Y(n0, nu) = sum over k of w(k) g(k - n0) exp(j 2 pi nu k)
+
+to the accumulator, where w is the window of the Interface Specification
+(section 4.3) and g is the raised-cosine ramp of section 4.2 followed by the
+steady tone. A ramp down is 1 - g, which adds the same steady part. The
+largest abs(Y) over every n0 from -R + 1 to D - 1, for both edges, is
+divided by the sum of w, the accumulator of a full-scale tone at the point's
+own frequency. A full-scale neighbour must stay below 10^(-60/20) x (1 -
+10^(-0.05/20)), or -104.8 dB, so that a -60 dB result moves by at most
+0.05 dB in the worse direction. The guard minimum is the smallest offset
+above which every offset up to fs/2 meets this limit. The offsets are
+scanned in quarter bins and refined in sixteenths of a bin around the last
+failure, so the guard is rounded up by at most 1/16 bin (27 kHz). The image
+of the neighbour at -(2f + nu) is neglected, which holds for points more
+than a few bins from 0 and fs/2. The second group of columns assumes that
+the neighbour's ramp up and ramp down can both fall into one capture with
+the worst phases, which halves the limit.
+
+The results are listed in the following table. Bins are window bins at
+D = 4096 (439.45 kHz).
+
+====== ============ ======== ======= ============ ======== =======
+R      GUARD_MIN    MHz      bins    two edges    MHz      bins
+====== ============ ======== ======= ============ ======== =======
+16     0x42D10000   469.803  1069.1  0x53660000   586.395  1334.4
+32     0x29760000   291.522  663.4   0x31EA0000   350.958  798.6
+64     0x18F20000   175.397  399.1   0x20BE0000   230.219  523.9
+128    0x105E0000   115.082  261.9   0x14660000   143.427  326.4
+256    0x0A320000   71.686   163.1   0x0D280000   92.505   210.5
+512    0x068E0000   46.088   104.9   0x08150000   56.827   129.3
+1024   0x03C40000   26.477   60.3    0x04C30000   33.481   76.2
+====== ============ ======== ======= ============ ======== =======
+
+GUARD_MIN is in units of FCW[47:16], that is fs / 2^32 (0.419 Hz). The run
+takes about four minutes (``python3 dv/model/guard_table.py``).
+
+5.2 Isolation Measurement
+-------------------------
+
+Each isolation case runs twice, with the neighbour enabled and with the same
+commands but the neighbour's enable left low, so that instance 0 plays the
+same points in the same cycles and sees the same noise samples. The shift is
+the difference of the -60 dB channel's magnitude between the two runs, point
+by point. Noise of 0.5 LSB is on in both runs so that ADC rounding of the
+weak channel is not periodic.
+
+The dwell of the measured points is 65,536. A -60 dB path at this level is
+about 2 LSB at the ADC, and a full-scale neighbour on the same stream changes
+how those samples round. NumPy trials of that rounding alone, with the
+neighbour's contribution removed, give a shift of up to 0.35 dB at D = 4096
+without noise and 0.07 dB with 0.5 LSB of noise, against 0.03 dB at
+D = 65,536. At D = 4096 the record shift therefore cannot resolve 0.05 dB
+with a 12-bit converter, whatever the engine does. The ramping case keeps the
+neighbour at the guard minimum computed for D = 4096, which is wider than the
+D = 65,536 capture needs, and about twenty edges fall into each capture.
+
+The measured shifts are listed in the following table. They were taken by
+the record checker from runs of the cases that the make targets named run.
+
+==================== =============== ============= ====================
+Make target          Record shift    Mean shift    Without the ADC
+==================== =============== ============= ====================
+test-quad_iso_steady -0.0273 dB      -0.0137 dB    -0.0113 dB
+test-quad_iso_ramp   -0.0186 dB      -0.0059 dB    +0.0165 dB
+==================== =============== ============= ====================
+
+6 Checker Self-Test
+===================
+
+The model and checker are exercised without the RTL by
+``python3 dv/model/selftest.py``. It plays every case with a point-level
+stand-in for the design (``tnx_synth.py``), which follows the timing rules of
+the specification, writes the same logs as the testbench and rounds the
+window and LO to 18 bits. Every clean run must pass. It then plants 23 faults
+in copies of those logs, for example a lost record, a repeated sequence
+number, a record one slot off, a magnitude 0.05 dB high, a phase 1 degree
+off, a tuning word one LSB off, a margin one unit off, an abort that never
+cuts or cuts too late, a DAC start phase 16/65536 turn off, a 0.03 dB error
+against the demodulation and a record differing from the run alone, and
+every one must be reported. Two four-instance cases without conflicting
+tones (quad_ident_alone and quad_iso_base_steady) are played clean. The
+stand-in has no sideband, so quad_dr8_continuous played by it puts two
+conflicting tones on the DAC at once, which must be reported. The isolation
+check is exercised with a -60 dB channel moved by 0.06 dB and the deferral
+ceiling with a DEFERRALS read of 5 where no point was deferred.
+
+7 Limits
+========
+
+The checker does not predict which point an abort cuts when no DAC trace is
+enabled, so the random cases check only the prefix and single-aborted-record
+rules. Other instances' stimuli are not part of the truth, so the value
+checks of a four-instance case assume that their tones are far outside the
+guard (section 1). The bench does not log the sideband, so the tone check of
+section 2.4 sees the DAC words only and cannot tell in which cycle a claim
+rose. Whether the abort in quad_abort_race met a neighbour's claim in the same
+cycle is therefore not observed, only that nothing deadlocked and that no two
+conflicting tones played together. The ``passover`` bound counts points
+between services and holds only for equal weights with every context
+backlogged. The guard table covers one neighbour. Three neighbours ramping in
+one capture can add their splatter. A calibration swap while a sweep is queued may bind the sweep to
+either bank, and the checker accepts the bank that fits.
+
+8 Calibration, Limit and Abort-Burst Cases
+==========================================
+
+These cases are written by ``dv/model/gen_cal_cases.py`` on fixed seeds and
+run on one instance by ``make test-<case>``. Calibration tables, limit lines
+and frequency lists are preloaded with ``mem`` and ``mem64`` lines. The model
+keeps the plant as it stands at each submit, so a case may change its
+``fir`` paths between sweeps, as the calibration standards need. Because the
+model loads a limit line at once, it accepts a refused submit that names the
+line loaded last, which the design may still be loading.
+
+8.1 Cases
+---------
+
+The cases are listed in the following table.
+
+=================== ==========================================================
+Case                Checks
+=================== ==========================================================
+cal_flow_rl         open, short and load (standards 1 to 3) measured on a
+                    modelled bridge at 33 grid points from 10 to 790 MHz, the
+                    error terms loaded into bank 1 and swapped in, then a
+                    termination swept on the grid, half way between grid
+                    points and at 16 random frequencies (``calflow rl``)
+cal_flow_next       the through standard measured on pairs 1 to 3, the
+                    through terms loaded, then NEXT sweeps of couplings near
+                    -30, -40 and -50 dB on the same frequencies
+                    (``calflow next``)
+cal_grid_1024       1,024 grid points from 1 to 800 MHz whose neighbouring
+                    terms differ by tens of percent, RL and NEXT between grid
+                    points, on them, 41 steps across two intervals and below
+                    f0, then a 1,024-point grid from 1 to 700 MHz in bank 0
+                    with tuning words beyond its last point
+cal_clamp_edge      tuning words from 0 to step/16 above the last grid point
+cal_limits          lines 0, 3, 9 and 15 with steps of either sign, margins
+                    that saturate both ways and junk above bit 19, tuning
+                    words below 2^32, on breakpoints and between them,
+                    WORST_MARGIN read, cleared and read again, LIM_INUSE
+cal_swap_alone      context 5 alone on bank 1, reference run
+cal_swap_live       context 5 as in cal_swap_alone while context 2 runs three
+                    sweeps, bank 0 loaded and swapped in while context 5
+                    holds bank 1, a refused load of bank 1, bank 1 reloaded
+                    after context 5 has ended (``identical``, ``bound``)
+cal_dr5_release     bank release after a last point, an abort with points in
+                    flight, an abort with none in flight (engine disabled), a
+                    list entry error, a record write error and a list read
+                    error, each shown by a refused load before and an
+                    accepted load after. Swap, second load and load with swap
+                    while a load runs, bad grids, a submit naming a loading
+                    line (code 11), loads of lines in use (``bound``)
+cal_halt_overflows  OVERFLOWS of a context halted by a record write error
+                    while its ring has room
+cal_load_errors     read errors on the last and on the first beat of
+                    calibration loads and in the second burst of a limit
+                    load, with IRQ_STATUS, CAL_STATUS, LIM_STATUS and ``irq``,
+                    sweeps on the invalid bank (uncorrected), a submit naming
+                    the invalid line (code 11), clean reloads (``bound``)
+sig_abort_burst     R 16, LAT 0, seven contexts of S 64 and D 256, three
+                    bursts of six aborts aimed at the playing context, each
+                    abort bracketed by reads, with the DAC trace (``burst``)
+=================== ==========================================================
+
+test-cal_swap_alone must run before test-cal_swap_live.
+
+8.2 Calibration Flow
+--------------------
+
+The bridge of cal_flow_rl has four FIR parts: the incident path and the
+directivity E_D, source match E_S and tracking E_T. For a termination of
+reflection G the reflected stream carries the incident path convolved with
+E_D + E_T G (1 + E_S G + ... + (E_S G)^10), so the plant remains a FIR. The
+remainder of the series is below 10^-9 for the standards and the
+termination. The through paths of cal_flow_next are the incident path
+convolved with the through response T_p, and the NEXT paths add the
+coupling C_p.
+
+A case file is fixed before the run, so the table cannot be computed from
+the records of that run. It is solved instead from the model's prediction of
+the standard records, rounded to 1/1024 dB and 1/65536 turn as a record is,
+with the one-port solution for an ideal open (+1), short (-1) and load (0):
+
+  E_D = M_L, E_S = (A + B) / (A - B), E_T = -2 A B / (A - B),
+  with A = M_O - M_L and B = M_S - M_L.
+
+Each term is stored with the exponent that puts its larger mantissa between
+2^14 and 2^15 - 1. The through terms are the rounded predictions of the
+through records, and the return-loss terms of that table are 0, 0 and 1.
+
+The ``calflow`` directive makes two checks. In the closure check, the terms
+solved from the standard records of the run must agree with the loaded
+table, which shows that firmware would have loaded the same table. In the
+truth check, every corrected channel of the termination or NEXT sweep is
+compared with the response of the termination or coupling FIR at the
+point's tuning word. Points with the clamped flag are left out of the truth
+check.
+
+The tolerances are first-order bounds with 10 % added for second-order
+terms. They are listed in the following table.
+
+====================== =======================================================
+Term                   Bound
+====================== =======================================================
+record rounding rho    1.04e-4 relative, half a step of magnitude and of phase
+image leakage          1e-5 relative, below the window leakage of -110 dB six
+                       bins from 0 and fs/2
+stored term q          2^exp / sqrt(2), half an LSB on both mantissas
+table term at k        sum over standards i of abs(dE/dM_i) (abs(M_i)
+                       (rho + 1e-5) + series remainder) + q
+interpolated term      worse table term of the two neighbours + dw^2 / 8 x
+                       sum abs(e_n) n^2 + dw / 256 x sum abs(e_n) n, where dw
+                       is the grid step in radians per sample and e_n are the
+                       taps of the term
+truth                  value tolerance of section 2.2 + 1.1 x (sum over terms
+                       of abs(dG/dE) x interpolated term + abs(dG/dM) x
+                       (abs(M) 1e-5 + remainder)) / abs(G), in dB and degrees
+closure                1.1 x (sum over standards i of abs(dE/dM_i) abs(M_i)
+                       (r_i + rho + 1e-5) + q), with r_i the record's own
+                       value tolerance of section 2.2
+====================== =======================================================
+
+The model's own prediction must lie within the calibration share of the
+truth tolerance, so an error in this derivation fails the case as well.
+
+8.3 Directives
+--------------
+
+The directives of these cases are listed in the following table.
+
+=============================== ==============================================
+Directive                       Check
+=============================== ==============================================
+``#@ bridge PART TAP ...``      bridge part (incident, directivity, match or
+                                tracking) as taps from sample 0
+``#@ termination NAME TAP ...`` reflection of a termination
+``#@ through PAIR TAP ...``     through response of a pair
+``#@ coupling PAIR TAP ...``    NEXT coupling of a pair
+``#@ calflow rl INST CTX NAME`` closure and truth checks of section 8.2 for
+                                the standard records of the instance and the
+                                termination records of CTX
+``#@ calflow next INST CTX``    the same for the through records and the NEXT
+                                records of CTX
+``#@ bound INST CTX ...``       every record of the contexts fits the bank
+                                that was active when its sweep was submitted
+``#@ burst INST``               for each run of aborts separated only by
+                                waits and reads, the spacing of the reads
+                                after them and which aborts cut a point
+=============================== ==============================================
+
+The ``bound`` directive is stricter than the record check of section 2.2,
+which accepts any bank made active after the submit. It holds in these cases
+because every swap follows a record of the sweeps that must keep their bank.
+
+8.4 Abort Burst
+---------------
+
+A write of the host model takes about seven cycles with its random skews and
+a read about five. Every abort in sig_abort_burst is followed by a read,
+which brackets its write response for the abort-window check of section 2.3,
+and by a wait of four cycles. The first abort of a burst is aimed at the
+middle of a point of context 0, after zero, one and two rounds of seven
+points of 88 cycles from the enable. Every head point is ready before the
+enable, so the contexts start in index order.
+
+A point starts no earlier than 64 cycles after the previous start (Interface
+Specification, section 4.1). An abort can therefore cut a new point at most
+every 64 cycles, and the aborts in between withdraw points that had been
+selected but had not started. The ``burst`` directive reports the outcome
+and requires none.
+
+8.5 Results
+-----------
+
+The figures of the cases are listed in the following table. They were taken
+from the record checker by the make targets named.
+
+========================== ====== ===========================================
+Make target                Result Figures
+========================== ====== ===========================================
+test-cal_flow_rl           PASS   99 terms within 0.17 of the closure bound,
+                                  81 corrected channels within 0.0048 dB and
+                                  0.029 degree of the true reflection
+                                  (calibration share up to 0.0102 dB)
+test-cal_flow_next         PASS   99 through terms within 0.05 of the bound,
+                                  243 channels within 0.35 dB and 2.8 degrees
+                                  of the true coupling, at most 0.43 of the
+                                  tolerance
+test-cal_grid_1024         PASS   625 channel values, at most 0.44 of the
+                                  magnitude and 0.48 of the phase tolerance
+test-cal_clamp_edge        FAIL   no clamped flag on two tuning words above
+                                  the last grid point
+test-cal_limits            PASS   905 channel values, every margin and
+                                  WORST_MARGIN read exact
+test-cal_swap_alone        PASS   30 records
+test-cal_swap_live         PASS   30 records of context 5 identical to
+                                  cal_swap_alone, 48 records on their bank
+test-cal_dr5_release       PASS   26 records on their bank, every refusal and
+                                  release as specified
+test-cal_halt_overflows    FAIL   OVERFLOWS 1 after the halt, 0 expected
+test-cal_load_errors       PASS   30 records on their bank
+test-sig_abort_burst       PASS   aborts 16.6 to 17.2 cycles apart, two of
+                                  six cut a point in each burst, no gap, no
+                                  lost record
+========================== ====== ===========================================
+
+8.6 Planted Faults
+------------------
+
+``python3 dv/model/cal_faults.py <runs> <scratch>`` copies the output
+folders of these cases from ``<runs>`` (``build/tb`` after the make targets),
+plants one fault in each copy and runs the record checker, which must fail
+every one. Value faults scale the corrected channels of every record by the
+ratio of a faulty prediction to the correct one, and limit faults recompute
+the margins, so the faults stay self-consistent within a record. The faults
+are listed in the following table. The script is not part of ``make test``.
+
+=============== ===================== ========================================
+Fault           Case                  Change
+=============== ===================== ========================================
+grid_k0         cal_grid_1024         grid position stuck at point 0
+fraction4       cal_grid_1024         interpolation fraction of 4 bits
+fraction7       cal_grid_1024         interpolation fraction of 7 bits
+reciprocal20    cal_grid_1024         step reciprocal mantissa of 20 bits
+clamp_flag      cal_grid_1024         clamped flags missing on one record
+match_tracking  cal_flow_rl           E_S and E_T exchanged
+no_match        cal_flow_rl           E_S left out of the correction
+rl_truth        cal_flow_rl           one corrected record 0.03 dB high
+through_pair    cal_flow_next         through term of the neighbouring pair
+limit_trunc     cal_limits            limit interpolation rounded toward zero
+limit_segment   cal_limits            limit segment one breakpoint late
+worst_margin    cal_limits            WORST_MARGIN read one unit high
+swap_bank       cal_swap_live         one record of context 5 one code off
+uncorrected     cal_load_errors       uncorrected flags missing
+burst_drop      sig_abort_burst       a record of context 6 lost
+=============== ===================== ========================================
+
+8.7 Limits
+----------
+
+The standards are ideal, without offset delay or fringing, and the bridge
+parts are short FIRs, so the error terms are smooth between grid points. The
+table of the flow cases comes from the model's prediction of the standard
+records, and the closure check ties it to the records of the run. The cycle
+in which a bank or line is released is not measured, because the cases wait
+50 to 2,500 cycles after a sweep ends before the load that must be accepted.
+The burst case aims with fixed waits from the enable, so the contexts it
+cuts depend on the start latency of the design, which the specification does
+not bound.

@@ -1,0 +1,887 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_case.py
+# Compares a simulation's records with the reference model
+# =============================================================================
+
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cal_checks  # noqa: E402
+import quad_checks  # noqa: E402
+import tnx_model as tm  # noqa: E402
+
+DAC_TOLERANCE     = 2.0
+LOCATE_TOLERANCE  = 3.0
+DEMOD_MAG_DB      = 0.02
+DEMOD_PHASE_DEG   = 0.1
+ABORT_GUARD       = 16
+READ_SLACK        = 32
+SEARCH_CHUNK      = 1024
+MIN_START_GAP     = 64
+MAX_LISTED        = 40
+
+
+# =============================================================================
+# Log parsing
+# =============================================================================
+@dataclass
+class Record:
+    inst: int
+    cycle: int
+    addr: int
+    beats: int
+    okay: bool
+    data: list
+    line: int
+    value: int = 0
+    seq: int = 0
+    fcw: int = 0
+    index: int = 0
+    ctx: int = 0
+    kind: int = 0
+    standard: int = 0
+    flags: int = 0
+    channels: list = field(default_factory=list)
+    tail: int = 0
+    point: object = None
+    t0: object = None
+
+    @property
+    def aborted(self):
+        return bool(self.flags & tm.PF_ABORTED)
+
+    def decode(self):
+        value = 0
+        for b, beat in enumerate(self.data):
+            value |= int(beat, 16) << (128 * b)
+        self.value = value
+        self.seq = value & 0xFFFFFFFF
+        self.fcw = (value >> 32) & (tm.FCW_MOD - 1)
+        self.index = (value >> 80) & 0xFFFF
+        self.ctx = (value >> 96) & 7
+        self.kind = (value >> 104) & 3
+        self.standard = (value >> 108) & 7
+        self.flags = (value >> 112) & 0xFFFF
+        self.channels = []
+        for ch in range(tm.CHANNELS):
+            entry = (value >> (128 + 64 * ch)) & ((1 << 64) - 1)
+            self.channels.append((tm.signed(entry, 20), (entry >> 20) & 0xFFFF,
+                                  tm.signed(entry >> 36, 20), (entry >> 56) & 0xFF))
+        self.tail = value >> 448
+
+
+class CheckFailure(Exception):
+    pass
+
+
+def parse_response(token):
+    token = token.lower()
+    if token in ("okay", "ok", "0", "00"):
+        return True
+    if token in ("slverr", "decerr", "exokay", "2", "3", "1", "10", "11", "01"):
+        return False
+    raise CheckFailure(f"unparsed response '{token}'")
+
+
+def parse_records(path):
+    records, resets = [], []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if words[0] == "X":
+                resets.append((int(words[1], 0), number))
+                continue
+            if words[0] != "W" or len(words) < 7:
+                raise CheckFailure(f"records.log line {number} unparsed")
+            beats = int(words[4], 0)
+            data = words[6:]
+            if len(data) != beats or any(len(d) != 32 for d in data):
+                raise CheckFailure(f"records.log line {number}: beat count or width wrong")
+            record = Record(int(words[1], 0), int(words[2], 0), int(words[3], 16), beats,
+                            parse_response(words[5]), data, number)
+            if beats == 4:
+                record.decode()
+            records.append((len(resets), record))
+    return records, resets
+
+
+def parse_regs(path):
+    reads = []
+    if not os.path.exists(path):
+        return reads
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if words[0] != "R" or len(words) < 6:
+                raise CheckFailure(f"regs.log line {number} unparsed")
+            reads.append((int(words[1], 0), int(words[2], 0), int(words[3], 16),
+                          int(words[4], 16), parse_response(words[5])))
+    return reads
+
+
+class DenseTrace:
+    """Samples of a trace on an absolute cycle grid with a presence mask."""
+
+    def __init__(self, first, last, width):
+        self.first = first
+        self.cycles = last - first + 1
+        self.present = np.zeros(self.cycles, dtype=bool)
+        self.width = width
+
+    def covers(self, first_cycle, last_cycle):
+        if first_cycle < self.first or last_cycle >= self.first + self.cycles:
+            return False
+        return bool(np.all(self.present[first_cycle - self.first:last_cycle - self.first + 1]))
+
+
+def parse_dac(path):
+    rows = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if len(words) != 6:
+                raise CheckFailure(f"dac.log line {number} unparsed")
+            values = [int(w, 0) for w in words]
+            rows.setdefault(values[1], []).append((values[0], values[2:]))
+    traces = {}
+    for inst, lines in rows.items():
+        cycles = np.array([c for c, _ in lines])
+        trace = DenseTrace(int(cycles.min()), int(cycles.max()), 4)
+        trace.samples = np.zeros(4 * trace.cycles)
+        for cycle, samples in lines:
+            offset = cycle - trace.first
+            trace.present[offset] = True
+            trace.samples[4 * offset:4 * offset + 4] = samples
+        traces[inst] = trace
+    return traces
+
+
+def parse_adc(path):
+    lines = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if len(words) != 34:
+                raise CheckFailure(f"adc.log line {number} unparsed")
+            lines.append((int(words[0], 0), [int(w, 0) for w in words[1:33]], int(words[33], 16)))
+    if not lines:
+        raise CheckFailure("adc.log is empty")
+    cycles = [c for c, _, _ in lines]
+    trace = DenseTrace(min(cycles), max(cycles), 32)
+    trace.samples = np.zeros((8, 4 * trace.cycles))
+    trace.ovr = np.zeros((8, trace.cycles), dtype=bool)
+    for cycle, samples, ovr in lines:
+        offset = cycle - trace.first
+        trace.present[offset] = True
+        block = np.array(samples, dtype=float).reshape(8, 4)
+        trace.samples[:, 4 * offset:4 * offset + 4] = block
+        for s in range(8):
+            trace.ovr[s, offset] = bool((ovr >> s) & 1)
+    return trace
+
+
+# =============================================================================
+# Checker
+# =============================================================================
+class Checker:
+    def __init__(self, case_path, out_dir):
+        self.case_path = case_path
+        self.out_dir = out_dir
+        self.failures = []
+        self.notes = []
+        self.figures = {"mag_err_db": 0.0, "phase_err_deg": 0.0, "mag_ratio": 0.0,
+                        "phase_ratio": 0.0, "demod_mag_db": 0.0, "demod_phase_deg": 0.0,
+                        "dac_err_lsb": 0.0, "records": 0, "values_checked": 0,
+                        "demod_checked": 0, "aborted": 0}
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    # -------------------------------------------------------------------------
+    # Top level
+    # -------------------------------------------------------------------------
+    def run(self):
+        self.model = tm.CaseModel(self.case_path)
+        for text in self.model.errors:
+            self.fail(f"case: {text}")
+        records_path = os.path.join(self.out_dir, "records.log")
+        if not os.path.exists(records_path):
+            raise CheckFailure(f"missing {records_path}")
+        self.records, self.resets = parse_records(records_path)
+        self.reads = parse_regs(os.path.join(self.out_dir, "regs.log"))
+        dac_path = os.path.join(self.out_dir, "dac.log")
+        adc_path = os.path.join(self.out_dir, "adc.log")
+        self.dac = parse_dac(dac_path) if os.path.exists(dac_path) else {}
+        self.adc = parse_adc(adc_path) if os.path.exists(adc_path) else None
+        if self.model.traces["dac"] and not self.dac:
+            self.fail("case enables the dac trace but dac.log is missing or empty")
+        if self.model.traces["adc"] and self.adc is None:
+            self.fail("case enables the adc trace but adc.log is missing")
+
+        self.map_timeline()
+        self.forced_streams = {tm.parse_number(c.args[0]) for c in self.model.ovr_commands}
+        for record_epoch, record in self.records:
+            if record.beats != 4:
+                self.fail(f"records.log line {record.line}: burst of {record.beats} beats")
+        self.figures["records"] = len(self.records)
+
+        for epoch in self.model.epochs:
+            epoch_records = [r for e, r in self.records if self.record_epoch(e) == epoch.index]
+            for state in epoch.instances:
+                inst_records = [r for r in epoch_records if r.inst == state.inst and r.beats == 4]
+                for ctx in range(tm.CONTEXTS):
+                    self.check_context(epoch, state, ctx, [r for r in inst_records if r.ctx == ctx])
+                self.check_traces(epoch, state, inst_records)
+                predictor = tm.PointPredictor(self.model.plant, state.inst)
+                for record in inst_records:
+                    if record.point is not None:
+                        label = f"epoch {epoch.index} inst {state.inst} ctx {record.ctx}"
+                        self.check_record(label, state, predictor, record)
+        for e, r in self.records:
+            if r.inst >= self.model.instances:
+                self.fail(f"records.log line {r.line}: instance {r.inst} not present")
+        if self.model.instances > 1 and self.dac:
+            for epoch in self.model.epochs:
+                quad_checks.check_tone_overlap(self, epoch)
+        self.check_counters()
+        for number, words in self.model.directives:
+            self.directive(number, words)
+
+    # -------------------------------------------------------------------------
+    # Command timeline from reads and resets
+    # -------------------------------------------------------------------------
+    def map_timeline(self):
+        commands = self.model.commands
+        reset_commands = [c for c in commands if c.op in ("reset", "resetwr", "resetrd")]
+        if len(self.resets) == len(reset_commands) + 1:
+            self.power_on_reset = True
+        elif len(self.resets) == len(reset_commands):
+            self.power_on_reset = False
+        else:
+            raise CheckFailure(f"{len(self.resets)} reset lines for {len(reset_commands)} reset commands")
+        events = []
+        reset_lines = self.resets[1:] if self.power_on_reset else self.resets
+        for command, (cycle, _) in zip(reset_commands, reset_lines):
+            events.append((command.index, cycle))
+
+        position = 0
+        self.read_command = {}
+        for command in commands:
+            if command.op in ("rd", "rdlog", "resetrd", "poll"):
+                addr_arg = command.args[1] if command.op == "resetrd" else command.args[0]
+                addr = tm.parse_number(addr_arg)
+                while True:
+                    if position >= len(self.reads):
+                        raise CheckFailure(f"regs.log ends before the read of line {command.line}")
+                    inst, cycle, raddr, data, okay = self.reads[position]
+                    if raddr != addr or inst != command.inst:
+                        raise CheckFailure(f"regs.log read {position + 1} does not match line {command.line}")
+                    self.read_command[position] = command.index
+                    events.append((command.index, cycle))
+                    position += 1
+                    if command.op != "poll":
+                        break
+                    expected, mask = tm.parse_number(command.args[1]), tm.parse_number(command.args[2])
+                    if data & mask == expected & mask:
+                        break
+
+                    # A poll that timed out ends where the reads of its address end
+                    if position >= len(self.reads) or self.reads[position][2] != addr:
+                        self.fail(f"poll of line {command.line} ended without its value")
+                        break
+        if position != len(self.reads):
+            raise CheckFailure("regs.log holds reads the case did not issue")
+        events.sort()
+        self.events = events
+
+    def bracket(self, command_index):
+        """Cycles of the last logged event before and the first after a command."""
+        before = [c for i, c in self.events if i < command_index]
+        after = [c for i, c in self.events if i > command_index]
+        low = max(before) if before else (self.resets[0][0] if self.resets else 0)
+        high = min(after) if after else None
+        return low, high
+
+    def record_epoch(self, reset_count):
+        return reset_count - 1 if self.power_on_reset and reset_count > 0 else reset_count
+
+    # -------------------------------------------------------------------------
+    # Matching of a context's records with its groups
+    # -------------------------------------------------------------------------
+    def check_context(self, epoch, state, ctx, observed):
+        context = state.contexts[ctx]
+        groups = context.groups
+        expected_points = [[p for p in g.points] for g in groups]
+
+        def matches(record, point):
+            return (record.fcw == point.fcw and record.index == point.index
+                    and record.kind == point.kind and record.standard == point.standard)
+
+        sys.setrecursionlimit(10000)
+        memo = {}
+
+        def solve(g, pos):
+            if g == len(groups):
+                return [] if pos == len(observed) else None
+            key = (g, pos)
+            if key in memo:
+                return memo[key]
+            group, points = groups[g], expected_points[g]
+            longest = 0
+            ends_early = False
+            while longest < len(points) and pos + longest < len(observed):
+                record = observed[pos + longest]
+                if not matches(record, points[longest]):
+                    break
+                longest += 1
+                if record.aborted or not record.okay:
+                    ends_early = True
+                    break
+            result = None
+            if group.cut_allowed:
+                for k in range(longest, -1, -1):
+                    if ends_early and k == longest:
+                        last = observed[pos + k - 1]
+                        if last.aborted and group.abort_command is None:
+                            continue
+                    tail = solve(g + 1, pos + k)
+                    if tail is not None:
+                        result = [(g, k)] + tail
+                        break
+            elif longest == len(points) and not ends_early:
+                tail = solve(g + 1, pos + longest)
+                if tail is not None:
+                    result = [(g, longest)] + tail
+            memo[key] = result
+            return result
+
+        parse = solve(0, 0)
+        label = f"epoch {epoch.index} inst {state.inst} ctx {ctx}"
+        if parse is None:
+            self.explain_mismatch(label, groups, expected_points, observed)
+            return
+        pos = 0
+        for g, k in parse:
+            for j in range(k):
+                observed[pos + j].point = expected_points[g][j]
+                observed[pos + j].group = groups[g]
+            pos += k
+
+        self.check_sequence(label, observed)
+        self.check_rings(label, context, observed)
+
+    def explain_mismatch(self, label, groups, expected_points, observed):
+        flat = [p for points in expected_points for p in points]
+        for i, record in enumerate(observed):
+            if i >= len(flat):
+                self.fail(f"{label}: unexpected record line {record.line} (F 0x{record.fcw:012x} index {record.index})")
+                return
+            p = flat[i]
+            if (record.fcw, record.index, record.kind, record.standard) != (p.fcw, p.index, p.kind, p.standard):
+                self.fail(f"{label}: record line {record.line} has F 0x{record.fcw:012x} index {record.index} "
+                          f"kind {record.kind} std {record.standard}, expected F 0x{p.fcw:012x} index {p.index} "
+                          f"kind {p.kind} std {p.standard} (or a legal cut)")
+                return
+        complete = [g for g in groups if not g.cut_allowed]
+        self.fail(f"{label}: {len(observed)} records, {len(flat)} expected; "
+                  f"{len(complete)} of {len(groups)} groups must complete")
+
+    def check_sequence(self, label, observed):
+        expected = 0
+        gap_allowed = False
+        for record in observed:
+            if record.seq != expected and not (gap_allowed and record.seq > expected):
+                self.fail(f"{label}: record line {record.line} sequence {record.seq}, expected {expected}")
+                return
+            expected = record.seq + 1
+            if not record.okay:
+                gap_allowed = True
+
+    def check_rings(self, label, context, observed):
+        written = {}
+        for record in observed:
+            ring = record.point.sweep.ring
+            h = written.get(ring.ident, 0)
+            address = ring.base + 64 * (h % ring.size)
+            if record.addr != address:
+                self.fail(f"{label}: record line {record.line} at 0x{record.addr:x}, expected 0x{address:x}")
+                return
+            if record.okay:
+                written[ring.ident] = h + 1
+            if not ring.tail_written and written.get(ring.ident, 0) > ring.size - 1:
+                self.fail(f"{label}: more than {ring.size - 1} records in a ring whose tail never moved")
+                return
+        self.ring_counts = getattr(self, "ring_counts", {})
+        self.ring_counts.update(written)
+
+    # -------------------------------------------------------------------------
+    # One record against its point
+    # -------------------------------------------------------------------------
+    def check_record(self, label, state, predictor, record):
+        point = record.point
+        where = f"{label} record line {record.line} (index {point.index})"
+        flags = record.flags
+        if record.tail != 0:
+            self.fail(f"{where}: bytes 56 to 63 are not zero")
+        if flags & ~0x1F:
+            self.fail(f"{where}: reserved point flags 0x{flags:04x}")
+        if self.model.instances == 1 and flags & tm.PF_DEFERRED:
+            self.fail(f"{where}: deferred with no other instance")
+        deferred = bool(flags & tm.PF_DEFERRED)
+        for ch, (_, _, _, chflags) in enumerate(record.channels):
+            if bool(chflags & tm.CHF_DEFERRED) != deferred:
+                self.fail(f"{where}: channel {ch} deferred flag differs from the header")
+            if bool(chflags & tm.CHF_ABORTED) != record.aborted:
+                self.fail(f"{where}: channel {ch} aborted flag differs from the header")
+            if chflags & 0x80:
+                self.fail(f"{where}: channel {ch} reserved flag set")
+        last = bool(flags & tm.PF_LAST)
+        if not record.aborted and not point.last_uncertain and last != point.last:
+            self.fail(f"{where}: last flag {int(last)}, expected {int(point.last)}")
+
+        if record.aborted:
+            self.figures["aborted"] += 1
+            for ch, (mag, phs, margin, chflags) in enumerate(record.channels):
+                if mag or phs or margin:
+                    self.fail(f"{where}: aborted record with nonzero channel {ch}")
+                if not chflags & tm.CHF_NOLIMIT:
+                    self.fail(f"{where}: aborted channel {ch} without the no-limit flag")
+                if chflags & (tm.CHF_OVR | tm.CHF_ZERO):
+                    self.fail(f"{where}: aborted channel {ch} with overrange or zero flag")
+            return
+
+        banks = point.sweep.banks
+        limit = point.sweep.limit
+        best = None
+        for bank in banks:
+            expectations = predictor.predict(point, bank, limit)
+            problems = self.compare_channels(where, record, expectations)
+            if best is None or len(problems[0]) < len(best[0]):
+                best = problems
+            if not problems[0]:
+                break
+        errors, figures = best
+        for text in errors:
+            self.fail(text)
+        if not errors:
+            for key in ("mag_err_db", "phase_err_deg", "mag_ratio", "phase_ratio"):
+                self.figures[key] = max(self.figures[key], figures[key])
+            self.figures["values_checked"] += figures["checked"]
+        record.expectations = expectations
+
+    def compare_channels(self, where, record, expectations):
+        errors = []
+        figures = {"mag_err_db": 0.0, "phase_err_deg": 0.0, "mag_ratio": 0.0, "phase_ratio": 0.0, "checked": 0}
+        any_uncorrected = any(e.uncorrected for e in expectations)
+        any_clamped = any(e.clamped for e in expectations)
+        if bool(record.flags & tm.PF_UNCORR) != any_uncorrected:
+            errors.append(f"{where}: header uncorrected flag {int(not any_uncorrected)}")
+        if bool(record.flags & tm.PF_CLAMPED) != any_clamped:
+            errors.append(f"{where}: header clamped flag {int(not any_clamped)}")
+        for ch, expectation in enumerate(expectations):
+            mag, phs, margin, chflags = record.channels[ch]
+            name = f"{where} ch {ch}"
+            zero = bool(chflags & tm.CHF_ZERO)
+            if bool(chflags & tm.CHF_UNCORR) != expectation.uncorrected:
+                errors.append(f"{name}: uncorrected flag {int(not expectation.uncorrected)}")
+            if bool(chflags & tm.CHF_CLAMPED) != expectation.clamped:
+                errors.append(f"{name}: clamped flag {int(not expectation.clamped)}")
+            forced = tm.channel_streams(record.inst)[ch] in self.forced_streams
+            if expectation.overrange is not None and not forced and not self.overrange_known(record, ch):
+                if bool(chflags & tm.CHF_OVR) != expectation.overrange:
+                    errors.append(f"{name}: overrange flag {int(not expectation.overrange)} from the plant level")
+            if expectation.expect_zero is True:
+                if not zero or mag != tm.MAG_MIN or phs != 0:
+                    errors.append(f"{name}: expected the zero result, got mag {mag} phase {phs} flags 0x{chflags:02x}")
+            elif expectation.expect_zero is False and zero:
+                errors.append(f"{name}: zero flag on a nonzero channel")
+            if zero and (mag != tm.MAG_MIN or phs != 0):
+                errors.append(f"{name}: zero flag with mag {mag} phase {phs}")
+
+            if expectation.corrected and expectation.limit is not None:
+                wanted = tm.saturate(expectation.limit - mag, 20)
+                if margin != wanted or chflags & tm.CHF_NOLIMIT:
+                    errors.append(f"{name}: margin {margin} flags 0x{chflags:02x}, expected {wanted} with a limit")
+            elif margin != 0 or not chflags & tm.CHF_NOLIMIT:
+                errors.append(f"{name}: margin {margin} flags 0x{chflags:02x}, expected 0 with no-limit")
+
+            if zero or not expectation.check_value or expectation.value == 0:
+                continue
+            if self.overranged(record, 0) or self.overranged(record, ch):
+                continue
+            mag_err, phase_err = value_error(mag, phs, expectation.value)
+            figures["checked"] += 1
+            figures["mag_err_db"] = max(figures["mag_err_db"], abs(mag_err))
+            figures["phase_err_deg"] = max(figures["phase_err_deg"], abs(phase_err))
+            figures["mag_ratio"] = max(figures["mag_ratio"], abs(mag_err) / expectation.mag_tolerance_db)
+            figures["phase_ratio"] = max(figures["phase_ratio"], abs(phase_err) / expectation.phase_tolerance_deg)
+            if abs(mag_err) > expectation.mag_tolerance_db or abs(phase_err) > expectation.phase_tolerance_deg:
+                expected_db = 20 * math.log10(abs(expectation.value))
+                expected_deg = math.degrees(math.atan2(expectation.value.imag, expectation.value.real))
+                errors.append(f"{name}: {mag / 1024:.4f} dB {phs * 360 / 65536:.3f} deg, truth "
+                              f"{expected_db:.4f} dB {expected_deg:.3f} deg, tolerance "
+                              f"{expectation.mag_tolerance_db:.4f} dB {expectation.phase_tolerance_deg:.3f} deg")
+        return errors, figures
+
+    def overranged(self, record, ch):
+        """A flagged overrange that the trace confirms makes the samples unfit for the truth."""
+        return self.overrange_known(record, ch) and bool(record.channels[ch][3] & tm.CHF_OVR)
+
+    def overrange_known(self, record, ch):
+        return getattr(record, "ovr_known", {}).get(ch, False)
+
+    # -------------------------------------------------------------------------
+    # Converter traces
+    # -------------------------------------------------------------------------
+    def check_traces(self, epoch, state, records):
+        trace = self.dac.get(state.inst)
+        played = [r for r in records if r.point is not None]
+        if trace is None or not played:
+            if self.adc is not None and played and self.model.traces["adc"]:
+                self.fail(f"inst {state.inst}: adc trace needs the dac trace to locate the points")
+            return
+        previous = None
+        for record in played:
+            start = trace.first if previous is None else previous + MIN_START_GAP
+            record.t0 = self.locate(trace, record, start)
+            if record.t0 is None:
+                covered = trace.first + trace.cycles - 1
+                self.fail(f"inst {state.inst} record line {record.line}: point not found in the dac trace "
+                          f"(searched from cycle {start} to {covered})")
+                return
+            previous = record.t0
+        for i, record in enumerate(played):
+            if not record.aborted:
+                self.check_waveform(trace, record)
+        self.check_abort_windows(state, played)
+        if self.adc is not None:
+            for record in played:
+                self.check_capture(state, record)
+
+    def locate(self, trace, record, start):
+        point = record.point
+        total = point.settle + point.dwell + point.ramp
+        lengths = [min(total, point.ramp + 48)]
+        if record.aborted:
+            lengths += [min(total, 16), min(total, 8), min(total, 4)]
+        for length in lengths:
+            template = tm.ideal_dac(point, np.arange(length))
+            cycle = max(start, trace.first)
+            last = trace.first + trace.cycles - (length + 3) // 4
+            while cycle <= last:
+                stop = min(last + 1, cycle + SEARCH_CHUNK)
+                begin = 4 * (cycle - trace.first)
+                span = trace.samples[begin:4 * (stop - trace.first) + length]
+                windows = np.lib.stride_tricks.sliding_window_view(span, length)[::4][:stop - cycle]
+                good = np.all(np.abs(windows - template) <= LOCATE_TOLERANCE, axis=1)
+                present = trace.present[cycle - trace.first:stop - trace.first]
+                good &= present[:len(good)]
+                hits = np.flatnonzero(good)
+                if hits.size:
+                    return cycle + int(hits[0])
+                cycle = stop
+        return None
+
+    def check_waveform(self, trace, record):
+        point = record.point
+        total = point.settle + point.dwell + point.ramp
+        cycles = (total + 3) // 4
+        if not trace.covers(record.t0, record.t0 + cycles - 1):
+            return
+        begin = 4 * (record.t0 - trace.first)
+        actual = trace.samples[begin:begin + 4 * cycles]
+        ideal = tm.ideal_dac(point, np.arange(4 * cycles))
+        error = np.abs(actual - ideal)
+        worst = float(np.max(error[:total]))
+        self.figures["dac_err_lsb"] = max(self.figures["dac_err_lsb"], worst)
+        if worst > DAC_TOLERANCE:
+            n = int(np.argmax(error[:total]))
+            self.fail(f"record line {record.line}: DAC sample {n} of the point is {actual[n]:.0f}, "
+                      f"model {ideal[n]:.1f} (T0 {record.t0})")
+        if np.any(actual[total:] != 0):
+            self.fail(f"record line {record.line}: DAC samples after the point's last sample are not zero")
+
+    def check_abort_windows(self, state, played):
+        for record in played:
+            group = getattr(record, "group", None)
+            if group is None or group.abort_command is None:
+                continue
+            low, high = self.bracket(group.abort_command)
+            point = record.point
+            last_dwell = record.t0 + (point.settle + point.dwell - 1) // 4
+            where = f"inst {state.inst} record line {record.line} (ctx {point.ctx} index {point.index})"
+            if high is not None and record.t0 > high:
+                self.fail(f"{where}: started in cycle {record.t0}, after the abort of its context "
+                          f"had completed by cycle {high}, so it should have been withdrawn")
+                continue
+            if record.aborted:
+                if low > last_dwell:
+                    self.fail(f"{where}: cut by an abort issued after cycle {low}, "
+                              f"but its last dwell sample left the DAC in cycle {last_dwell}")
+                continue
+            if high is None:
+                continue
+            if record.t0 <= low and high < last_dwell - ABORT_GUARD:
+                self.fail(f"{where}: abort completed by cycle {high}, more than {ABORT_GUARD} cycles before "
+                          f"the last dwell sample (cycle {last_dwell}), but the point was not cut")
+
+    def check_capture(self, state, record):
+        point = record.point
+        trace = self.adc
+        start = 4 * record.t0 + point.latency + point.settle
+        first_cycle, last_cycle = start // 4, (start + point.dwell - 1) // 4
+        if not trace.covers(first_cycle, last_cycle):
+            return
+        streams = tm.channel_streams(state.inst)
+        record.ovr_known = {}
+        for ch, stream in enumerate(streams):
+            bits = trace.ovr[stream, first_cycle - trace.first:last_cycle - trace.first + 1]
+            inner = bits.copy()
+            if start % 4:
+                inner[0] = False
+            if (start + point.dwell) % 4:
+                inner[-1] = False
+            flag = bool(record.channels[ch][3] & tm.CHF_OVR)
+            if record.aborted:
+                continue
+            record.ovr_known[ch] = True
+            if inner.any() and not flag:
+                self.fail(f"record line {record.line} ch {ch}: stream {stream} overrange inside the capture "
+                          f"window (cycles {first_cycle} to {last_cycle}) but no flag")
+            if not bits.any() and flag:
+                self.fail(f"record line {record.line} ch {ch}: overrange flag without overrange in the capture window")
+        if record.aborted:
+            return
+        offset = start - 4 * trace.first
+        accumulators = [tm.demodulate(trace.samples[s, offset:offset + point.dwell], point) for s in streams]
+        predictor = tm.PointPredictor(self.model.plant, state.inst)
+        bank = point.sweep.banks[0]
+        plant = self.model.plant
+        for ch in range(tm.CHANNELS):
+            mag, phs, _, chflags = record.channels[ch]
+
+            # Another instance's tone off the point's frequency reaches such a
+            # channel only as window leakage, which the accuracy target excludes.
+            if any(plant.foreign_dominated(state.inst, streams[c]) for c in {0, ch}):
+                continue
+            function = predictor.channel_function(point, ch, bank)[0]
+            num, den = function(accumulators)
+            if num == 0 or den == 0:
+                if not chflags & tm.CHF_ZERO:
+                    self.fail(f"record line {record.line} ch {ch}: NumPy demodulation is zero but no zero flag")
+                continue
+            if chflags & tm.CHF_ZERO:
+                self.fail(f"record line {record.line} ch {ch}: zero flag on a nonzero demodulation")
+                continue
+            mag_err, phase_err = value_error(mag, phs, num / den)
+            self.figures["demod_mag_db"] = max(self.figures["demod_mag_db"], abs(mag_err))
+            self.figures["demod_phase_deg"] = max(self.figures["demod_phase_deg"], abs(phase_err))
+            self.figures["demod_checked"] += 1
+            if abs(mag_err) > DEMOD_MAG_DB or abs(phase_err) > DEMOD_PHASE_DEG:
+                self.fail(f"record line {record.line} ch {ch}: {mag_err:+.4f} dB {phase_err:+.4f} deg "
+                          f"against the NumPy demodulation of the captured samples")
+
+    # -------------------------------------------------------------------------
+    # Counters read by the case
+    # -------------------------------------------------------------------------
+    def check_counters(self):
+        okay_by_ctx = {}
+        for epoch_count, record in self.records:
+            if record.beats == 4 and record.point is not None:
+                key = (self.record_epoch(epoch_count), record.inst, record.ctx)
+                okay_by_ctx.setdefault(key, []).append(record)
+        commands = self.model.commands
+        for position, (inst, cycle, addr, data, okay) in enumerate(self.reads):
+            ctx, offset = tm.decode_context_address(addr)
+            if ctx is None or offset not in (tm.CR_POINTS_DONE, tm.CR_DEFERRALS, tm.CR_OVERFLOWS,
+                                             tm.CR_WORST_MARGIN, tm.CR_RING_HEAD):
+                continue
+            command_index = self.read_command[position]
+            epoch = self.epoch_of_command(command_index)
+            context = epoch.instances[inst].contexts[ctx]
+            records = okay_by_ctx.get((epoch.index, inst, ctx), [])
+            clears = [c for c in context.counter_clears.get(offset, []) if c < command_index]
+            floor_low, floor_high = (self.bracket(clears[-1]) if clears
+                                     else (self.epoch_start(epoch), self.epoch_start(epoch)))
+            floor_high = floor_high if floor_high is not None else floor_low
+            sure = [r for r in records if floor_high < r.cycle <= cycle - READ_SLACK]
+            maybe = [r for r in records if floor_low <= r.cycle <= cycle]
+            name = f"read of 0x{addr:04x} at cycle {cycle} (line {commands[command_index].line})"
+            if offset == tm.CR_POINTS_DONE:
+                low = sum(1 for r in sure if r.okay)
+                high = sum(1 for r in maybe if r.okay)
+                if not low <= data <= high:
+                    self.fail(f"{name}: POINTS_DONE {data}, records with OKAY {low} to {high}")
+            elif offset == tm.CR_DEFERRALS:
+                low = sum(1 for r in sure if r.flags & tm.PF_DEFERRED)
+                high = None
+                if not clears:
+                    high = quad_checks.deferral_ceiling(self, epoch, inst, ctx, cycle, context)
+                if self.model.instances == 1 and data != 0:
+                    self.fail(f"{name}: DEFERRALS {data} with no other instance")
+                elif data < low:
+                    self.fail(f"{name}: DEFERRALS {data} below the {low} deferred records")
+                elif high is not None and data > high:
+                    self.fail(f"{name}: DEFERRALS {data} above {high}, three per deferred point selected "
+                              f"by the read, per waiting head and per abort")
+            elif offset == tm.CR_OVERFLOWS:
+                self.check_overflows(name, context, data, [r for r in records if r.cycle <= cycle - READ_SLACK],
+                                     bool(clears))
+            elif offset == tm.CR_WORST_MARGIN:
+                self.check_worst(name, data, sure, maybe)
+            elif offset == tm.CR_RING_HEAD:
+                ring = self.ring_at(context, command_index)
+                mine = [r for r in records if r.okay and r.point.sweep.ring is ring]
+                low = sum(1 for r in mine if r.cycle <= cycle - READ_SLACK)
+                high = sum(1 for r in mine if r.cycle <= cycle)
+                allowed = {h % ring.size for h in range(low, high + 1)}
+                if data & 0xFFFF not in allowed:
+                    self.fail(f"{name}: RING_HEAD {data}, expected one of {sorted(allowed)}")
+
+    def check_overflows(self, name, context, data, written, cleared):
+        full_possible = False
+        for ring in context.rings:
+            total = sum(len(s.points) for g in context.groups for s in g.sweeps if s.ring is ring)
+            if total > ring.size - 1:
+                full_possible = True
+                mine = [r for r in written if r.point.sweep.ring is ring and r.okay]
+                if not ring.tail_written and len(mine) == ring.size - 1 and not cleared and data == 0:
+                    self.fail(f"{name}: ring of {ring.size} filled with points pending but OVERFLOWS is 0")
+        if not full_possible and data != 0:
+            self.fail(f"{name}: OVERFLOWS {data} although the ring never fills")
+
+    def check_worst(self, name, data, sure, maybe):
+        def worst(records):
+            margins = [m for r in records if r.okay and not r.aborted
+                       for (_, _, m, f) in r.channels if not f & tm.CHF_NOLIMIT]
+            return min(margins) if margins else tm.MARGIN_MAX
+        value = tm.signed(data, 32)
+        if not worst(maybe) <= value <= worst(sure):
+            self.fail(f"{name}: WORST_MARGIN {value}, expected {worst(maybe)} to {worst(sure)}")
+
+    def records_of(self, epoch_index, inst, ctx):
+        return [r for e, r in self.records if self.record_epoch(e) == epoch_index and r.inst == inst
+                and r.beats == 4 and r.ctx == ctx and r.point is not None]
+
+    def event_cycle(self, command_index):
+        return self.bracket(command_index)[1]
+
+    def epoch_of_command(self, command_index):
+        chosen = self.model.epochs[0]
+        for epoch in self.model.epochs:
+            if epoch.command < command_index:
+                chosen = epoch
+        return chosen
+
+    def epoch_start(self, epoch):
+        if epoch.command < 0:
+            return self.resets[0][0] if self.power_on_reset else 0
+        return self.bracket(epoch.command)[0]
+
+    def ring_at(self, context, command_index):
+        chosen = context.rings[0]
+        for ring in context.rings:
+            if ring.command < command_index:
+                chosen = ring
+        return chosen
+
+    # -------------------------------------------------------------------------
+    # Directives
+    # -------------------------------------------------------------------------
+    def directive(self, number, words):
+        if not words:
+            return
+        if words[0] == "identical" and len(words) == 4:
+            other = os.path.join(os.path.dirname(os.path.normpath(self.out_dir)), words[1], "records.log")
+            if not os.path.exists(other):
+                self.fail(f"line {number}: reference run {other} is missing")
+                return
+            inst, ctx = int(words[2], 0), int(words[3], 0)
+            theirs = [r.data for _, r in parse_records(other)[0] if r.inst == inst and r.beats == 4 and r.ctx == ctx]
+            ours = [r.data for _, r in self.records if r.inst == inst and r.beats == 4 and r.ctx == ctx]
+            if not ours:
+                self.fail(f"line {number}: no records of ctx {ctx} to compare")
+            if len(theirs) != len(ours):
+                self.fail(f"line {number}: {len(ours)} records of ctx {ctx}, {len(theirs)} in {words[1]}")
+            for i, (a, b) in enumerate(zip(ours, theirs)):
+                if a != b:
+                    self.fail(f"line {number}: record {i} of ctx {ctx} differs from {words[1]}")
+                    break
+            self.notes.append(f"identity: {len(ours)} records of ctx {ctx} compared with {words[1]}")
+        elif words[0] in quad_checks.DIRECTIVES:
+            handler, count = quad_checks.DIRECTIVES[words[0]]
+            if len(words) - 1 != count:
+                self.fail(f"line {number}: directive {words[0]} takes {count} arguments")
+                return
+            handler(self, number, words[1:])
+        elif words[0] in cal_checks.DIRECTIVES:
+            cal_checks.DIRECTIVES[words[0]](self, number, words[1:])
+        else:
+            self.fail(f"line {number}: unknown directive {' '.join(words)}")
+
+
+def value_error(mag, phs, value):
+    mag_db = mag / 1024.0
+    expected_db = 20.0 * math.log10(abs(value))
+    turn = phs / 65536.0 - math.atan2(value.imag, value.real) / (2 * math.pi)
+    turn -= round(turn)
+    return mag_db - expected_db, turn * 360.0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main(argv):
+    if len(argv) != 3:
+        print("FAIL usage: check_case.py <case.cmd> <output folder>")
+        return 2
+    checker = Checker(argv[1], argv[2])
+    try:
+        checker.run()
+    except CheckFailure as failure:
+        checker.fail(str(failure))
+    except (OSError, ValueError, IndexError, KeyError) as failure:
+        checker.fail(f"checker could not run: {type(failure).__name__}: {failure}")
+    f = checker.figures
+    print(f"records {f['records']} aborted {f['aborted']} channel values {f['values_checked']} "
+          f"demodulated {f['demod_checked']}")
+    print(f"truth error max {f['mag_err_db']:.4f} dB {f['phase_err_deg']:.4f} deg "
+          f"(worst fraction of tolerance {f['mag_ratio']:.2f} / {f['phase_ratio']:.2f})")
+    if f["demod_checked"]:
+        print(f"demodulation error max {f['demod_mag_db']:.4f} dB {f['demod_phase_deg']:.4f} deg "
+              f"(limit {DEMOD_MAG_DB} dB {DEMOD_PHASE_DEG} deg)")
+    if "conflict_pairs" in f:
+        print(f"conflicting point pairs on different instances {f['conflict_pairs']}, "
+              f"overlapping on the DAC {f['overlaps']}")
+    if f["dac_err_lsb"]:
+        print(f"dac error max {f['dac_err_lsb']:.2f} LSB (limit {DAC_TOLERANCE})")
+    for note in checker.notes:
+        print(note)
+    for text in checker.failures[:MAX_LISTED]:
+        print(f"  {text}")
+    if len(checker.failures) > MAX_LISTED:
+        print(f"  ... {len(checker.failures) - MAX_LISTED} more")
+    if checker.failures:
+        more = f" (+{len(checker.failures) - 1} more)" if len(checker.failures) > 1 else ""
+        print(f"FAIL {checker.failures[0]}{more}")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
