@@ -272,6 +272,26 @@ instances claim the same word in the same cycle, the lower index plays first.
 
 The guard minimum must cover the spectral splatter of the ramps, because a
 neighbour's tone just outside the guard can start or stop during a capture.
+The following table gives, for each ramp length, the smallest GUARD_MIN at
+which a full-scale neighbour that ramps on or off once anywhere in a capture
+of D = 4,096 moves a -60 dB result by at most 0.05 dB (its leakage stays
+below -104.8 dB). Both ramp edges in one capture need the larger value of
+the last column.
+
+======= ============ ========== ====================
+R       GUARD_MIN    MHz        GUARD_MIN, two edges
+======= ============ ========== ====================
+16      0x42D10000   469.8      0x53660000
+32      0x29760000   291.5      0x31EA0000
+64      0x18F20000   175.4      0x20BE0000
+128     0x105E0000   115.1      0x14660000
+256     0x0A320000   71.7       0x0D280000
+512     0x068E0000   46.1       0x08150000
+1024    0x03C40000   26.5       0x04C30000
+======= ============ ========== ====================
+
+GUARD_MIN resets to 0, so firmware must set it from this table before two
+instances play at once.
 
 6.3 Selection
 -------------
