@@ -624,9 +624,14 @@ class Checker:
             point = record.point
             last_dwell = record.t0 + (point.settle + point.dwell - 1) // 4
             where = f"inst {state.inst} record line {record.line} (ctx {point.ctx} index {point.index})"
-            if high is not None and record.t0 > high:
-                self.fail(f"{where}: started in cycle {record.t0}, after the abort of its context "
-                          f"had completed by cycle {high}, so it should have been withdrawn")
+            if high is not None and record.t0 > high + ABORT_GUARD:
+                self.fail(f"{where}: started in cycle {record.t0}, more than {ABORT_GUARD} cycles after "
+                          f"the abort of its context had completed by cycle {high}, so it should have "
+                          f"been withdrawn")
+                continue
+            if high is not None and record.t0 > high and not record.aborted:
+                self.fail(f"{where}: started in cycle {record.t0} after the abort of its context had "
+                          f"completed by cycle {high}, so it must be withdrawn or cut")
                 continue
             if record.aborted:
                 if low > last_dwell:

@@ -8,6 +8,7 @@
 // ----------------------------------------------------------------------------
 task automatic test_regs();
     logic [31:0] data;
+    logic [31:0] staging_mask[8];
 
     // Reset values
     rd_expect(`TNX_REG_ID, `TNX_ID_VALUE, `TNX_RESP_OKAY, "id");
@@ -106,8 +107,12 @@ task automatic test_regs();
     ring_halted[5] = 1'b0;
 
     // Staging words read back
+    staging_mask = '{32'h0F0F_7F1F, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF,
+                     32'hFFFF_FFFF, 32'h0000_FFFF, 32'h001F_FFFF, 32'h001F_FFFF};
     for (int w = 0; w < 7; w++) wr(creg(6, 8'(4 * w)), 32'hA000_0000 + 32'(w), `TNX_RESP_OKAY, "staging");
-    for (int w = 0; w < 7; w++) rd_expect(creg(6, 8'(4 * w)), 32'hA000_0000 + 32'(w), `TNX_RESP_OKAY, "staging readback");
+    // Reserved bits of the staging words read 0
+    for (int w = 0; w < 7; w++)
+        rd_expect(creg(6, 8'(4 * w)), (32'hA000_0000 + 32'(w)) & staging_mask[w], `TNX_RESP_OKAY, "staging readback");
 
     // Abort of an idle context
     wr(creg(6, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "idle abort");
