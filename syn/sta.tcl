@@ -26,7 +26,21 @@ read_sdc [file dirname [info script]]/constraint.sdc
 # Resets are unbuffered before placement, so only data pins are timed here
 set_false_path -from [get_ports rst_n]
 
-report_checks -path_delay max -group_path_count 20 -fields {slew cap} -digits 1
+report_checks -path_delay max -group_path_count 5 -fields {slew cap} -digits 1
 report_wns
 report_tns
-report_design_area
+
+# Worst setup slack per unit, by endpoint
+set worst [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1] {
+    set pin   [get_full_name [get_property $path endpoint]]
+    set unit  [expr {[string first . $pin] < 0 ? "ports" : [lindex [split $pin .] 0]}]
+    set slack [get_property $path slack]
+    if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+        dict set worst $unit $slack
+    }
+}
+foreach unit [lsort [dict keys $worst]] {
+    puts [format "unit %-10s worst slack %8.1f ps" $unit [dict get $worst $unit]]
+}
+puts "cells [llength [get_cells *]]"
