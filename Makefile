@@ -21,6 +21,7 @@ TOP_TESTS  :=
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+-include dv/coverage/coverage.mk
 
 .PHONY: all lint elab test tests-run clean
 

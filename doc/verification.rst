@@ -650,3 +650,66 @@ in which a bank or line is released is not measured, because the cases wait
 The burst case aims with fixed waits from the enable, so the contexts it
 cuts depend on the start latency of the design, which the specification does
 not bound.
+
+9 Code Coverage
+===============
+
+9.1 Measurement
+---------------
+
+``make coverage`` builds coverage-instrumented copies of the one- and
+four-instance testbench in ``build/coverage`` with Verilator
+``--coverage-line --coverage-user``, runs every case of ``dv/tests/cases`` on
+them and merges the runs in which the testbench printed ``PASS``. The record
+checker is not part of this target. The figures are taken over ``rtl/`` only
+and grouped by the unit file lists. The target fails when the line or branch
+figure of the whole RTL is below 90 %, when a cover point is not reached,
+or when a run, the coverage tool, an exclusion or a line of the coverage data
+cannot be used. The summary and the missed points are written to
+``build/coverage/coverage.txt`` and annotated sources to
+``build/coverage/annotated``.
+
+The measures are listed in the following table.
+
+======= ======================================================================
+Measure Definition
+======= ======================================================================
+line    statement blocks: every process body and branch body
+branch  every outcome of an if (an absent else included), a case item and a
+        conditional operator inside a process
+cover   cover properties of ``tnx_cover``, bound into every ``tnx_top``
+======= ======================================================================
+
+A point counts as reached when any instance of its module reached it. The
+unit benches are not part of the measurement.
+
+9.2 Exclusions
+--------------
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason. The
+generated tables ``rtl/tnx_*_rom.v`` are excluded as constant tables. The
+other exclusions are the defaults of five state registers with unused codes,
+the clip of the DAC word, which the gain and dither cannot exceed, a limit
+load request that always finds the read splitter idle, and an issue held by
+a withdraw, which cannot arrive in that state. Exclusions are given by line,
+so the report prints the source text of each excluded line, and an exclusion
+that matches nothing fails the target.
+
+9.3 Coverage Cases
+------------------
+
+The cases written to reach code that the other cases miss are listed in the
+following table.
+
+================== ===========================================================
+Case               Stimulus
+================== ===========================================================
+cov_abort_settle   aborts while the capture start waits behind LAT 1023
+cov_list_abort     aborts of list sweeps with list reads outstanding
+cov_wbuf_collide   record assembly meeting W reads under 95 % W backpressure
+cov_issue_abort    aborts stepped one cycle at a time across claim and issue
+cov_reg_races      submits and writes meeting record-write halts and sweep
+                   starts
+cov_deficit_clamp  a weight-15 context deferred behind a neighbour's long
+                   point until its deficit is clamped
+================== ===========================================================

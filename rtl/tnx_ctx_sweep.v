@@ -321,6 +321,7 @@ module tnx_ctx_sweep (
                 bound_reg[c]       <= 1'b0;
                 list_reg[c]        <= 1'b0;
                 lim_en_reg[c]      <= 1'b0;
+                weight_reg[c]      <= {`TNX_WEIGHT_W{1'b0}};
             end
         end else begin
             for (c = 0; c < CN; c = c + 1) begin
@@ -492,7 +493,9 @@ module tnx_ctx_sweep (
 
             assign o_head_valid[g] = head_valid_reg[g];
             assign o_head_point[g*`TNX_PT_W+:`TNX_PT_W] = point;
-            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = weight_reg[g];
+            // Idle contexts weigh nothing in the scheduler's deficit clamp
+            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] =
+                running_reg[g] ? weight_reg[g] : {`TNX_WEIGHT_W{1'b0}};
             assign o_running[g] = running_reg[g];
             assign o_list_pop[g] = s0_valid_reg && s0_ctx_reg == g[CW-1:0] && list_reg[g];
             assign o_err_flush[g] = write_valid && write_error && s4_ctx_reg == g[CW-1:0];
