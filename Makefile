@@ -22,6 +22,8 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/model/model.mk
 -include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all lint elab test tests-run clean
 

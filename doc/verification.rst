@@ -713,3 +713,76 @@ cov_reg_races      submits and writes meeting record-write halts and sweep
 cov_deficit_clamp  a weight-15 context deferred behind a neighbour's long
                    point until its deficit is clamped
 ================== ===========================================================
+
+10 Mutation Testing
+===================
+
+Thirty deliberate one-line faults check that the tests detect a wrong line
+of RTL. ``dv/mutants/draw.sh`` drew the lines once with ``shuf`` on a fixed
+random source from the hand-written RTL of the seven units and
+``tnx_sincos.v``. Comments, blank lines, declarations without logic, loop
+headers, port connections and generated tables were left out. Fifteen lines
+are control logic (state machines, handshakes, counters, credits, pointers
+and enables) and fifteen are datapath. Each line takes one fault, picked on
+the same random source from the operators that apply to it. The operators
+are listed in the following table.
+
+===================== ======================================================
+Operator              Fault
+===================== ======================================================
+negate-condition      the condition of an ``if`` is inverted
+and-to-or, or-to-and  ``&&`` and ``||`` are exchanged
+eq-to-ne, ne-to-eq    ``==`` and ``!=`` are exchanged
+lt-to-le, le-to-lt,   a comparison bound moves by one
+gt-to-ge, ge-to-gt
+const-off-by-one      a constant is one higher, or one lower at its largest
+                      value
+wrong-index           the lowest bit of a constant index is flipped
+drop-term             the right operand of a binary operator is removed
+drop-negation         a ``!`` or ``~`` is removed
+swap-sub-operands     the operands of a subtraction are exchanged
+stuck-at-one          an enable, valid or start is driven by ``1'b1``
+===================== ======================================================
+
+``dv/mutants/mutants.tsv`` holds, for every mutant, the unit, file, line,
+class, operator, old and new text, the test expected to catch it and the
+last result. Its rows are deliberate test bugs and are applied only to
+copies, never to the product RTL. A row leaves the table only if it does not
+build or its line is gone, and a later draw (``draw.sh N``) only adds rows.
+The draw gave ctx 12 rows, dds 12, demod 5, db 1 and dma 1, and none to the
+scheduler or the vector unit.
+
+``make mutants`` takes one snapshot of ``rtl/``, ``dv/`` and the Makefile,
+runs every named test on an unmutated copy, then copies the snapshot once
+per row to ``build/mutants/<id>``, replaces the line, lints the unit and runs
+the named test there. A line that has moved is found by its text, with
+spacing ignored. The benches are compiled at ``-O0`` to keep the rebuilds
+short. The outcomes are listed in the following table.
+
+=============== ============================================================
+Outcome         Meaning
+=============== ============================================================
+killed          the test reported FAIL, including by its cycle watchdog
+survived        the test passed
+equivalent      the test passed and the eqy script named in the table
+                proved the mutant equivalent
+no-build        the mutant or its bench did not compile, or no verdict
+timeout         the wall-clock limit of the run or of the bench expired
+stale           the old text is no longer in the file
+no-baseline     the test fails on the unmutated copy
+=============== ============================================================
+
+A build error or a wall-clock time-out is never a kill. The target prints
+``N killed, N survived`` and fails unless every row is killed, proved
+equivalent, waived with its reason (two rows at most) or marked as a known
+issue that the README lists. Only the rows of the units in ``MUTANT_UNITS``
+run, and a unit joins that list in the landing where its own tests pass.
+
+Of the 30 mutants, 27 are killed. Two are waived (m05 and m08): each changes
+only the reset value of a register that is never read before it is loaded,
+and eqy could not prove them, because its partitions are proved by induction
+from any state. m07 survived its first run and is killed by the divider
+assertion that a result only follows a busy step. m02, which removes the
+bank mark of a point in its take cycle, survives and is a known issue: the
+mark covers only the cycles before the scheduler reports the point in
+flight, which a swap followed by a load cannot reach.

@@ -182,3 +182,28 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .submit_ctx      (submit_ctx),
     .pending_full    (pending_full)
 );
+
+// ----------------------------------------------------------------------------
+// Shared divider
+// ----------------------------------------------------------------------------
+module tnx_ctx_div_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire i_clear,
+    input wire o_done,
+    input wire busy_reg
+);
+
+    // A result only ever follows a busy step, never a reset or a clear
+    a_done_after_step :
+    assert property (@(posedge clk) o_done |-> $past(busy_reg) && $past(rst_n) && !$past(i_clear));
+
+endmodule
+
+bind tnx_ctx_div tnx_ctx_div_checker u_tnx_ctx_div_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .i_clear (i_clear),
+    .o_done  (o_done),
+    .busy_reg(busy_reg)
+);

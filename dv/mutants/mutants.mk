@@ -1,0 +1,36 @@
+# ============================================================================
+# mutants.mk
+# Mutation runs of units whose tests pass
+# ============================================================================
+
+BUILD ?= build
+
+# ----------------------------------------------------------------------------
+# Rows
+# ----------------------------------------------------------------------------
+# A unit joins this list in the landing where its own tests first pass.
+MUTANT_UNITS ?= ctx dds demod db dma
+MUTANT_JOBS  ?= 2
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_WORK  := $(BUILD)/mutants
+MUTANT_PICK  := awk -F'\t' '!/^\#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ")
+MUTANT_IDS   := $(shell $(MUTANT_PICK) { print $$1 }' $(MUTANT_TABLE))
+MUTANT_TESTS := $(sort $(shell $(MUTANT_PICK) { print $$9 }' $(MUTANT_TABLE)))
+
+.PHONY: mutants mutants-base $(addprefix mutant-,$(MUTANT_IDS))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+# Every mutant rebuilds a Verilator bench, so few run at once.
+mutants:
+	@mkdir -p $(MUTANT_WORK)
+	@rm -f $(MUTANT_WORK)/base.txt $(MUTANT_IDS:%=$(MUTANT_WORK)/%/outcome)
+	-@$(MAKE) --no-print-directory -f dv/mutants/mutants.mk -k -j$(MUTANT_JOBS) $(addprefix mutant-,$(MUTANT_IDS))
+	@MUTANT_WORK=$(MUTANT_WORK) dv/mutants/run.sh summary $(MUTANT_IDS)
+
+mutants-base:
+	@MUTANT_WORK=$(MUTANT_WORK) dv/mutants/run.sh base $(MUTANT_TESTS) | tee $(MUTANT_WORK)/base.txt
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: mutants-base
+	@MUTANT_WORK=$(MUTANT_WORK) dv/mutants/run.sh $*
