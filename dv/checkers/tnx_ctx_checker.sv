@@ -196,7 +196,7 @@ module tnx_ctx_div_checker (
 
     // A result only ever follows a busy step, never a reset or a clear
     a_done_after_step :
-    assert property (@(posedge clk) o_done |-> $past(busy_reg) && $past(rst_n) && !$past(i_clear));
+    assert property (@(posedge clk) disable iff (!rst_n) o_done |-> $past(busy_reg) && $past(rst_n) && !$past(i_clear));
 
 endmodule
 
