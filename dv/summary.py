@@ -13,7 +13,7 @@ import sys
 def known_failures(readme):
     # Names in backquotes inside the README's known-issues section
     text = pathlib.Path(readme).read_text()
-    match = re.search(r"^Known issues\n-+\n(.*?)(?=^\S.*\n[-=]+\n|\Z)", text, re.M | re.S)
+    match = re.search(r"^## Known issues\n(.*?)(?=^## |\Z)", text, re.M | re.S)
     if not match:
         return set()
     return set(re.findall(r"``(test-[A-Za-z0-9_.-]+)``", match.group(1)))
