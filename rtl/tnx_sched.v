@@ -196,39 +196,35 @@ module tnx_sched #(
     wire          issue;
     reg  [CN-1:0] claim_ctx_reg;
     wire          skip;
-    wire [CN-1:0] skip_ctx;
     wire          promote;
     wire [CN-1:0] cand;
-    wire          cand_blocked;
-    wire [CN-1:0] alt;
-    wire [CN-1:0] urgent;
+    wire [CN-1:0] pick;
+    wire          pick_urgent;
     wire          settled;
     wire [CN-1:0] deferred;
 
     tnx_sched_select u_select (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .i_enable      (i_enable),
-        .i_head_valid  (i_head_valid),
-        .i_weight      (i_head_weight),
-        .i_backlog     (backlog),
-        .i_eligible    (eligible),
-        .i_conflict    (conflict),
-        .i_issue       (issue),
-        .i_issue_ctx   (claim_ctx_reg),
-        .i_skip        (skip),
-        .i_skip_ctx    (skip_ctx),
-        .i_raise       (claim_raise),
-        .i_raise_ctx   (target),
-        .i_promote     (promote),
-        .i_promote_ctx (cand),
-        .o_cand        (cand),
-        .o_cand_blocked(cand_blocked),
-        .o_alt         (alt),
-        .o_urgent      (urgent),
-        .o_settled     (settled),
-        .o_deferred    (deferred),
-        .o_defer_inc   (o_defer_inc)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_enable     (i_enable),
+        .i_head_valid (i_head_valid),
+        .i_weight     (i_head_weight),
+        .i_backlog    (backlog),
+        .i_eligible   (eligible),
+        .i_conflict   (conflict),
+        .i_issue      (issue),
+        .i_issue_ctx  (claim_ctx_reg),
+        .i_skip       (skip),
+        .i_skip_ctx   (claim_ctx_reg),
+        .i_raise      (claim_raise),
+        .i_promote    (promote),
+        .i_promote_ctx(cand),
+        .o_cand       (cand),
+        .o_pick       (pick),
+        .o_pick_urgent(pick_urgent),
+        .o_settled    (settled),
+        .o_deferred   (deferred),
+        .o_defer_inc  (o_defer_inc)
     );
 
     // ------------------------------------------------------------------------
@@ -265,28 +261,21 @@ module tnx_sched #(
     reg [2:0] state_reg;
     reg [1:0] gap_reg;
     reg       target_urgent;
-    reg       target_skips_cand;
     reg       target_promotes;
 
+    // With nothing free and nothing urgent, the candidate is claimed at once
+    // as an urgent claim, so a lone conflicting context still makes progress.
     always @(*) begin
-        target            = {CN{1'b0}};
-        target_urgent     = 1'b0;
-        target_skips_cand = 1'b0;
-        target_promotes   = 1'b0;
-        if (urgent != {CN{1'b0}}) begin
-            target        = urgent;
-            target_urgent = 1'b1;
+        target          = {CN{1'b0}};
+        target_urgent   = 1'b0;
+        target_promotes = 1'b0;
+        if (pick != {CN{1'b0}}) begin
+            target        = pick;
+            target_urgent = pick_urgent;
         end else if (cand != {CN{1'b0}}) begin
-            if (!cand_blocked) begin
-                target = cand;
-            end else if (alt != {CN{1'b0}}) begin
-                target            = alt;
-                target_skips_cand = 1'b1;
-            end else begin
-                target          = cand;
-                target_urgent   = 1'b1;
-                target_promotes = 1'b1;
-            end
+            target          = cand;
+            target_urgent   = 1'b1;
+            target_promotes = 1'b1;
         end
     end
 
@@ -338,8 +327,7 @@ module tnx_sched #(
         (i_point_start || i_withdraw_valid || ((claim_ctx_reg & abort_hit) != {CN{1'b0}}));
 
     assign claim_lower = claim_drop || issue_drop || claim_lost || hold_end;
-    assign skip        = (claim_raise && target_skips_cand) || claim_lost;
-    assign skip_ctx    = claim_lost ? claim_ctx_reg : cand;
+    assign skip        = claim_lost;
 
     always @(posedge clk) begin
         if (!rst_n) begin

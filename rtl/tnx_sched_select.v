@@ -22,15 +22,13 @@ module tnx_sched_select (
     input wire                  i_skip,
     input wire [`TNX_CTX_N-1:0] i_skip_ctx,
     input wire                  i_raise,
-    input wire [`TNX_CTX_N-1:0] i_raise_ctx,
     input wire                  i_promote,
     input wire [`TNX_CTX_N-1:0] i_promote_ctx,
 
     // Choices, one-hot or zero
     output wire [`TNX_CTX_N-1:0] o_cand,
-    output wire                  o_cand_blocked,
-    output wire [`TNX_CTX_N-1:0] o_alt,
-    output wire [`TNX_CTX_N-1:0] o_urgent,
+    output wire [`TNX_CTX_N-1:0] o_pick,
+    output wire                  o_pick_urgent,
     output wire                  o_settled,
 
     output wire [`TNX_CTX_N-1:0] o_deferred,
@@ -211,80 +209,90 @@ module tnx_sched_select (
     reg [     CN-1:0] urgent_reg;
     reg [     CN-1:0] deferred_reg;
     reg [COUNT_W-1:0] defer_count_reg[0:CN-1];
-    reg [  CN*CN-1:0] older_reg;
     reg [     CN-1:0] defer_inc_reg;
 
     // ------------------------------------------------------------------------
     // Choices
     // ------------------------------------------------------------------------
+    // The pick is the largest deficit among the urgent contexts and those
+    // that are free to claim. Urgent contexts are never passed over, and
+    // every context ranked ahead of the pick is blocked and not yet urgent,
+    // so one more deferral takes it to three at most.
     reg [     CN-1:0] cand;
-    reg [     CN-1:0] alt;
-    reg [     CN-1:0] urgent_pick;
+    reg [     CN-1:0] pick;
     reg [     CN-1:0] open_set;
-    reg [     CN-1:0] urgent_set;
 
     always @(*) begin
-        open_set   = eligible_reg & ~conflict_reg & ~skip_reg;
-        urgent_set = eligible_reg & urgent_reg;
+        open_set = eligible_reg & (urgent_reg | ~(conflict_reg | skip_reg));
         for (i = 0; i < CN; i = i + 1) begin
-            cand[i]        = eligible_reg[i];
-            alt[i]         = open_set[i];
-            urgent_pick[i] = urgent_set[i];
+            cand[i] = eligible_reg[i];
+            pick[i] = open_set[i];
             for (k = 0; k < CN; k = k + 1) begin
                 if (k != i) begin
                     if (eligible_reg[k] && !rank_reg[i*CN+k]) begin
                         cand[i] = 1'b0;
                     end
                     if (open_set[k] && !rank_reg[i*CN+k]) begin
-                        alt[i] = 1'b0;
-                    end
-                    if (urgent_set[k] && !older_reg[i*CN+k]) begin
-                        urgent_pick[i] = 1'b0;
+                        pick[i] = 1'b0;
                     end
                 end
             end
         end
     end
 
-    reg [CN-1:0] cand_reg;
-    reg          cand_blocked_reg;
-    reg [CN-1:0] alt_reg;
-    reg [CN-1:0] urgent_pick_reg;
+    // Contexts that the pick passes over, kept beside it so that the marks
+    // made when its claim rises match the view that chose it. A blocked
+    // context that ranks before every open one ranks before the pick, which
+    // keeps this term as shallow as the pick itself.
+    reg [CN-1:0] passed;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            cand_reg         <= {CN{1'b0}};
-            cand_blocked_reg <= 1'b0;
-            alt_reg          <= {CN{1'b0}};
-            urgent_pick_reg  <= {CN{1'b0}};
-        end else begin
-            cand_reg         <= cand;
-            cand_blocked_reg <= |(cand & (conflict_reg | skip_reg));
-            alt_reg          <= alt;
-            urgent_pick_reg  <= urgent_pick;
+    always @(*) begin
+        for (i = 0; i < CN; i = i + 1) begin
+            passed[i] = eligible_reg[i] && !open_set[i] && (open_set != {CN{1'b0}});
+            for (k = 0; k < CN; k = k + 1) begin
+                if ((k != i) && open_set[k] && !rank_reg[i*CN+k]) begin
+                    passed[i] = 1'b0;
+                end
+            end
         end
     end
 
-    assign o_cand         = cand_reg;
-    assign o_cand_blocked = cand_blocked_reg;
-    assign o_alt          = alt_reg;
-    assign o_urgent       = urgent_pick_reg;
+    reg [CN-1:0] cand_reg;
+    reg [CN-1:0] pick_reg;
+    reg          pick_urgent_reg;
+    reg [CN-1:0] passed_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cand_reg        <= {CN{1'b0}};
+            pick_reg        <= {CN{1'b0}};
+            pick_urgent_reg <= 1'b0;
+            passed_reg      <= {CN{1'b0}};
+        end else begin
+            cand_reg        <= cand;
+            pick_reg        <= pick;
+            pick_urgent_reg <= |(pick & urgent_reg);
+            passed_reg      <= passed;
+        end
+    end
+
+    assign o_cand        = cand_reg;
+    assign o_pick        = pick_reg;
+    assign o_pick_urgent = pick_urgent_reg;
 
     // ------------------------------------------------------------------------
     // Deferrals
     // ------------------------------------------------------------------------
-    // When a claim rises, every eligible context that ranks before it and
-    // conflicts is marked as skipped. At the issue every skipped context that
-    // still ranks before the issued one counts one deferral. The mark is kept
-    // because the conflict may have cleared by the time the claim wins.
-    reg [CN-1:0] ahead_of_raise;
+    // When the pick's claim rises, every context it passes over is marked as
+    // skipped. At the issue every skipped context that still ranks before the
+    // issued one counts one deferral. The mark is kept because the conflict
+    // may have cleared by the time the claim wins.
     reg [CN-1:0] ahead_of_issue;
     reg [CN-1:0] defer_event;
     reg [CN-1:0] new_urgent;
 
     always @(*) begin
         for (i = 0; i < CN; i = i + 1) begin
-            ahead_of_raise[i] = |(rank_reg[i*CN+:CN] & i_raise_ctx);
             ahead_of_issue[i] = |(rank_reg[i*CN+:CN] & i_issue_ctx);
         end
 
@@ -337,30 +345,8 @@ module tnx_sched_select (
                     skip_reg[i] <= 1'b0;
                 end else if (i_skip && i_skip_ctx[i]) begin
                     skip_reg[i] <= 1'b1;
-                end else if (i_raise && ahead_of_raise[i] && eligible_reg[i] && conflict_reg[i]) begin
+                end else if (i_raise && !i_promote && passed_reg[i]) begin
                     skip_reg[i] <= 1'b1;
-                end
-            end
-        end
-    end
-
-    // Urgency order. A context that turns urgent goes behind every urgent
-    // one. Several turning urgent together are ordered by index.
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            older_reg <= {CN * CN{1'b0}};
-        end else begin
-            for (i = 0; i < CN; i = i + 1) begin
-                for (k = 0; k < CN; k = k + 1) begin
-                    if (i != k) begin
-                        if (new_urgent[i] && !new_urgent[k]) begin
-                            older_reg[i*CN+k] <= !urgent_reg[k];
-                        end else if (new_urgent[k] && !new_urgent[i]) begin
-                            older_reg[i*CN+k] <= urgent_reg[i];
-                        end else if (new_urgent[i] && new_urgent[k]) begin
-                            older_reg[i*CN+k] <= (i < k);
-                        end
-                    end
                 end
             end
         end

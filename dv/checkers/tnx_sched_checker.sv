@@ -116,43 +116,108 @@ endmodule
 // Deficits, urgency and choices
 // ----------------------------------------------------------------------------
 module tnx_sched_select_checker (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire [`TNX_CTX_N-1:0]   i_head_valid,
-    input wire [`TNX_CTX_N-1:0]   o_cand,
-    input wire [`TNX_CTX_N-1:0]   o_alt,
-    input wire [`TNX_CTX_N-1:0]   o_urgent,
-    input wire [`TNX_CTX_N-1:0]   urgent_reg,
-    input wire [`TNX_CTX_N-1:0]   skip_reg,
-    input wire [`TNX_CTX_N*`TNX_CTX_N-1:0] older_reg,
-    input wire [`TNX_CTX_N*10-1:0] deficits
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire [`TNX_CTX_N-1:0]            i_head_valid,
+    input wire                             i_issue,
+    input wire [`TNX_CTX_N-1:0]            i_issue_ctx,
+    input wire [`TNX_CTX_N-1:0]            o_cand,
+    input wire [`TNX_CTX_N-1:0]            o_pick,
+    input wire [`TNX_CTX_N-1:0]            eligible_reg,
+    input wire [`TNX_CTX_N-1:0]            urgent_reg,
+    input wire [`TNX_CTX_N-1:0]            skip_reg,
+    input wire [`TNX_CTX_N-1:0]            defer_event,
+    input wire [`TNX_CTX_N-1:0]            ahead_of_issue,
+    input wire [`TNX_CTX_N*2-1:0]          defer_counts,
+    input wire [`TNX_CTX_N*10-1:0]         deficits
 );
 
     localparam CN = `TNX_CTX_N;
 
     a_cand_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_cand));
-    a_alt_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_alt));
-    a_urgent_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_urgent));
+    a_pick_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_pick));
     a_urgent_head: assert property (@(posedge clk) disable iff (!rst_n)
         (urgent_reg & ~$past(i_head_valid)) == 0);
     a_skip_head: assert property (@(posedge clk) disable iff (!rst_n)
         (skip_reg & ~$past(i_head_valid)) == 0);
 
+    // Deferral bound: an urgent point is never passed over, and a point turns
+    // urgent no later than its third deferral
+    a_urgent_not_passed: assert property (@(posedge clk) disable iff (!rst_n)
+        i_issue |-> (eligible_reg & urgent_reg & ahead_of_issue & ~i_issue_ctx) == 0);
+    a_urgent_not_deferred: assert property (@(posedge clk) disable iff (!rst_n)
+        (defer_event & urgent_reg) == 0);
+
     genvar i;
-    genvar k;
     generate
         for (i = 0; i < CN; i = i + 1) begin : g_ctx
             // Clamp bound with every weight at its maximum of 15
             wire signed [9:0] deficit = deficits[i*10+:10];
             a_deficit_clamp: assert property (@(posedge clk) disable iff (!rst_n)
                 deficit <= 10'sd240 && deficit >= -10'sd240);
-            for (k = i + 1; k < CN; k = k + 1) begin : g_pair
-                // Two urgent contexts are always ordered one way
-                a_order: assert property (@(posedge clk) disable iff (!rst_n)
-                    urgent_reg[i] && urgent_reg[k] |-> older_reg[i*CN+k] != older_reg[k*CN+i]);
-            end
+            a_urgent_at_three: assert property (@(posedge clk) disable iff (!rst_n)
+                defer_counts[i*2+:2] == 2'd3 |-> urgent_reg[i]);
         end
     endgenerate
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Pipeline credit slots
+// ----------------------------------------------------------------------------
+module tnx_sched_slots_checker (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     i_alloc,
+    input wire                     i_free_oldest,
+    input wire                     i_free_youngest,
+    input wire [`TNX_SLOT_W-1:0]   i_free_slot,
+    input wire                     o_full,
+    input wire                     o_busy,
+    input wire [`TNX_SLOT_W-1:0]   alloc_ptr_reg,
+    input wire [`TNX_SLOT_W-1:0]   free_ptr_reg,
+    input wire [`TNX_SLOT_N-1:0]   held_reg
+);
+
+    localparam SN = `TNX_SLOT_N;
+    localparam SW = `TNX_SLOT_W;
+
+    // Allocated minus freed. A withdrawal in an allocation cycle is ignored
+    // by the unit and refused by a_withdraw_not_issue.
+    logic [SW:0]   count;
+    logic [SN-1:0] window;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            count <= '0;
+        end else begin
+            count <= count + (SW+1)'(i_alloc) - (SW+1)'(i_free_oldest) - (SW+1)'(i_free_youngest && !i_alloc);
+        end
+    end
+
+    always @(*) begin
+        window = '0;
+        for (int s = 0; s < SN; s++) begin
+            if (s < int'(count)) window[SW'(free_ptr_reg + SW'(s))] = 1'b1;
+        end
+    end
+
+    a_slots_count: assert property (@(posedge clk) disable iff (!rst_n)
+        $countones(held_reg) == int'(count));
+    a_slots_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+        held_reg == window);
+    a_slots_next: assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_ptr_reg == SW'(free_ptr_reg + count[SW-1:0]));
+    a_slots_full: assert property (@(posedge clk) disable iff (!rst_n)
+        o_full == (count == SN));
+    a_slots_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        o_busy == (count != 0));
+    a_slots_alloc_free: assert property (@(posedge clk) disable iff (!rst_n)
+        i_alloc |-> !o_full);
+    a_slots_oldest_held: assert property (@(posedge clk) disable iff (!rst_n)
+        i_free_oldest |-> count > (SW+1)'(i_free_youngest && !i_alloc));
+    a_slots_youngest: assert property (@(posedge clk) disable iff (!rst_n)
+        i_free_youngest |-> count != 0 && i_free_slot == SW'(alloc_ptr_reg - 1'b1));
 
 endmodule
 
@@ -311,15 +376,34 @@ bind tnx_sched tnx_sched_checker u_tnx_sched_checker (
 );
 
 bind tnx_sched_select tnx_sched_select_checker u_tnx_sched_select_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .i_head_valid     (i_head_valid),
-    .o_cand           (o_cand),
-    .o_alt            (o_alt),
-    .o_urgent         (o_urgent),
-    .urgent_reg       (urgent_reg),
-    .skip_reg         (skip_reg),
-    .older_reg        (older_reg),
-    .deficits         ({deficit_reg[7], deficit_reg[6], deficit_reg[5], deficit_reg[4],
-                        deficit_reg[3], deficit_reg[2], deficit_reg[1], deficit_reg[0]})
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .i_head_valid   (i_head_valid),
+    .i_issue        (i_issue),
+    .i_issue_ctx    (i_issue_ctx),
+    .o_cand         (o_cand),
+    .o_pick         (o_pick),
+    .eligible_reg   (eligible_reg),
+    .urgent_reg     (urgent_reg),
+    .skip_reg       (skip_reg),
+    .defer_event    (defer_event),
+    .ahead_of_issue (ahead_of_issue),
+    .defer_counts   ({defer_count_reg[7], defer_count_reg[6], defer_count_reg[5], defer_count_reg[4],
+                      defer_count_reg[3], defer_count_reg[2], defer_count_reg[1], defer_count_reg[0]}),
+    .deficits       ({deficit_reg[7], deficit_reg[6], deficit_reg[5], deficit_reg[4],
+                      deficit_reg[3], deficit_reg[2], deficit_reg[1], deficit_reg[0]})
+);
+
+bind tnx_sched_slots tnx_sched_slots_checker u_tnx_sched_slots_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .i_alloc         (i_alloc),
+    .i_free_oldest   (i_free_oldest),
+    .i_free_youngest (i_free_youngest),
+    .i_free_slot     (i_free_slot),
+    .o_full          (o_full),
+    .o_busy          (o_busy),
+    .alloc_ptr_reg   (alloc_ptr_reg),
+    .free_ptr_reg    (free_ptr_reg),
+    .held_reg        (held_reg)
 );

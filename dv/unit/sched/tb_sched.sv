@@ -23,7 +23,7 @@ module tb_sched;
     localparam int MIN_GAP     = `TNX_MIN_START_GAP;
     localparam int MAX_FREQ    = 16;
     localparam int WINDOW      = 256;
-    localparam int RECENT      = 12;
+    localparam int RECENT      = 24;
 
     // Requirement figures
     localparam real FAIR_LIMIT  = 2.0;
@@ -566,8 +566,8 @@ module tb_sched;
                                 passed_now[c] = 1'b1;
                                 if (head_passes[c] > worst_pass) worst_pass = head_passes[c];
                                 if (debug && head_passes[c] > DEFER_LIMIT)
-                                    $display("[%0d] inst %0d ctx %0d passed %0d times, by ctx %0d, urgent %b order %h deficits c %0d r %0d",
-                                             cycle, I, c, head_passes[c], r, u_dut.u_select.urgent_reg, u_dut.u_select.older_reg,
+                                    $display("[%0d] inst %0d ctx %0d passed %0d times, by ctx %0d, urgent %b deficits c %0d r %0d",
+                                             cycle, I, c, head_passes[c], r, u_dut.u_select.urgent_reg,
                                              model_deficit[c], model_deficit[r]);
                             end
                         end
@@ -1096,9 +1096,53 @@ module tb_sched;
         end
         wait_cycles(20000);
         figures.push_back($sformatf("issues per instance %s", issue_list()));
-        figures.push_back($sformatf("worst_deferral %0d points passed over", worst_pass));
+        figures.push_back($sformatf("worst_deferral %0d points passed over (limit %0d)", worst_pass, DEFER_LIMIT));
         figures.push_back($sformatf("deferral pulses %0d", defer_total));
+        if (worst_pass > DEFER_LIMIT) fail("a point was passed over by more than the limit");
         for (int i = 0; i < NI; i++) if (issue_count[i] < 100) fail($sformatf("instance %0d made little progress", i));
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Conflicts of one instance that end at different times
+    // ------------------------------------------------------------------------
+    // Six contexts of instance 0 sit on six tones. The neighbours play those
+    // tones with dwells of 512 to 8192, so the six conflicts start and end at
+    // unrelated times while two free contexts keep the DAC busy.
+    task automatic test_staggered(input int cycles);
+        int          near_inst [8] = '{1, 2, 1, 2, 1, 2, 3, 3};
+        int          near_tone [8] = '{0, 1, 2, 3, 4, 5, 0, 3};
+        int          near_dwell[8] = '{1024, 3072, 4096, 1024, 2048, 8192, 512, 6144};
+        int          near_ctx  [NI];
+        clear_config();
+        for (int i = 0; i < NI; i++) begin
+            guard_min[i]  = 32'h0100_0000;
+            guard_bins[i] = 8'd1;
+            near_ctx[i]   = 0;
+        end
+        for (int c = 0; c < CN; c++) begin
+            cfg_weight[0][c]    = 1 + $urandom_range(14);
+            cfg_remaining[0][c] = -1;
+            cfg_freq[0][c][0]   = (c < 6) ? 32'h2000_0000 + 32'h0400_0000 * c : 32'h6000_0000 + 32'h0400_0000 * c;
+        end
+        for (int n = 0; n < 8; n++) begin
+            int i = near_inst[n];
+            int c = near_ctx[i];
+            cfg_weight[i][c]    = 1;
+            cfg_remaining[i][c] = -1;
+            cfg_dwell[i][c]     = near_dwell[n];
+            cfg_freq[i][c][0]   = 32'h2000_0000 + 32'h0400_0000 * near_tone[n];
+            near_ctx[i]++;
+        end
+        for (int i = 0; i < NI; i++) enable[i] = 1'b1;
+        reset_all(4);
+        wait_cycles(cycles);
+        figures.push_back($sformatf("issues per instance %s", issue_list()));
+        figures.push_back($sformatf("worst_deferral %0d points passed over (limit %0d)", worst_pass, DEFER_LIMIT));
+        figures.push_back($sformatf("worst deferral pulses for one point %0d", worst_defer_pulses));
+        figures.push_back($sformatf("deferral pulses %0d", defer_total));
+        figures.push_back($sformatf("longest head wait %0d cycles", worst_wait));
+        if (worst_pass > DEFER_LIMIT) fail("a point was passed over by more than the limit");
+        for (int i = 0; i < NI; i++) if (issue_count[i] < 20) fail($sformatf("instance %0d made little progress", i));
     endtask
 
     // ------------------------------------------------------------------------
@@ -1126,6 +1170,7 @@ module tb_sched;
                     "dr8b":       test_dr8b();
                     "dr9":        test_dr9();
                     "random":     test_random(200000);
+                    "staggered":  test_staggered(300000);
                     default:      fail({"unknown test ", test_name});
                 endcase
             end
