@@ -87,3 +87,19 @@ SR-4  A bad list entry ends the sweep when    medium   The error travels with it
       fetched, so the record count depends             and ends the sweep when it would     ``test-ctx-list``
       on memory timing                                 become the head point
 ===== ======================================= ======== ==================================== ================================
+
+4 Found in Implementation
+=========================
+
+The case found while the scheduler was built is listed in the following
+table.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+IR-1  Several contexts that conflict at once  high     Urgent contexts and contexts with    ``test-sched-deferral``,
+      reach three deferrals at the same issue          free tones are ranked together by    ``test-sched-dr6``,
+      and are then served in the order they            deficit; an urgent context is never  ``test-sched-staggered``,
+      became urgent, so the last one is passed         passed over                          ``test-sched-sblat3``
+      over six times
+===== ======================================= ======== ==================================== ================================

@@ -319,10 +319,12 @@ other backlogged context that was passed over for a conflict while holding a
 larger deficit than the selected one. The point carries the deferred flag in
 its record. A context becomes urgent after its head point has been deferred
 three times, or at once when it is the candidate, conflicts, and no other
-backlogged context can run. Urgent contexts are served in the order in which
-they became urgent, and while an urgent claim is up no other point of the
-instance is selected. No point is passed over for its conflict by more than
-three other points.
+backlogged context can run. An urgent context is never passed over: the
+scheduler claims for the context with the largest deficit among the urgent
+contexts and the contexts whose tones are free, and holds an urgent claim
+until it wins. Every context ranked ahead of the one claimed is therefore
+blocked and not yet urgent, so no point is passed over for its conflict by
+more than three other points.
 
 7 Registers
 ===========

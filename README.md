@@ -103,7 +103,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
 | Fairness, all contexts backlogged, 20 random weight sets | 2 points | 1.31 points | `test-sched-fairness` |
-| Deferral bound | 3 points | 6 points (see known issues) | `test-sched-deferral` |
+| Deferral bound, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
 | Back end, points per cycle | one per 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
@@ -132,14 +132,6 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-- ``test-sched-deferral``, ``test-sched-dr6``, ``test-sched-sblat3``: the
-  deferral target (no point passed over for its conflict by more than three
-  points) is missed when several contexts conflict at the same time. A
-  context becomes urgent after three deferrals and then waits behind every
-  older urgent context, so the bound becomes three plus the number of older
-  urgent contexts. Best figure 6 points (5 in `test-sched-dr6`). With one
-  conflicting context at a time the bound holds (`test-sched-dr8a`,
-  `test-quad_dr8_served`).
 - Mutant m02 of `dv/mutants/mutants.tsv` survives: it removes the bank mark
   of a point in its take cycle, which covers only the cycles before the
   scheduler reports the point in flight. A swap followed by a load cannot
