@@ -27,7 +27,7 @@ DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits fr
       600 cycles: the record path fills and            to the last W beat or withdrawal;    ``test-sig_dr1_aborts``,
       the demodulator, which cannot stall,             pending-start queue and record       ``test-dma_stall``,
       drops a result. Eight aborts in one LAT          buffer of eight                      ``test-demod-cut``
-      window overflow a four-entry start queue
+      window overflow a four-entry queue
 DR-2  A 1,024-point grid from 1 to 800 MHz    high     Load registers take f0 and step;     ``test-vec-cal``
       has a step near 2^36.8; its reciprocal           the shared divider gives a
       as a 32-bit fraction is 0, so every              normalized 32-bit mantissa and a
