@@ -100,6 +100,6 @@ Id    Failing case                            Severity Fix                      
 IR-1  Several contexts that conflict at once  high     Urgent contexts and contexts with    ``test-sched-deferral``,
       reach three deferrals at the same issue          free tones are ranked together by    ``test-sched-dr6``,
       and are then served in the order they            deficit; an urgent context is never  ``test-sched-staggered``,
-      became urgent, so the last one is passed         passed over                          ``test-sched-sblat3``
-      over six times
+      became urgent, so the last one is                passed over                          ``test-sched-sblat3``
+      passed over six times
 ===== ======================================= ======== ==================================== ================================
