@@ -321,8 +321,8 @@ its record. A context becomes urgent after its head point has been deferred
 three times, or at once when it is the candidate, conflicts, and no other
 backlogged context can run. An urgent context is never passed over: the
 scheduler claims for the context with the largest deficit among the urgent
-contexts and the contexts whose tones are free, and holds an urgent claim
-until it wins. Every context ranked ahead of the one claimed is therefore
+contexts and the contexts whose tones are free and whose claims have not lost
+since the last selection, and holds an urgent claim until it wins. Every context ranked ahead of the one claimed is therefore
 blocked and not yet urgent, so no point is passed over for its conflict by
 more than three other points.
 

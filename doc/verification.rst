@@ -786,3 +786,37 @@ assertion that a result only follows a busy step. m02, which removes the
 bank mark of a point in its take cycle, survives and is a known issue: the
 mark covers only the cycles before the scheduler reports the point in
 flight, which a swap followed by a load cannot reach.
+
+11 Formal Proofs
+================
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/sched`` and prints
+one summary line. A proof passes only when SymbiYosys reports PASS, so a
+failure, an undecided engine or a time-out fails the target. Each property
+is written as a one-expression assertion for the proof and also as
+concurrent SVA in the bound scheduler checker, which every simulation runs.
+The proofs are listed in the following table.
+
+====================== ================================================ =============== ==================
+Proof                  Properties                                       Engine          Depth
+====================== ================================================ =============== ==================
+sched-slots            allocated minus freed equals held, in-order      k-induction     unbounded
+                       window, oldest returns first, bank and line
+                       busy from the slot table (full size)
+sched-claim-safety     two claim units at SB_LAT 2: no two conflicting  abc pdr         unbounded
+                       active tones, word and guard stable while up,
+                       an ended claim low the next cycle
+sched-claim-progress   an oldest unblocked claim wins within 8 cycles   abc pdr         unbounded
+sched-claim-safety3    as sched-claim-safety at SB_LAT 3                abc pdr         unbounded
+sched-claim-progress3  as sched-claim-progress at SB_LAT 3, 9 cycles    abc pdr         unbounded
+sched-pair             two complete schedulers: no conflicting active   smtbmc yices    bounded, 40 cycles
+                       tones, stable claims, starts only under a
+                       claim, progress within 12 cycles, an urgent
+                       point never passed over
+====================== ================================================ =============== ==================
+
+The claim and pair proofs run at a reduced size (6-bit tones and guards, two
+contexts, four slots), and the claim proofs use four tones, two guard widths,
+a synthesizer that starts within three cycles and tones of at most seven
+cycles. The pair proof at 40 cycles does not reach the deferral rules, which
+the scheduler bench checks in simulation.

@@ -1,0 +1,60 @@
+# ============================================================================
+# formal.mk
+# SymbiYosys proofs and their summary
+# ============================================================================
+
+SBY            ?= sby
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+
+# ----------------------------------------------------------------------------
+# Proofs: name, sby file, task, scope of the result
+# ----------------------------------------------------------------------------
+FORMAL_SCHED := dv/formal/sched
+
+FORMAL_PROOFS := sched-slots sched-claim-safety sched-claim-progress \
+                 sched-claim-safety3 sched-claim-progress3 sched-pair
+
+FORMAL_sched-slots           := $(FORMAL_SCHED)/slots.sby prove     unbounded (k-induction), 8 slots
+FORMAL_sched-claim-safety    := $(FORMAL_SCHED)/claim.sby safety    unbounded (PDR), SB_LAT 2
+FORMAL_sched-claim-progress  := $(FORMAL_SCHED)/claim.sby progress  unbounded (PDR), SB_LAT 2, wait below 8 cycles
+FORMAL_sched-claim-safety3   := $(FORMAL_SCHED)/claim.sby safety3   unbounded (PDR), SB_LAT 3
+FORMAL_sched-claim-progress3 := $(FORMAL_SCHED)/claim.sby progress3 unbounded (PDR), SB_LAT 3, wait below 9 cycles
+FORMAL_sched-pair            := $(FORMAL_SCHED)/pair.sby  bmc       bounded, depth 40 cycles
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+# A proof passes only when sby leaves its PASS marker. A failure, an error,
+# an undecided engine or a time-out leaves none and counts as FAIL.
+define FORMAL_PROOF
+formal-$(1):
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$(1) $(FORMAL_DIR)/$(1).txt
+	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$(1) \
+	    $(word 1,$(FORMAL_$(1))) $(word 2,$(FORMAL_$(1))) > $(FORMAL_DIR)/$(1).log 2>&1; \
+	if [ -f $(FORMAL_DIR)/$(1)/PASS ]; then \
+	    echo "PASS $(1): $(wordlist 3,99,$(FORMAL_$(1)))"; \
+	else \
+	    echo "FAIL $(1): $(wordlist 3,99,$(FORMAL_$(1))), log in $(FORMAL_DIR)/$(1).log"; \
+	fi > $(FORMAL_DIR)/$(1).txt
+endef
+
+$(foreach p,$(FORMAL_PROOFS),$(eval $(call FORMAL_PROOF,$(p))))
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@mkdir -p $(BUILD)/results
+	@res=$(BUILD)/results/formal.txt; pass=0; total=0; detail=""; \
+	for p in $(FORMAL_PROOFS); do \
+	    total=$$((total + 1)); \
+	    line=$$(head -n 1 $(FORMAL_DIR)/$$p.txt 2>/dev/null); \
+	    [ -n "$$line" ] || line="FAIL $$p: no result"; \
+	    case "$$line" in PASS*) pass=$$((pass + 1));; esac; \
+	    detail="$$detail$$line"$$'\n'; \
+	done; \
+	if [ $$pass -eq $$total ]; then verdict=PASS; else verdict=FAIL; fi; \
+	{ echo $$verdict; printf "%s" "$$detail"; } > $$res; \
+	echo "formal: $$verdict, $$pass of $$total proofs (pair bounded at depth 40, others unbounded), detail in $$res"; \
+	[ $$verdict = PASS ]

@@ -72,7 +72,7 @@ NumPy, and for synthesis the OpenROAD flow scripts with ASAP7. The test
 command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build. `make elab`
@@ -81,8 +81,9 @@ undriven or a multiply driven net. `make test` runs every unit bench and
 top-level case and ends with one line `N passed, N failed`. A failing test
 that is listed under known issues does not fail the run. `make coverage`
 measures line and branch coverage of the RTL over every top-level case and
-fails below 90 % or on an unreached cover point. `make mutants` runs the 30
-deliberate faults of `dv/mutants/mutants.tsv` against their tests. `make
+fails below 90 % or on an unreached cover point. `make formal` runs the
+SymbiYosys proofs of the scheduler's claims and credits. `make mutants` runs
+the 30 deliberate faults of `dv/mutants/mutants.tsv` against their tests. `make
 synth` runs synthesis and pre-placement timing (outside CI).
 
 ## Measured results
