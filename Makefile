@@ -11,6 +11,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= 2
 RTL_F     := rtl/tnx_top.f
+FLOW_HOME ?= /opt/orfs/flow
 TOP       := tnx_top
 
 export TMPDIR := /tmp
@@ -32,9 +33,18 @@ all: lint elab test
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped build
 # ----------------------------------------------------------------------------
+MACRO_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v \
+                $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
+
+# The synthesis build swaps in the SRAM macros. SPECIFYIGN is off because the
+# PDK's macro models carry specify blocks that Verilator does not simulate.
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint/tnx_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -f $(RTL_F) --top $(TOP) -Wextra --error-limit 50
+	$(VERILATOR) --lint-only -Wall -Wno-SPECIFYIGN -DTNX_SYNTH_MACROS rtl/lint/tnx_waivers.vlt \
+	    rtl/lint/tnx_macros.vlt -f $(RTL_F) rtl/tnx_ram_macro.v $(MACRO_MODELS) --top-module $(TOP)
+	$(SLANG) -DTNX_SYNTH_MACROS -f $(RTL_F) rtl/tnx_ram_macro.v $(MACRO_MODELS) --top $(TOP) \
+	    -Wextra --error-limit 50
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -61,7 +71,6 @@ clean:
 # ----------------------------------------------------------------------------
 # Synthesis and pre-placement timing (outside CI)
 # ----------------------------------------------------------------------------
-FLOW_HOME ?= /opt/orfs/flow
 SYN_FILES := $(abspath $(shell awk '/^-f /{while ((getline line < $$2) > 0) if (line !~ /^\+/) print line; next} !/^\+/{print}' $(RTL_F)) rtl/tnx_ram_macro.v)
 SYN_WORK  := $(abspath $(BUILD)/syn)
 

@@ -34,7 +34,10 @@ module tnx_ram_macro #(
 
             assign o_rdata = rdata_reg;
         end else if (DEPTH <= 64 && WIDTH <= 256) begin : g_64x256
+            // Read bits above WIDTH are padding of the macro word
+            // verilator lint_off UNUSEDSIGNAL
             wire [255:0] rdata;
+            // verilator lint_on UNUSEDSIGNAL
             reg  [5:0]   addr;
             reg  [255:0] wdata;
 
@@ -56,7 +59,10 @@ module tnx_ram_macro #(
 
             assign o_rdata = rdata[WIDTH-1:0];
         end else if (DEPTH <= 2048 && WIDTH <= 39) begin : g_2048x39
+            // Read bits above WIDTH are padding of the macro word
+            // verilator lint_off UNUSEDSIGNAL
             wire [38:0] rdata;
+            // verilator lint_on UNUSEDSIGNAL
             reg  [10:0] addr;
             reg  [38:0] wdata;
 
