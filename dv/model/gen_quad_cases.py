@@ -365,8 +365,11 @@ def identity(name, others):
     case.fir(0, 7, LATENCY, [0.002, -0.001])
     for pair in (1, 2, 3):
         case.fir(pair, 2 * pair, LATENCY, [0.7, 0.05])
+    # One bin of guard keeps the 720 MHz neighbours clear of the 700 MHz top
+    # of the sweep under test, so no point is ever deferred and its deferred
+    # flag cannot differ between the two runs
     for inst in range(4):
-        case.globals(inst)
+        case.globals(inst, guard_bins=1)
     case.rings(0, (3,))
     for inst in (1, 2, 3):
         case.rings(inst, range(8))

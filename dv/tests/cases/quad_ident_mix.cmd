@@ -14,15 +14,19 @@ fir 2 4 64 0.7 0.05
 fir 3 6 64 0.7 0.05
 wr 0x000c 0x00000004                         # R = 16
 wr 0x0010 0x00000040                         # LAT = 64
+wr 0x0018 0x00000001                         # guard bins
 inst 1
 wr 0x000c 0x00000004                         # R = 16
 wr 0x0010 0x00000040                         # LAT = 64
+wr 0x0018 0x00000001                         # guard bins
 inst 2
 wr 0x000c 0x00000004                         # R = 16
 wr 0x0010 0x00000040                         # LAT = 64
+wr 0x0018 0x00000001                         # guard bins
 inst 3
 wr 0x000c 0x00000004                         # R = 16
 wr 0x0010 0x00000040                         # LAT = 64
+wr 0x0018 0x00000001                         # guard bins
 inst 0
 wr 0x1320 0x10300000
 wr 0x1324 0x00000000
