@@ -109,7 +109,10 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness, all contexts backlogged, 20 random weight sets | 2 points | 1.31 points | `test-sched-fairness` |
 | Deferral bound, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| Back end, points per cycle | one per 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
+| RTL line and branch coverage over all 56 top-level cases | 90 % | 100.00 % lines, 99.79 % branches, 22 of 22 cover points | `make coverage` |
+| Formal proofs of the scheduler's claims and credits | pass | 6 of 6 (five unbounded, one bounded at 40 cycles) | `make formal` |
+| Deliberate one-line faults | 30, at most two waived | 27 killed, 2 waived, 1 known issue | `make mutants` |
+| Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
 about 2 LSB at the ADC and the quantization of a full-scale neighbour on the
@@ -150,8 +153,8 @@ reports it as a known issue.
   is in flight) gives that descriptor inaccurate results, because its ramp
   up reaches into the dwell.
 - Two branches are not reached by any case (`make coverage`): a register
-  write in the cycle in which a record-error halt is pending, and a deferral
-  of a context whose deferral count is already saturated.
+  write in the cycle in which a record-error halt is pending, and a branch of
+  the scheduler's deferral count.
 - `make pnr` (layout to routed, DRC-clean, timed at both corners) and the
   gate-level test from X have not been run, so the design is not yet a
   release. The timing figures are pre-placement only.
