@@ -17,6 +17,11 @@ export SDC_FILE               = $(SYN_ROOT)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
+
+# Units and their larger submodules keep their hierarchy, so the statistics
+# break the area down by module
+export SYNTH_HIERARCHICAL     = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 400
 export ADDER_MAP_FILE        :=
 
 export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \

@@ -22,6 +22,9 @@ FORMAL_sched-claim-safety3   := $(FORMAL_SCHED)/claim.sby safety3   unbounded (P
 FORMAL_sched-claim-progress3 := $(FORMAL_SCHED)/claim.sby progress3 unbounded (PDR), SB_LAT 3, wait below 9 cycles
 FORMAL_sched-pair            := $(FORMAL_SCHED)/pair.sby  bmc       bounded, depth 40 cycles
 
+# Proofs of the other units, one proofs.mk per folder adding to FORMAL_PROOFS
+-include $(wildcard dv/formal/*/proofs.mk)
+
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
 # A proof passes only when sby leaves its PASS marker. A failure, an error,
@@ -56,5 +59,5 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	done; \
 	if [ $$pass -eq $$total ]; then verdict=PASS; else verdict=FAIL; fi; \
 	{ echo $$verdict; printf "%s" "$$detail"; } > $$res; \
-	echo "formal: $$verdict, $$pass of $$total proofs (pair bounded at depth 40, others unbounded), detail in $$res"; \
+	echo "formal: $$verdict, $$pass of $$total proofs, scope and depth of each in $$res"; \
 	[ $$verdict = PASS ]
