@@ -165,7 +165,7 @@ Command                                         Action
 ``awstall CYCLES``                              AWREADY low, background
 ``waitrec INST CTX N TIMEOUT``                  wait for N OKAY records in the ring
 ``waitirq INST TIMEOUT``                        wait for ``irq`` high
-``trace dac|adc on|off``                        DAC or ADC trace
+``trace dac|adc|sideband on|off``               DAC, ADC or sideband trace
 ``end``                                         optional end of the commands
 =============================================== ==============================================
 
@@ -184,19 +184,26 @@ their line formats are listed in the following table. Addresses and data are
 hexadecimal without prefix, cycles and samples decimal, and responses are the
 2-bit code in decimal (0 OKAY, 2 SLVERR).
 
-=============== ================================================================
-File            Line
-=============== ================================================================
-``records.log`` ``W <inst> <cycle> <addr> <beats> <bresp> <beat0> <beat1> ...``
-                per write burst at its B transfer, each beat as 32 digits in
-                WDATA order, and ``X <cycle> reset`` at every reset
-``regs.log``    ``R <inst> <cycle> <addr> <data> <resp>`` per register read
-``dac.log``     ``<cycle> <inst> s0 s1 s2 s3`` while the DAC trace is on
-``adc.log``     ``<cycle> <32 samples> <ovr>`` while the ADC trace is on,
-                samples stream-major and lane-minor, ovr as two digits
-``sim.log``     simulator output, closing with the verdict
-``check.log``   output of the record checker, where it exists
-=============== ================================================================
+================ ================================================================
+File             Line
+================ ================================================================
+``records.log``  ``W <inst> <cycle> <addr> <beats> <bresp> <beat0> <beat1> ...``
+                 per write burst at its B transfer, each beat as 32 digits in
+                 WDATA order, and ``X <cycle> reset`` at every reset
+``regs.log``     ``R <inst> <cycle> <addr> <data> <resp>`` per register read
+``dac.log``      ``<cycle> <inst> s0 s1 s2 s3`` while the DAC trace is on
+``adc.log``      ``<cycle> <32 samples> <ovr>`` while the ADC trace is on,
+                 samples stream-major and lane-minor, ovr as two digits
+``sideband.log`` ``<cycle> <inst> <cv> <cword> <cguard> <av> <aword> <aguard>``
+                 while the sideband trace is on, for every instance whose
+                 claim or active tone outputs changed in the cycle, and for
+                 every instance in the cycle the trace is turned on
+``sim.log``      simulator output, closing with the verdict
+``check.log``    output of the record checker, where it exists
+================ ================================================================
+
+In ``sideband.log`` the valid bits are 0 or 1, and words and guards are eight
+hexadecimal digits. A word or guard may change while its valid bit is low.
 
 6 Running
 =========

@@ -393,9 +393,9 @@ The checker does not predict which point an abort cuts when no DAC trace is
 enabled, so the random cases check only the prefix and single-aborted-record
 rules. Other instances' stimuli are not part of the truth, so the value
 checks of a four-instance case assume that their tones are far outside the
-guard (section 1). The bench does not log the sideband, so the tone check of
-section 2.4 sees the DAC words only and cannot tell in which cycle a claim
-rose. Whether the abort in quad_abort_race met a neighbour's claim in the same
+guard (section 1). The tone check of section 2.4 sees the DAC words only and
+cannot tell in which cycle a claim rose, and quad_abort_race does not turn on
+the sideband trace of section 12. Whether the abort in quad_abort_race met a neighbour's claim in the same
 cycle is therefore not observed, only that nothing deadlocked and that no two
 conflicting tones played together. The ``passover`` bound counts points
 between services and holds only for equal weights with every context
@@ -820,3 +820,158 @@ contexts, four slots), and the claim proofs use four tones, two guard widths,
 a synthesizer that starts within three cycles and tones of at most seven
 cycles. The pair proof at 40 cycles does not reach the deferral rules, which
 the scheduler bench checks in simulation.
+
+12 Fairness and Deferral
+========================
+
+12.1 Measurement
+----------------
+
+Both figures are taken from the order in which an instance's records are
+written on its AXI4 master, which is the order in which their points were
+selected (Interface Specification, sections 6.3 and 12). Two directives of
+the record checker measure one instance each and fail the case when a target
+is missed. They are listed in the following table.
+
+=========================== ====================================================
+Directive                   Check
+=========================== ====================================================
+``#@ fairness INST``        every context within two points of 256 x w / W in
+                            every window of 256 points with every context
+                            backlogged
+``#@ deferral INST``        no point deferred for more than three points, and
+                            the deferred flags of section 12.1
+=========================== ====================================================
+
+Both require that every sweep of the instance is queued before the enable,
+that no context is aborted and that every context writes all of its points,
+and they fail otherwise. The deferral check also fails without
+``sideband.log``.
+
+The share is measured over every window of 256 consecutive records that
+ends no later than the first record that is the last point of its context,
+because every context is backlogged up to that selection. In each window the
+count of every context is compared with 256 x w / W. A case with fewer than
+256 such records fails.
+
+A point is deferred for N points when N other points of its instance were
+selected in its place. The checker replays the deficits of section 6.3 along
+the observed order. The candidate is ranked on the deficits as they stand,
+then the selection credits every backlogged context and charges the selected
+one, and deficits are clamped to twice the sum of the instance's weights. A
+context is backlogged from the enable until its last point is selected. At
+every selection the head point of the candidate, and of every context with a
+larger deficit than the selected one, is passed over by the selected point.
+The sideband trace (Testbench, section 5) adds the claims that lost, that
+is a claim that fell without its word becoming the active word at or before
+its fall. The point that started next in place of such a claim passes over
+the point of that word. The deferral of a point is the number of distinct
+points that passed it over, and it may not exceed three.
+
+The checker also requires the point starts on the sideband to follow the
+record order word for word, and a point that lost a claim or was passed over
+as the candidate to carry the deferred flag. It reports, for information,
+the longest wait, which is the number of points from the first pass-over of
+a point to its own start, and the points passed over only on a tie with a
+lower index, which the counted rule of section 6.3 leaves out.
+
+12.2 Cases
+----------
+
+The cases are written by ``dv/model/gen_fair_cases.py`` on fixed seeds. Every
+point is of the shortest kind (S = 64, D = 256, R = 16), every ring holds
+4,096 records, and each context of the measured instance sweeps its own band
+of 88 MHz with 12 points more than its share of the measured span (1,024
+points on one instance, 480 on four). The first
+point of a sweep is ready some cycles after its submit, a delay that the
+specification does not bound, so every case waits 2,000 cycles between the
+last submit and the enable. The cases are listed in the following table.
+
+================== ===== ========================================================
+Case               Inst  Stimulus
+================== ===== ========================================================
+fair_weights_a     1     weights 12 5 8 2 2 13 9 10
+fair_weights_b     1     weights 13 13 13 2 3 1 15 13, W and B backpressure of
+                         20 %, response latency 2 to 24 cycles
+fair_weights_c     1     weights 1 and 15 alternating
+fair_defer_equal   4     instance 0 with eight contexts of weight 4 against three
+                         neighbours, each of one context, sweeping across its
+                         bands with points of D = 256, 1,024 and 4,096
+fair_defer_weights 4     the same with weights 5 10 8 8 2 12 7 4
+fair_defer_high    4     instance 3 with weights 7 11 5 6 8 11 7 11 against
+                         instances 0 to 2
+================== ===== ========================================================
+
+Every point has a guard of eight bins at D = 256 (56.25 MHz), the larger of
+any pair, so each neighbour blocks about 112 MHz of the 800 MHz band. The
+four-instance cases turn on the DAC trace as well, so the checks of section
+2.4 apply to them.
+
+12.3 Results
+------------
+
+The figures are listed in the following table. They were printed by the
+record checker in runs of the make targets named.
+
+========================== ====== ===========================================
+Make target                Result Figures
+========================== ====== ===========================================
+test-fair_weights_a        PASS   1,083 points backlogged, 828 windows, worst
+                                  deviation 1.36 points (context 0, 49
+                                  points against 50.36)
+test-fair_weights_b        PASS   1,085 points backlogged, 830 windows, worst
+                                  deviation 1.01 points (context 3, 6
+                                  points against 7.01)
+test-fair_weights_c        PASS   1,073 points backlogged, 818 windows, worst
+                                  deviation 0.00 points
+test-fair_defer_equal      PASS   instance 0 of 576 points, 117 passed over,
+                                  worst deferral 3 points, longest wait 5
+                                  points, 153 passed on a tie
+test-fair_defer_weights    FAIL   instance 0 of 579 points, 149 passed over,
+                                  worst deferral 3 points, longest wait 10
+                                  points, a candidate passed over without
+                                  the deferred flag
+test-fair_defer_high       PASS   instance 3 of 578 points, 139 passed over,
+                                  worst deferral 3 points, longest wait 9
+                                  points, 32 passed on a tie
+========================== ====== ===========================================
+
+In test-fair_defer_weights, selection 570 of instance 0 went to context 4
+(weight 2) while the replayed deficits rank context 7 (weight 4) first, and
+point 45 of context 7 carries no deferred flag. Contexts 5, 1, 2, 3, 6 and 0
+had written their last points by then and no other instance was playing, so
+no conflict explains the choice. Every earlier candidate that was passed over
+carries the deferred flag. The case stays in the suite with its check.
+
+``python3 dv/model/fair_faults.py build/tb <scratch>`` copies the output
+folders of fair_weights_a, fair_defer_equal and fair_defer_high, plants one
+fault in each copy and requires the named check to report it. The faults are
+listed in the following table. Each was reported by its check when the
+script was run after the make targets of section 12.3. The script is not part
+of ``make test``.
+
+============= ================ ===============================================
+Fault         Case             Change
+============= ================ ===============================================
+share_burst   fair_weights_a   every record of the heaviest context among 512
+                               moved to the front of them
+defer_later   fair_defer_equal the most deferred point exchanged with the
+                               point after it, records and sideband words
+flags_cleared fair_defer_high  deferred flags of instance 3 cleared
+============= ================ ===============================================
+
+12.4 Limits
+-----------
+
+The share is measured only while every context is backlogged, so the rule
+that a context leaving the backlog has its deficit reset is exercised only
+by the deferral replay at the end of each case. A claim that falls because
+of an abort or a disable would count as lost, so the directives refuse
+aborted contexts and the cases never disable an instance. Points passed over
+on a tie are reported but not counted. The longest wait exceeds three points
+in the four-instance cases, because a point that has been passed over still
+waits for contexts with larger deficits, and those are not deferrals under
+section 6.3. The one-instance cases have no
+conflicts, so their deferral figure is zero and shows only that the replayed
+round robin matches the observed order.
+

@@ -13,6 +13,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cal_checks  # noqa: E402
+import fair_checks  # noqa: E402
 import quad_checks  # noqa: E402
 import tnx_model as tm  # noqa: E402
 
@@ -829,6 +830,12 @@ class Checker:
             self.notes.append(f"identity: {len(ours)} records of ctx {ctx} compared with {words[1]}")
         elif words[0] in quad_checks.DIRECTIVES:
             handler, count = quad_checks.DIRECTIVES[words[0]]
+            if len(words) - 1 != count:
+                self.fail(f"line {number}: directive {words[0]} takes {count} arguments")
+                return
+            handler(self, number, words[1:])
+        elif words[0] in fair_checks.DIRECTIVES:
+            handler, count = fair_checks.DIRECTIVES[words[0]]
             if len(words) - 1 != count:
                 self.fail(f"line {number}: directive {words[0]} takes {count} arguments")
                 return

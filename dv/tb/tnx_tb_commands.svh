@@ -223,7 +223,7 @@ function automatic bit check_syntax(case_line_t entry);
         if ((name == "fir" && n >= 4) || name == "noise") word_good = parse_real(word, tap);
         if (name == "axibp" && n == 1) word_good = word inside {"aw", "w", "b", "ar", "r"};
         if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "off"};
-        if (name == "trace" && n == 1) word_good = word inside {"dac", "adc"};
+        if (name == "trace" && n == 1) word_good = word inside {"dac", "adc", "sideband"};
         if (name == "trace" && n == 2) word_good = word inside {"on", "off"};
         if (!word_good) begin
             tb_error($sformatf("%s:%0d: cannot parse '%s'", case_path, entry.number, word));
@@ -566,9 +566,13 @@ task automatic run_command(case_line_t entry);
             if (entry.words[1] == "dac") begin
                 if (on && dac_fd == 0) dac_fd = $fopen({out_dir, "/dac.log"}, "w");
                 trace_dac = on;
-            end else begin
+            end else if (entry.words[1] == "adc") begin
                 if (on && adc_fd == 0) adc_fd = $fopen({out_dir, "/adc.log"}, "w");
                 trace_adc = on;
+            end else begin
+                if (on && sideband_fd == 0) sideband_fd = $fopen({out_dir, "/sideband.log"}, "w");
+                sideband_fresh = on && !trace_sideband;
+                trace_sideband = on;
             end
         end
 

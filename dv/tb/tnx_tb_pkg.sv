@@ -37,8 +37,11 @@ package tnx_tb_pkg;
     int              regs_fd       = 0;
     int              dac_fd        = 0;
     int              adc_fd        = 0;
+    int              sideband_fd   = 0;
     bit              trace_dac     = 1'b0;
     bit              trace_adc     = 1'b0;
+    bit              trace_sideband = 1'b0;
+    bit              sideband_fresh = 1'b0;
     longint unsigned burst_count   = 0;
     longint unsigned read_count    = 0;
 

@@ -345,6 +345,34 @@ module tnx_tb_top
     );
 
     // ------------------------------------------------------------------------
+    // Sideband trace
+    // ------------------------------------------------------------------------
+    // One line per instance and cycle in which any of its tone outputs
+    // changed, and one for every instance when the trace is turned on.
+    typedef logic [2*TONE_W+2*TONE_W+1:0] tone_state_t;
+
+    tone_state_t sideband_last [MAX_INST];
+
+    always @(posedge clk) begin
+        if (trace_sideband && sideband_fd != 0) begin
+            for (int i = 0; i < NINST; i++) begin
+                tone_state_t now;
+                now = {tone_claim_valid[i], tone_claim_word[i*TONE_W+:TONE_W],
+                       tone_claim_guard[i*TONE_W+:TONE_W], tone_active_valid[i],
+                       tone_active_word[i*TONE_W+:TONE_W], tone_active_guard[i*TONE_W+:TONE_W]};
+                if (sideband_fresh || now !== sideband_last[i])
+                    $fdisplay(sideband_fd, "%0d %0d %0d %08x %08x %0d %08x %08x", cycle, i,
+                              tone_claim_valid[i], tone_claim_word[i*TONE_W+:TONE_W],
+                              tone_claim_guard[i*TONE_W+:TONE_W], tone_active_valid[i],
+                              tone_active_word[i*TONE_W+:TONE_W],
+                              tone_active_guard[i*TONE_W+:TONE_W]);
+                sideband_last[i] = now;
+            end
+            sideband_fresh = 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Command interpreter
     // ------------------------------------------------------------------------
     `include "tnx_tb_commands.svh"
@@ -359,6 +387,7 @@ module tnx_tb_top
         if (regs_fd != 0) $fclose(regs_fd);
         if (dac_fd != 0) $fclose(dac_fd);
         if (adc_fd != 0) $fclose(adc_fd);
+        if (sideband_fd != 0) $fclose(sideband_fd);
         if (error_count == 0) begin
             $display("PASS");
             $fflush();
