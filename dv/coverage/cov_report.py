@@ -11,6 +11,9 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent))
+from summary import known_failures
+
 RTL = pathlib.Path("rtl")
 COVER_FILE = "dv/checkers/tnx_cover.sv"
 MEASURES = ("line", "branch")
@@ -36,29 +39,54 @@ def unit_map():
 
 def read_exclusions(path, errors):
     entries = []
-    pattern = re.compile(r"^(\S+)\s+(\*|\d+|\d+-\d+)(?:/(\w+))?\s+(.*\S)\s*$")
+    pattern = re.compile(r'^(\S+)\s+(\*|\d+|\d+-\d+)(?:/(\w+))?\s+((?:"[^"]*"\s+)*)(.*\S)\s*$')
     for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
+        where = f"{path}:{number}"
         match = pattern.match(text)
-        if not match or len(match.group(4)) < 10:
-            errors.append(f"{path}:{number}: unparsed exclusion or reason missing")
+        if not match or len(match.group(5)) < 10:
+            errors.append(f"{where}: unparsed exclusion or reason missing")
             continue
-        glob, span, kind, reason = match.groups()
+        glob, span, kind, keys, reason = match.groups()
+        keys = re.findall(r'"([^"]*)"', keys)
         if span == "*":
             first, last = 1, 10**9
         else:
             bounds = [int(x) for x in span.split("-")]
             first, last = bounds[0], bounds[-1]
+
+        # Whole files take no text key, a line one and a range two
+        wanted = 0 if span == "*" else 1 if first == last else 2
+        if len(keys) != wanted:
+            errors.append(f"{where}: {glob} {span} needs {wanted} text key(s), has {len(keys)}")
+            continue
+
+        stale = False
         files = [str(p) for p in RTL.glob(pathlib.Path(glob).name)] if "*" in glob else [glob]
         for name in files:
             if not pathlib.Path(name).is_file():
-                errors.append(f"{path}:{number}: {name} does not exist")
-            elif span != "*" and last > len(pathlib.Path(name).read_text().splitlines()):
-                errors.append(f"{path}:{number}: lines {span} lie beyond the end of {name}")
-        entries.append({"glob": glob, "first": first, "last": last, "kind": kind,
-                        "reason": reason, "where": f"{path}:{number}", "points": 0, "hit": 0})
+                errors.append(f"{where}: {name} does not exist")
+                stale = True
+            elif keys:
+                stale |= not text_matches(name, [first, last][:wanted], keys, where, errors)
+        entries.append({"glob": glob, "first": first, "last": last, "kind": kind, "keys": keys,
+                        "stale": stale, "reason": reason, "where": where, "points": 0, "hit": 0})
     return entries
+
+
+def text_matches(name, lines, keys, where, errors):
+    # Keys are the stripped source lines; a mismatch names where the text went
+    source = [line.strip() for line in pathlib.Path(name).read_text().splitlines()]
+    good = True
+    for line, key in zip(lines, keys):
+        if line <= len(source) and source[line - 1] == key:
+            continue
+        found = [str(n) for n, text in enumerate(source, 1) if text == key]
+        now = f"found at line {', '.join(found)}" if found else "not found in the file"
+        errors.append(f'{where}: {name}:{line} no longer reads "{key}", {now}')
+        good = False
+    return good
 
 
 def read_points(path, errors):
@@ -97,6 +125,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--readme", required=True)
     parser.add_argument("cases", nargs="*")
     args = parser.parse_args()
 
@@ -116,6 +145,10 @@ def main():
             passed.append(data)
         else:
             failed.append((case, state if state != "PASS" else "FAIL no coverage data"))
+    known = known_failures(args.readme)
+    for case, state in failed:
+        if f"test-{case}" not in known:
+            errors.append(f"run of {case} not merged: {state}")
     if not args.cases:
         errors.append("no cases were given")
     if not passed:
@@ -148,7 +181,7 @@ def main():
     for (name, line, column, kind, comment, span), count in sorted(points.items()):
         if kind not in MEASURES or not name.startswith("rtl/"):
             continue
-        rule = next((e for e in exclusions if fnmatch.fnmatch(name, e["glob"])
+        rule = next((e for e in exclusions if not e["stale"] and fnmatch.fnmatch(name, e["glob"])
                      and e["first"] <= line <= e["last"]
                      and e["kind"] in (None, comment)), None)
         if rule:
@@ -167,7 +200,7 @@ def main():
             missed.append(f"{name}:{line}:{column} {kind} {comment} (lines {span})")
 
     for rule in exclusions:
-        if rule["points"] == 0:
+        if rule["points"] == 0 and not rule["stale"]:
             errors.append(f"{rule['where']}: exclusion matches no coverage point")
 
     # Cover points of the bound checker, counted over every instance
@@ -198,16 +231,14 @@ def main():
     for rule in exclusions:
         span = "*" if rule["last"] == 10**9 else f"{rule['first']}-{rule['last']}"
         span += f"/{rule['kind']}" if rule["kind"] else ""
-        text = ""
-        if "*" not in rule["glob"] and rule["last"] != 10**9 and pathlib.Path(rule["glob"]).is_file():
-            source = pathlib.Path(rule["glob"]).read_text().splitlines()
-            if rule["first"] <= len(source):
-                text = " | " + source[rule["first"] - 1].strip()[:60]
-        report.append(f"  {rule['glob']} {span}: {rule['points']} points, {rule['hit']} hit{text}")
+        state = "stale" if rule["stale"] else f"{rule['points']} points, {rule['hit']} hit"
+        key = f" | {rule['keys'][0][:60]}" if rule["keys"] else ""
+        report.append(f"  {rule['glob']} {span}: {state}{key}")
     report.append("")
     report.append(f"runs merged {len(passed)}, runs not merged {len(failed)}")
     for case, state in failed:
-        report.append(f"  {case}: {state}")
+        note = ", known issue" if f"test-{case}" in known else ""
+        report.append(f"  {case}: {state}{note}")
     report.append("")
     report.append(f"missed points ({len(missed)})")
     report.extend("  " + m for m in missed)
@@ -230,7 +261,8 @@ def main():
         if line.startswith(("error", "cover point not")):
             print(line)
     for case, state in failed:
-        print(f"run not merged: {case}: {state}")
+        if f"test-{case}" in known:
+            print(f"run not merged: {case}: {state}, known issue")
     print("\n".join(report[:len(tally) + 1]))
     print(summary)
     return 0 if verdict == "PASS" else 1

@@ -33,7 +33,7 @@ coverage:
 	-@$(COV_MAKE) -k -j2 coverage-runs
 	$(PYTHON) dv/coverage/cov_report.py --runs $(COV_OUT)/runs --out $(COV_OUT) \
 	    --exclusions dv/coverage/exclusions.txt --target $(COV_TARGET) \
-	    --tool $(VERILATOR_COVERAGE) $(COV_CASES)
+	    --readme README.md --tool $(VERILATOR_COVERAGE) $(COV_CASES)
 
 coverage-build: $(COV_OUT)/obj_n1/Vtnx_tb_top $(COV_OUT)/obj_n4/Vtnx_tb_top
 
