@@ -840,12 +840,13 @@ flight, which a swap followed by a load cannot reach.
 11 Formal Proofs
 ================
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal/sched`` and prints
-one summary line. A proof passes only when SymbiYosys reports PASS, so a
-failure, an undecided engine or a time-out fails the target. Each property
-is written as a one-expression assertion for the proof and also as
-concurrent SVA in the bound scheduler checker, which every simulation runs.
-The proofs are listed in the following table.
+``make formal`` runs the SymbiYosys proofs of every folder under
+``dv/formal`` and prints one summary line. A proof passes only when
+SymbiYosys reports PASS, so a failure, an undecided engine or a time-out
+fails the target. Each property is written as a one-expression assertion
+for the proof and also as concurrent SVA in a bound checker of its unit,
+which every top-level simulation runs. The scheduler proofs are listed in
+the following table.
 
 ====================== ================================================ =============== ==================
 Proof                  Properties                                       Engine          Depth
@@ -870,6 +871,75 @@ contexts, four slots), and the claim proofs use four tones, two guard widths,
 a synthesizer that starts within three cycles and tones of at most seven
 cycles. The pair proof at 40 cycles does not reach the deferral rules, which
 the scheduler bench checks in simulation.
+
+11.1 Queue Proofs
+-----------------
+
+The queue proofs hold each queue against a shadow model in the formal
+harness, and the capture controller proof holds the controller against a
+shadow of its one held point. Every queue entry carries a sequence number
+(modulo 16 in the start queue, modulo 8 in the result FIFO and the
+descriptor queues), and the properties compare the head of the queue with
+the number expected next. A wrong, lost or repeated entry breaks the order
+property at once. The proofs are listed in the following table.
+
+============ ============================ ============================================ =============== =============
+Proof        Unit and size                Properties                                   Engine          Depth
+============ ============================ ============================================ =============== =============
+demod-queue  ``tnx_demod_queue``, 8       starts armed and retired in push order with  smtbmc          unbounded
+             slots, 7-bit points, 4-bit   their start times, count and pending follow  bitwuzla        (k-induction)
+             start times                  the handshakes, at most 8 held, a point
+                                          reported aborted exactly when its own slot
+                                          was cut between its start and the read
+demod-ctrl   ``tnx_demod_ctrl`` at full   a point taken only when armed and while no   smtbmc          unbounded
+             size                         other is held, every taken point ends once,  bitwuzla        (k-induction)
+                                          an end reported aborted exactly when the
+                                          point was armed aborted or its slot was cut
+                                          while held, no capture lane enabled after a
+                                          cut
+demod-fifo   ``tnx_fifo`` at the depth    results leave in push order with their own   smtbmc          unbounded
+             of the result FIFO (4),      aborted flag, count follows the handshakes,  bitwuzla        (k-induction)
+             4-bit results                at most 4 held, ready exactly below 4
+ctx-queue    ``tnx_ctx_engine`` with 2    first in, first out per context, count       smtbmc          unbounded
+             contexts of 4 descriptors,   equal to submitted less loaded, at most 4    bitwuzla        (k-induction)
+             queue RAM and divider        held, an abort empties only its own queue
+                                          and stops its own load in the same cycle,
+                                          a sweep preparation only for a load no
+                                          abort has ended, used lines equal to those
+                                          of the queued descriptors
+============ ============================ ============================================ =============== =============
+
+The harnesses assume the rules that the neighbouring units keep. A start
+takes a free slot, a cut names a live slot other than the one starting, and
+the capture controller arms only a pending start and retires only an armed
+one. The controller proof leaves its inputs free. A submit finds room in its queue and never meets an abort of its own
+context. The bound checkers assert the same rules in simulation. A
+descriptor carries its number in the low three bits of word 7, which the
+engine passes on without reading, and its other bits are free. The
+``POINT_W`` parameter of ``tnx_demod_queue`` exists for this proof, and its
+default is the full point width.
+
+The proofs also assert the pointers and stored words of each queue against
+the shadow model, because k-induction needs them. These support assertions
+are not repeated in simulation. The SVA versions of the properties are in
+``tnx_demod_queue_checker`` (bound into ``tnx_demod_queue``, with a result
+order check bound into ``tnx_demod``) and ``tnx_ctx_queue_checker`` (bound
+into ``tnx_ctx_engine``). They compare whole points and descriptors against
+their shadow queues at full size.
+
+Run one at a time on the shared project machine, ``make formal-demod-queue``
+took 40 s and ``make formal-ctx-queue``, ``make formal-demod-ctrl`` and
+``make formal-demod-fifo`` took 4 s or less each, as SymbiYosys reports the
+elapsed time.
+
+Two limits remain. The result FIFO proof covers the FIFO alone. That the
+demodulator never pushes a result into a full FIFO depends on the rate of
+``tnx_vec`` and on the pipeline credits, which no proof covers, and it is
+checked only by the demodulator checker in simulation. The control
+pipeline and the result register between the controller, the queue and the
+FIFO are left out of every proof, so the path of a point and its aborted
+flag from retirement to the FIFO is checked only by the result order check
+in simulation.
 
 12 Fairness and Deferral
 ========================

@@ -6,14 +6,15 @@
 `include "tnx_defs.vh"
 
 module tnx_demod_queue #(
-    parameter TIME_W = 12
+    parameter TIME_W  = 12,
+    parameter POINT_W = `TNX_PT_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // Start from the synthesizer
     input wire                 i_push_valid,
-    input wire [`TNX_PT_W-1:0] i_push_point,
+    input wire [  POINT_W-1:0] i_push_point,
     input wire [   TIME_W-1:0] i_push_time,
 
     // Cut point
@@ -22,13 +23,13 @@ module tnx_demod_queue #(
 
     // Next start for the capture controller
     output wire                 o_arm_valid,
-    output wire [`TNX_PT_W-1:0] o_arm_point,
+    output wire [  POINT_W-1:0] o_arm_point,
     output wire [   TIME_W-1:0] o_arm_time,
     output wire                 o_arm_aborted,
     input  wire                 i_arm_take,
 
     // Oldest point, leaving with its result
-    output wire [`TNX_PT_W-1:0] o_retire_point,
+    output wire [  POINT_W-1:0] o_retire_point,
     output wire                 o_retire_aborted,
     input  wire                 i_retire_take,
 
@@ -36,7 +37,7 @@ module tnx_demod_queue #(
 );
 
     // verilog_format: off
-    localparam PTW     = `TNX_PT_W;
+    localparam PTW     = POINT_W;
     localparam DEPTH   = `TNX_SLOT_N;
     localparam PTR_W   = `TNX_SLOT_W;
     localparam COUNT_W = PTR_W + 1;
