@@ -83,7 +83,10 @@ claim it holds for that context.
 deferral and ring overflow counters, one cycle after their event. The
 scheduler samples the backlog at each issue, so a context's deficit is reset
 only when it is out of the backlog at an issue, and the one-cycle head gap
-after a take never clears it. The scheduler decides once every backlogged
+after a take never clears it. ``o_head_weight[c]`` is 0 while context c has
+no sweep running. The deficit clamp is twice the sum of ``i_head_weight`` as
+it stands in the cycle after the issue, which leaves out a sweep whose last
+point was just taken. The scheduler decides once every backlogged
 head has been scanned against the sideband, one context per cycle. ``i_busy`` is high while any pipeline
 credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
 held credit belongs to a point bound to a valid bank ``b`` (BANK_VALID set) or

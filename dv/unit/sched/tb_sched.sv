@@ -87,6 +87,7 @@ module tb_sched;
     int      cfg_dwell     [NI][CN];
     int      cfg_settle    [NI][CN];
     int      cfg_remaining [NI][CN];
+    int      cfg_points    [NI][CN];
     int      cfg_nfreq     [NI][CN];
     bit      cfg_random_freq[NI][CN];
     int      cfg_rand_base [NI][CN];
@@ -102,6 +103,9 @@ module tb_sched;
     int      ret_lat_min   = 20;
     int      ret_lat_max   = 60;
     bit      fair_exact    = 0;
+    bit      deficit_exact = 0;
+    bit      weight_follows_sweep = 0;
+    int      clamp_hits    = 0;
 
     // ------------------------------------------------------------------------
     // Results
@@ -377,7 +381,6 @@ module tb_sched;
             always @(posedge clk) begin
                 for (int c = 0; c < CN; c++) begin
                     ring_credit[I][c] <= !ring_block[I][c];
-                    head_weight[I][c*4+:4] <= 4'(cfg_weight[I][c]);
                 end
                 if (!rst_n) begin
                     head_valid[I] <= '0;
@@ -407,6 +410,12 @@ module tb_sched;
                             end
                         end
                     end
+                end
+
+                // Weight of the running sweep, zero once its last point is taken
+                for (int c = 0; c < CN; c++) begin
+                    head_weight[I][c*4+:4] <= (weight_follows_sweep && cfg_remaining[I][c] == 0) ?
+                        4'd0 : 4'(cfg_weight[I][c]);
                 end
             end
 
@@ -523,6 +532,7 @@ module tb_sched;
                         automatic logic [PTW-1:0] p = point_data[I];
                         automatic int r = int'(p[`TNX_PT_CTX]);
                         automatic int wsum = 0;
+                        automatic int limit = 0;
                         automatic int expected = -1;
 
                         issue_count[I]++;
@@ -542,6 +552,12 @@ module tb_sched;
                         slot_bank.push_back(p[`TNX_PT_BANK_VALID] ? int'(p[`TNX_PT_BANK]) : -1);
                         slot_line.push_back(p[`TNX_PT_LIM_EN] ? int'(p[`TNX_PT_LINE]) : -1);
                         slot_next = (slot_next + 1) % 8;
+
+                        for (int c = 0; c < CN; c++) begin
+                            if (deficit_exact && model_deficit[c] != int'(u_dut.u_select.deficit_reg[c]))
+                                fail($sformatf("inst %0d ctx %0d deficit %0d, model %0d", I, c,
+                                               u_dut.u_select.deficit_reg[c], model_deficit[c]));
+                        end
 
                         if (debug) begin
                             for (int c = 0; c < CN; c++) begin
@@ -574,17 +590,20 @@ module tb_sched;
 
                         round_conflict = '0;
 
-                        // Model deficit update
+                        // Model deficit update. The design sums the weights for the clamp a cycle
+                        // after the issue, so a sweep that ends with this point is left out.
                         for (int c = 0; c < CN; c++) if (backlog[c]) wsum += int'(head_weight[I][c*4+:4]);
+                        for (int k = 0; k < CN; k++) limit += int'(head_weight[I][k*4+:4]);
+                        if (weight_follows_sweep && int'(p[`TNX_PT_INDEX]) == cfg_points[I][r] - 1)
+                            limit -= int'(head_weight[I][r*4+:4]);
+                        limit = 2 * limit;
                         for (int c = 0; c < CN; c++) begin
                             if (!backlog[c]) begin
                                 model_deficit[c] = 0;
                             end else begin
-                                automatic int limit = 0;
-                                for (int k = 0; k < CN; k++) limit += int'(head_weight[I][k*4+:4]);
-                                limit = 2 * limit;
                                 model_deficit[c] += int'(head_weight[I][c*4+:4]);
                                 if (c == r) model_deficit[c] -= wsum;
+                                if (model_deficit[c] > limit || model_deficit[c] < -limit) clamp_hits++;
                                 if (model_deficit[c] > limit) model_deficit[c] = limit;
                                 if (model_deficit[c] < -limit) model_deficit[c] = -limit;
                             end
@@ -693,6 +712,7 @@ module tb_sched;
     endtask
 
     task automatic clear_config();
+        weight_follows_sweep = 0;
         for (int i = 0; i < NI; i++) begin
             enable[i]      = 1'b0;
             guard_min[i]   = 32'h0001_0000;
@@ -704,6 +724,7 @@ module tb_sched;
                 cfg_dwell[i][c]       = 256;
                 cfg_settle[i][c]      = 64;
                 cfg_remaining[i][c]   = 0;
+                cfg_points[i][c]      = 0;
                 cfg_nfreq[i][c]       = 1;
                 cfg_random_freq[i][c] = 0;
                 cfg_rand_base[i][c]   = 0;
@@ -807,6 +828,64 @@ module tb_sched;
         figures.push_back($sformatf("deferral_pulses %0d (expected 0)", defer_total));
         if (worst > FAIR_LIMIT) fail("fairness error above limit");
         if (max_start_gap > START_LIMIT) fail("start gap above limit");
+        if (defer_total != 0) fail("deferrals counted without conflicts");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Sweeps of different lengths that end one after another
+    // ------------------------------------------------------------------------
+    task automatic test_sweep_end();
+        int weight_set [2][CN] = '{'{10, 13, 7, 2, 4, 15, 9, 15}, '{5, 10, 8, 8, 2, 12, 7, 4}};
+        int length_set [2][CN] = '{'{26, 12, 55, 58, 26, 49, 33, 56}, '{43, 22, 25, 49, 17, 52, 25, 11}};
+        int rounds = 3;
+        fair_exact    = 1;
+        deficit_exact = 1;
+        for (int round = 0; round < rounds; round++) begin
+            int first [NI];
+            int total [NI];
+            bit done;
+            clear_config();
+            weight_follows_sweep = 1;
+            for (int i = 0; i < NI; i++) begin
+                total[i] = 0;
+                for (int c = 0; c < CN; c++) begin
+                    if (round == 0 && i < 2) begin
+                        cfg_weight[i][c] = weight_set[i][c];
+                        cfg_points[i][c] = length_set[i][c];
+                    end else begin
+                        cfg_weight[i][c] = 1 + $urandom_range(14);
+                        cfg_points[i][c] = 10 + $urandom_range(50);
+                    end
+                    cfg_remaining[i][c] = cfg_points[i][c];
+                    cfg_freq[i][c][0]   = 32'h1000_0000 * (i + 1) + 32'h0010_0000 * c;
+                    total[i] += cfg_points[i][c];
+                end
+                enable[i] = 1'b1;
+                first[i]  = seq_ctx[i].size();
+            end
+            reset_all(5 + round);
+            do begin
+                wait_cycles(100);
+                done = 1;
+                for (int i = 0; i < NI; i++) if (seq_ctx[i].size() - first[i] < total[i]) done = 0;
+            end while (!done);
+            wait_cycles(100);
+            for (int i = 0; i < NI; i++) begin
+                int wq[$];
+                int lq[$];
+                for (int c = 0; c < CN; c++) begin
+                    wq.push_back(cfg_weight[i][c]);
+                    lq.push_back(cfg_points[i][c]);
+                end
+                figures.push_back($sformatf("round %0d instance %0d weights %s, points %s", round, i,
+                                            int_list(wq), int_list(lq)));
+                if (seq_ctx[i].size() - first[i] != total[i])
+                    fail($sformatf("instance %0d issued %0d of %0d points", i, seq_ctx[i].size() - first[i], total[i]));
+            end
+        end
+        figures.push_back($sformatf("clamped deficit updates %0d", clamp_hits));
+        figures.push_back($sformatf("deferral_pulses %0d (expected 0)", defer_total));
+        if (clamp_hits == 0) fail("no deficit reached the clamp");
         if (defer_total != 0) fail("deferrals counted without conflicts");
     endtask
 
@@ -1163,6 +1242,7 @@ module tb_sched;
             begin
                 case (test_name)
                     "fairness":   test_fairness();
+                    "sweep_end":  test_sweep_end();
                     "deferral":   test_deferral(300000, 1'b0, 6);
                     "dr6":        test_deferral(300000, 1'b1, 24);
                     "same_freq":  test_same_freq();

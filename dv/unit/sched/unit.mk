@@ -9,6 +9,7 @@ SCHED_SIM_ARGS := +verilator+seed+$(SCHED_SEED) +verilator+rand+reset+2
 SCHED_SOURCES  := -f rtl/tnx_sched.f dv/checkers/tnx_sched_checker.sv dv/unit/sched/tb_sched.sv
 
 # fairness: all contexts backlogged, no conflicts, exact choice and windows
+# sweep-end: sweeps end one after another, exact deficits and clamp
 # deferral: dense conflicts on four instances, points passed over
 # dr6: different dwells and guard settings per instance
 # same-freq: two instances claim one tone in the same cycle
@@ -18,7 +19,7 @@ SCHED_SOURCES  := -f rtl/tnx_sched.f dv/checkers/tnx_sched_checker.sv dv/unit/sc
 # random: aborts, full rings, enable, credit backpressure, resets
 # staggered: six conflicts of one instance that end at different times
 # sblat3: the deferral case with one extra sideband stage
-SCHED_CASES    := fairness deferral dr6 same-freq dr8a dr8b dr9 random staggered
+SCHED_CASES    := fairness sweep-end deferral dr6 same-freq dr8a dr8b dr9 random staggered
 SCHED_ALL      := $(SCHED_CASES) sblat3
 
 UNIT_TESTS += $(addprefix test-sched-,$(SCHED_ALL))
@@ -65,6 +66,7 @@ test-sched-$(1): $(SCHED_DIR)/build_lat$(3).status
 endef
 
 $(eval $(call SCHED_CASE,fairness,fairness,2))
+$(eval $(call SCHED_CASE,sweep-end,sweep_end,2))
 $(eval $(call SCHED_CASE,deferral,deferral,2))
 $(eval $(call SCHED_CASE,dr6,dr6,2))
 $(eval $(call SCHED_CASE,same-freq,same_freq,2))
