@@ -840,13 +840,12 @@ flight, which a swap followed by a load cannot reach.
 11 Formal Proofs
 ================
 
-``make formal`` runs the SymbiYosys proofs of every folder under
-``dv/formal`` and prints one summary line. A proof passes only when
-SymbiYosys reports PASS, so a failure, an undecided engine or a time-out
-fails the target. Each property is written as a one-expression assertion
-for the proof and also as concurrent SVA in a bound checker of its unit,
-which every top-level simulation runs. The scheduler proofs are listed in
-the following table.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and prints
+one summary line. A proof passes only when SymbiYosys reports PASS, so a
+failure, an undecided engine or a time-out fails the target. Each property
+is written as a one-expression assertion for the proof and also as
+concurrent SVA in the bound checker of its unit, which every simulation runs.
+The proofs are listed in the following table.
 
 ====================== ================================================ =============== ==================
 Proof                  Properties                                       Engine          Depth
@@ -864,6 +863,14 @@ sched-pair             two complete schedulers: no conflicting active   smtbmc y
                        tones, stable claims, starts only under a
                        claim, progress within 12 cycles, an urgent
                        point never passed over
+dma-credit             every ring and pipeline credit returned once,    k-induction     unbounded
+                       in-flight count exact, credit with room only
+                       and always from the own ring
+dma-order              records leave in arrival order per context,      k-induction     unbounded
+                       sequence number equal to the arrival number
+dma-drain              after the source stops, a record or credit       k-induction     unbounded
+                       leaves within 24 cycles, then every ring with
+                       room has credit
 ====================== ================================================ =============== ==================
 
 The claim and pair proofs run at a reduced size (6-bit tones and guards, two
@@ -940,6 +947,56 @@ pipeline and the result register between the controller, the queue and the
 FIFO are left out of every proof, so the path of a point and its aborted
 flag from retirement to the FIFO is checked only by the result order check
 in simulation.
+
+11.2 Result Rings and Credits
+-----------------------------
+
+The DMA proofs take the whole ``tnx_dma`` with two contexts, 5-bit ring
+indices, 4-bit sequence numbers, four record slots (``REC_SLOTS``, 8 in the
+product) and rings of 4 to 16 records. The harness plays the scheduler and
+the memory. It holds five pipeline credits, takes a ring credit only while
+one is offered, withdraws only points it holds, and hands a record over only
+for a point it holds. A ring restarts only while its context is idle, and the
+tail advances only over records in the ring. The write slave stalls at will
+and answers OKAY or SLVERR until the harness stops, after which it is always
+ready and no point is taken or handed over.
+
+Each record is numbered by its arrival within its context and carries that
+number in its point index. The properties of the following table are proved
+for every context.
+
+========================= ====================================================
+Property                  Statement
+========================= ====================================================
+retire once               a discard or a write response of a context only for
+                          a record of it still held
+pipeline return once      a pipeline credit returned only for a record that
+                          still holds one
+in-flight count           the credit unit's count equals the points taken and
+                          not yet withdrawn, discarded or answered
+credit with room          a credit is offered only while the ring has room
+                          beyond the points in flight
+credit from the own ring  a ring that had room and was running in the cycle
+                          before is offered its credit, whatever the other
+                          ring holds
+record order              a record header leaves after every earlier record
+                          of its context and only once
+sequence number           the header's sequence number equals its arrival
+                          number, so none is skipped or reused
+drain progress            after the stop, a record or credit leaves at least
+                          every 24 cycles while any is inside
+drain offer               two cycles after the last record left, every ring
+                          with room and not halted has its credit
+========================= ====================================================
+
+The proofs close by k-induction (smtbmc with yices) with invariants that
+place every record in the writer: in assembly, in a slot, in the write
+response queue, in the W FIFO or in the answer register. The order proof
+answers every write with OKAY, so no record is discarded in it. Ordering and
+numbering across discards are checked in simulation only, by the checker's
+``a_record_order`` and ``a_record_seq`` in the error cases. The drain
+progress bound covers the reduced sizes only, and its SVA form counts only
+cycles in which the slave does not stall and no point arrives.
 
 12 Fairness and Deferral
 ========================

@@ -6,7 +6,8 @@
 `include "tnx_defs.vh"
 
 module tnx_dma #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter REC_SLOTS  = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -144,8 +145,10 @@ module tnx_dma #(
     wire             discard_valid;
     wire [   CW-1:0] discard_ctx;
 
+    // Record slots below 8 only shorten the formal proofs
     tnx_dma_writer #(
-        .AXI_ADDR_W(AXI_ADDR_W)
+        .AXI_ADDR_W(AXI_ADDR_W),
+        .SLOTS     (REC_SLOTS)
     ) u_writer (
         .clk             (clk),
         .rst_n           (rst_n),

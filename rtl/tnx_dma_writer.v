@@ -6,7 +6,8 @@
 `include "tnx_defs.vh"
 
 module tnx_dma_writer #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter SLOTS      = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -76,8 +77,7 @@ module tnx_dma_writer #(
     localparam SEQ_W        = `TNX_SEQ_W;
     localparam FCW_W        = `TNX_FCW_W;
     localparam BEAT_W       = 128;
-    localparam SLOTS        = 8;
-    localparam SLOT_W       = 3;
+    localparam SLOT_W       = $clog2(SLOTS);
     localparam BEATS        = 4;
     localparam BEAT_IDX_W   = 2;
     localparam RAM_DEPTH    = SLOTS * BEATS;

@@ -92,12 +92,17 @@ module tnx_dma_checker #(
     input wire                                wfifo_ready,
     input wire [                       3:0]   used_slots,
     input wire                                r_pop,
-    input wire                                r_routed
+    input wire                                r_routed,
+    input wire [           `TNX_CTX_N*5-1:0]  inflight_count
 );
 
     localparam CN = `TNX_CTX_N;
     localparam HW = `TNX_HEAD_W;
     localparam SW = `TNX_RSIZE_W;
+    localparam CW = `TNX_CTX_W;
+
+    // Quiet cycles within which a record or credit leaves
+    localparam PROGRESS_LIMIT = 24;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -253,9 +258,94 @@ module tnx_dma_checker #(
 
     a_records_held: assert property ((records_held >= 0) && (records_held <= 8));
 
+    // A pipeline credit goes back only for a record that still holds one
+    a_return_owed: assert property (o_credit_return |-> (records_held > 0));
+
     a_wfifo_room: assert property (wfifo_push |-> wfifo_ready);
 
     a_slots: assert property (used_slots <= 4'd8);
+
+    // ------------------------------------------------------------------------
+    // Record order and sequence numbers
+    // ------------------------------------------------------------------------
+    // Each context's records are numbered in arrival order, and the point
+    // index of the last 16 arrivals is kept to match the header that leaves.
+    logic [`TNX_POINTS_W-1:0] point_index [CN][16];
+    logic [             31:0] arrived     [CN];
+    logic [             31:0] next_out    [CN];
+    logic [           CW-1:0] in_ctx;
+    logic                     header;
+    logic [           CW-1:0] out_ctx;
+    logic [             31:0] out_seq;
+    logic [`TNX_POINTS_W-1:0] out_index;
+
+    assign in_ctx    = s_db_point[`TNX_PT_CTX];
+    assign header    = m_axi_wvalid && m_axi_wready && (w_beat == 2'd0);
+    assign out_ctx   = m_axi_wdata[`TNX_RH_CTX];
+    assign out_seq   = 32'(m_axi_wdata[`TNX_RH_SEQ]);
+    assign out_index = m_axi_wdata[`TNX_RH_INDEX];
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            for (int c = 0; c < CN; c++) begin
+                arrived[c]  <= '0;
+                next_out[c] <= '0;
+            end
+        end else begin
+            if (s_db_valid && s_db_ready) begin
+                point_index[in_ctx][arrived[in_ctx][3:0]] <= s_db_point[`TNX_PT_INDEX];
+                arrived[in_ctx] <= arrived[in_ctx] + 1'b1;
+            end
+            if (header) next_out[out_ctx] <= out_seq + 1'b1;
+        end
+    end
+
+    // A record leaves after the earlier ones of its context and only once
+    a_record_order: assert property (
+        header |-> (out_seq >= next_out[out_ctx]) && (out_seq < arrived[out_ctx]));
+
+    // Its number is its place among the context's arrivals, so none is skipped or reused
+    a_record_seq: assert property (header |-> (out_index == point_index[out_ctx][out_seq[3:0]]));
+
+    // ------------------------------------------------------------------------
+    // Drain: quiet cycles with a ready slave and no new point
+    // ------------------------------------------------------------------------
+    logic             db_held;
+    logic             b_owed;
+    logic             quiet;
+    logic             work;
+    logic             moved;
+    logic [CN*HW-1:0] tail_last;
+    int               stall_count;
+    int               empty_count;
+    logic [   CN-1:0] pending_zero;
+
+    assign b_owed = (aw_count > b_count) && (wlast_count > b_count);
+    assign quiet  = !i_ring_take_valid && !i_ring_return_valid && (i_ring_reset == '0)
+                 && (i_ring_tail == tail_last) && !(s_db_valid && !db_held)
+                 && !(m_axi_awvalid && !m_axi_awready) && !(m_axi_wvalid && !m_axi_wready)
+                 && !(b_owed && !m_axi_bvalid);
+    assign work   = db_held || (records_held != 0) || !(&pending_zero);
+    assign moved  = (s_db_valid && s_db_ready) || o_rec_done_valid || discard_valid || o_credit_return;
+
+    always_ff @(posedge clk) begin
+        db_held   <= rst_n && s_db_valid && !s_db_ready;
+        tail_last <= i_ring_tail;
+        if (!rst_n || !quiet || !work || moved) begin
+            stall_count <= 0;
+        end else if (stall_count < PROGRESS_LIMIT) begin
+            stall_count <= stall_count + 1;
+        end
+        if (!rst_n || !quiet || work) begin
+            empty_count <= 0;
+        end else if (empty_count < 2) begin
+            empty_count <= empty_count + 1;
+        end
+    end
+
+    // While nothing new comes in, a record or a credit leaves at least every
+    // PROGRESS_LIMIT cycles until none is inside
+    a_drain_progress: assert property (stall_count < PROGRESS_LIMIT);
 
     // ------------------------------------------------------------------------
     // Rings and credits, per context
@@ -334,6 +424,49 @@ module tnx_dma_checker #(
             // for a few cycles after a restart of an idle ring.
             a_credit_room: assert property (
                 o_ring_credit[g] && (settle == 0) |-> (int'(room) > inflight));
+
+            // Records handed over and not yet discarded or answered
+            int            pending;
+            logic          discard_hit;
+            logic          done_hit;
+            logic          done_hit_last;
+            logic          run_last;
+            logic [HW-1:0] room_last;
+
+            assign discard_hit     = discard_valid && (discard_ctx == g);
+            assign done_hit        = o_rec_done_valid && (o_rec_done_ctx == g);
+            assign pending_zero[g] = (pending == 0);
+
+            always_ff @(posedge clk) begin
+                if (!rst_n) begin
+                    pending       <= 0;
+                    done_hit_last <= 1'b0;
+                end else begin
+                    pending       <= pending + int'(s_db_valid && s_db_ready && (in_ctx == g))
+                                   - int'(discard_hit) - int'(done_hit);
+                    done_hit_last <= done_hit;
+                end
+                run_last  <= rst_n && !i_ring_reset[g] && !o_ring_halted[g] && (settle == 0);
+                room_last <= room;
+            end
+
+            // Each record retires its ring credit once
+            a_retire_owed: assert property ((int'(discard_hit) + int'(done_hit)) <= pending);
+
+            // The credit unit counts exactly the points in flight, and an answer
+            // leaves its count one cycle after it leaves this one
+            a_count_exact: assert property (
+                int'(inflight_count[g*5+:5]) == inflight + int'(done_hit_last));
+
+            // A ring with room gets its credit whatever the other rings hold
+            a_credit_own: assert property (
+                run_last && !o_ring_halted[g] && (int'(room_last) > inflight + int'(done_hit_last))
+                |-> o_ring_credit[g]);
+
+            // Two quiet cycles after the last record left, every ring with room has credit
+            a_drain_offer: assert property (
+                quiet && !work && (empty_count >= 2)
+                |-> (o_ring_credit[g] == (!o_ring_halted[g] && (int'(room) > inflight))));
 
             a_take_credit: assert property (
                 i_ring_take_valid && (i_ring_take_ctx == g) |-> o_ring_credit[g]);
@@ -423,5 +556,9 @@ bind tnx_dma tnx_dma_checker #(
     .wfifo_ready         (u_writer.wfifo_ready),
     .used_slots          (u_writer.used_reg),
     .r_pop               (u_reader.r_pop),
-    .r_routed            (u_reader.list_hit || u_reader.cal_hit || u_reader.lim_hit)
+    .r_routed            (u_reader.list_hit || u_reader.cal_hit || u_reader.lim_hit),
+    .inflight_count      ({u_credit.g_ctx[7].inflight_reg, u_credit.g_ctx[6].inflight_reg,
+                           u_credit.g_ctx[5].inflight_reg, u_credit.g_ctx[4].inflight_reg,
+                           u_credit.g_ctx[3].inflight_reg, u_credit.g_ctx[2].inflight_reg,
+                           u_credit.g_ctx[1].inflight_reg, u_credit.g_ctx[0].inflight_reg})
 );
