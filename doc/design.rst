@@ -196,15 +196,26 @@ arrive later are discarded without a write, each with an
 ``o_credit_return`` pulse. A write of the ring base or size (``i_ring_reset``)
 restarts the ring.
 
-``o_ring_credit[c]`` is high while the ring has a free slot beyond the
-records in flight, where a ring of size N holds at most N - 1 records
-between tail and head. ``o_ctx_inflight[c]`` is high while any point of the
-context holds a ring credit. A take or a tail write shows in the credit from
-the next cycle, and the credit falls in the same cycle as
-``o_ring_halted`` rises. ``o_rec_done`` follows the B handshake by one cycle
-and the head moves one cycle later. A discarded record gives no
-``o_rec_done`` pulse, so the context unit ends a halted context's sweep from
-``o_ring_halted``.
+``o_ring_credit[c]`` is high while the ring has a free slot beyond the records
+in flight, where a ring of size N holds at most N - 1 records between tail and
+head. ``o_ctx_inflight[c]`` is high while any point of the context holds a
+ring credit. A take shows in the credit from the next cycle, and the credit
+falls in the same cycle as ``o_ring_halted`` rises. ``o_rec_done`` follows the
+B handshake by one cycle and the head moves one cycle later. A discarded
+record gives no ``o_rec_done`` pulse, so the context unit ends a halted
+context's sweep from ``o_ring_halted``.
+
+The credit is registered and is computed with the tail of the cycle before, so
+a tail write that removes the room would leave it high for one cycle. The
+tails that leave no slot beyond the points in flight form a span from head + 1
+to head + 1 + in flight, modulo the size. Because at most 15 points are in
+flight and a ring has at least 16 slots, the span lies within one block of 16
+tails and the next. The block numbers of both and a 16-bit hit vector for each
+are registered with the credit. The credit is held low while the current
+``i_ring_tail`` falls in the span, which takes a 12-bit compare and a 16-way
+select after the tail register. With an unchanged tail this agrees with the
+registered credit, so only a tail write that removes the room changes the
+output. A tail write that adds room shows from the next cycle.
 
 3.6 Memory Reads
 ----------------

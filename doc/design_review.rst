@@ -91,7 +91,7 @@ SR-4  A bad list entry ends the sweep when    medium   The error travels with it
 4 Found in Implementation
 =========================
 
-The case found while the scheduler was built is listed in the following
+The cases found while the units were built are listed in the following
 table.
 
 ===== ======================================= ======== ==================================== ================================
@@ -102,4 +102,9 @@ IR-1  Several contexts that conflict at once  high     Urgent contexts and conte
       and are then served in the order they            deficit; an urgent context is never  ``test-sched-staggered``,
       became urgent, so the last one is                passed over                          ``test-sched-sblat3``
       passed over six times
+IR-2  A RING_TAIL write leaves no free        high     The credit is also held low while    ``test-dma_shrink``
+      slot, but the registered ring credit             the current tail lies in the
+      is offered for one more cycle. A                 registered span of tails that
+      point taken in it overfills the ring,            leave no room
+      which firmware then reads as empty
 ===== ======================================= ======== ==================================== ================================

@@ -662,8 +662,12 @@ size, on every OKAY response, in order. RING_TAIL is written by firmware with
 the index of the next record it will read. The ring is full when
 (head + 1) mod size = tail, so it holds at most size - 1 records. A context
 whose ring has no room for another point beyond those in flight is not
-selected, and every other context keeps running. Each point that finds its
-ring full when it would have been selected is counted once in OVERFLOWS.
+selected, and every other context keeps running. A RING_TAIL write may move
+the tail either way. A write that leaves less room applies to the selection
+from the first cycle in which RING_TAIL reads back the new value, so no
+context is selected in that cycle on the room of the old tail. Room that a
+write adds can be used from the cycle after. Each point that finds its ring
+full when it would have been selected is counted once in OVERFLOWS.
 
 An error response on a record write halts the context: STATUS[4] is set, the
 head stays at the failed record, the error code is 14, the error interrupt is
@@ -704,8 +708,12 @@ Requests                                  Outcome
 ========================================= =====================================
 abort and submit on one context           serialized by the register port in
                                           acceptance order
-tail write and head update                both take effect; room is computed
-                                          from both from the next cycle
+tail write and head update                both take effect; room that the
+                                          tail write removes is withheld from
+                                          the first cycle in which RING_TAIL
+                                          reads back the new value, and room
+                                          it adds is offered from the cycle
+                                          after
 status or counter read and an update      the read returns the earlier value
 counter clear and an event                the event is counted after the clear
 interrupt clear and an event              the bit stays set

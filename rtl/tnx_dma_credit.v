@@ -38,6 +38,9 @@ module tnx_dma_credit (
     localparam CW          = `TNX_CTX_W;
     localparam HW          = `TNX_HEAD_W;
     localparam INFLIGHT_W  = 5;
+    localparam OFFSET_W    = 4;
+    localparam OFFSETS     = 1 << OFFSET_W;
+    localparam BLOCK_W     = HW - OFFSET_W;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -64,10 +67,12 @@ module tnx_dma_credit (
     // ------------------------------------------------------------------------
     // Per-context count and credit
     // ------------------------------------------------------------------------
-    reg [CN-1:0] credit_reg;
-    reg [CN-1:0] inflight_any_reg;
+    reg  [CN-1:0] credit_reg;
+    reg  [CN-1:0] inflight_any_reg;
+    wire [CN-1:0] tail_no_room;
 
     genvar g;
+    genvar v;
     generate
         for (g = 0; g < CN; g = g + 1) begin : g_ctx
             localparam [CW-1:0] CTX = g;
@@ -80,6 +85,17 @@ module tnx_dma_credit (
             wire                  done_hit;
             wire [        HW-1:0] room;
             wire [        HW-1:0] inflight_wide;
+            wire [        HW-1:0] span_start;
+            wire [   BLOCK_W-1:0] span_block;
+            wire [   BLOCK_W-1:0] span_block_mask;
+            wire [   OFFSETS-1:0] span_hit;
+            wire [   OFFSETS-1:0] span_above;
+            reg  [   BLOCK_W-1:0] same_block_reg;
+            reg  [   BLOCK_W-1:0] wrap_block_reg;
+            reg  [   OFFSETS-1:0] same_hit_reg;
+            reg  [   OFFSETS-1:0] wrap_hit_reg;
+            wire [   BLOCK_W-1:0] tail_block;
+            wire [  OFFSET_W-1:0] tail_offset;
 
             // Points in flight
             assign take_hit = i_take_valid && (i_take_ctx == CTX);
@@ -116,11 +132,52 @@ module tnx_dma_credit (
                     inflight_any_reg[g] <= (inflight_next != {INFLIGHT_W{1'b0}});
                 end
             end
+
+            // Tails without room
+            // The registered credit still holds the room of the previous tail,
+            // and a tail write can take it away. The tails that leave no slot
+            // beyond the points in flight run from head + 1 to head + 1 + in
+            // flight, modulo the size. With at most 15 in flight and 16 slots
+            // or more, that span lies in one block of 16 and the next, so its
+            // block numbers and hit vectors are registered and the new tail
+            // only selects and compares. The register refuses a tail at or
+            // above the size, so the tail needs no mask.
+            assign span_start      = (i_ring_head[g*HW+:HW] + 1'b1) & i_ring_mask[g*HW+:HW];
+            assign span_block      = span_start[HW-1:OFFSET_W];
+            assign span_block_mask = i_ring_mask[g*HW+OFFSET_W+:BLOCK_W];
+
+            for (v = 0; v < OFFSETS; v = v + 1) begin : g_offset
+                localparam [OFFSET_W-1:0] OFFSET = v;
+
+                assign span_hit[v] = ({1'b0, OFFSET - span_start[OFFSET_W-1:0]} <= inflight_next);
+            end
+
+            assign span_above = {OFFSETS{1'b1}} << span_start[OFFSET_W-1:0];
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    same_block_reg <= {BLOCK_W{1'b0}};
+                    wrap_block_reg <= {BLOCK_W{1'b0}};
+                    same_hit_reg   <= {OFFSETS{1'b0}};
+                    wrap_hit_reg   <= {OFFSETS{1'b0}};
+                end else begin
+                    same_block_reg <= span_block;
+                    wrap_block_reg <= (span_block + 1'b1) & span_block_mask;
+                    same_hit_reg   <= span_hit & span_above;
+                    wrap_hit_reg   <= span_hit & ~span_above;
+                end
+            end
+
+            assign tail_block      = i_ring_tail[g*HW+OFFSET_W+:BLOCK_W];
+            assign tail_offset     = i_ring_tail[g*HW+:OFFSET_W];
+            assign tail_no_room[g] = ((tail_block == same_block_reg) && same_hit_reg[tail_offset])
+                                  || ((tail_block == wrap_block_reg) && wrap_hit_reg[tail_offset]);
         end
     endgenerate
 
-    // A halt lands one cycle before the registered credit sees it
-    assign o_ring_credit  = credit_reg & ~i_ring_halted;
+    // A halt lands one cycle before the registered credit sees it. With an
+    // unchanged tail the span check agrees with the registered credit.
+    assign o_ring_credit  = credit_reg & ~i_ring_halted & ~tail_no_room;
     assign o_ctx_inflight = inflight_any_reg;
 
 endmodule

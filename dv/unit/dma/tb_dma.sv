@@ -35,6 +35,7 @@ module tb_dma;
     bit     stall_mode;
     bit     reset_mode;
     bit     rate_mode;
+    bit     shrink_mode;
     bit     traffic_on;
     longint cycle;
     int     errors;
@@ -402,6 +403,69 @@ module tb_dma;
         end
     end
 
+    // ------------------------------------------------------------------------
+    // Directed takes and the room seen by each take
+    // ------------------------------------------------------------------------
+    bit     hold_tail [CN];
+    int     inflight_of [CN];
+    bit     directed_on;
+    int     directed_ctx;
+    int     directed_left;
+    int     directed_delay;
+    longint directed_from;
+    longint directed_until;
+    int     window_takes;
+    int     beyond_room;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (int c = 0; c < CN; c++) inflight_of[c] = 0;
+        end else begin
+            for (int c = 0; c < CN; c++) begin
+                inflight_of[c] = inflight_of[c] + int'(take_valid && (take_ctx == CW'(c)))
+                               - int'(return_valid && (return_ctx == CW'(c)))
+                               - int'(rec_done_valid && (rec_done_ctx == CW'(c)));
+            end
+        end
+    end
+
+    // Free slots with the tail and head the unit sees in this cycle
+    function automatic int room_of(input int c);
+        int mask;
+        mask = (1 << int'(ring_size_log2[c*SW+:SW])) - 1;
+        return (int'(ring_tail[c*HW+:HW]) - int'(ring_head[c*HW+:HW]) - 1) & mask;
+    endfunction
+
+    // The credit is registered on the tail of the cycle before and must also
+    // drop at once for a tail that leaves no room. Both rooms are compared
+    // with the same count, because a response moves head and count together.
+    int credit_mismatches;
+
+    function automatic int room_at(input int c, input int tail);
+        int mask;
+        mask = (1 << int'(ring_size_log2[c*SW+:SW])) - 1;
+        return (tail - int'(ring_head[c*HW+:HW]) - 1) & mask;
+    endfunction
+
+    always @(negedge clk) begin
+        int tail_before [CN];
+        bit expected;
+
+        if (rst_n && shrink_mode && (cycle > 8)) begin
+            for (int c = 0; c < CN; c++) begin
+                expected = !ring_halted[c] && (inflight_of[c] < room_at(c, tail_before[c]))
+                        && (inflight_of[c] < room_of(c));
+                if (ring_credit[c] != expected) begin
+                    credit_mismatches = credit_mismatches + 1;
+                    fail($sformatf("ctx %0d: credit %0d, expected %0d with %0d in flight, tail %0d after %0d, head %0d",
+                                   c, ring_credit[c], expected, inflight_of[c], ring_tail[c*HW+:HW],
+                                   tail_before[c], ring_head[c*HW+:HW]));
+                end
+            end
+        end
+        for (int c = 0; c < CN; c++) tail_before[c] = int'(ring_tail[c*HW+:HW]);
+    end
+
     // Takes are decided on the values of the current cycle, as the
     // scheduler sees the credits, so they are driven at the falling edge.
     always @(negedge clk) begin
@@ -411,6 +475,7 @@ module tb_dma;
 
         eligible.delete();
         take_valid = 1'b0;
+        pick       = -1;
         if (!rst_n) begin
             takes_total = 0;
         end else begin
@@ -419,30 +484,49 @@ module tb_dma;
                 for (int c = 0; c < CN; c++) begin
                     if (enabled[c] && ring_credit[c] && !ring_halted[c]) eligible.push_back(c);
                 end
-                if (eligible.size() != 0) begin
-                    pick = eligible[$urandom_range(eligible.size() - 1)];
-                    take_valid  = 1'b1;
-                    take_ctx    = CW'(pick);
-                    takes_total = takes_total + 1;
-                    if (!rate_mode && chance(60)) begin
-                        withdraws.push_back('{ctx: pick, due: cycle + 1 + $urandom_range(30)});
-                    end else begin
-                        p.ctx      = pick;
-                        p.ready_at = rate_mode ? cycle + 2 : cycle + 8 + $urandom_range(stall_mode ? 40 : 150);
-                        if ((pipe.size() != 0) && (p.ready_at < pipe[pipe.size()-1].ready_at))
-                            p.ready_at = pipe[pipe.size()-1].ready_at;
-                        p.fcw      = {$urandom, $urandom};
-                        p.index    = 16'(index_of[pick]);
-                        p.kind     = 2'($urandom_range(1));
-                        p.std      = 3'($urandom_range(4));
-                        p.last     = chance(100);
-                        p.irq      = chance(300);
-                        p.pflags   = 16'($urandom);
-                        p.ch       = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                      $urandom, $urandom, $urandom};
-                        index_of[pick] = p.last ? 0 : index_of[pick] + 1;
-                        pipe.push_back(p);
-                    end
+                if (eligible.size() != 0) pick = eligible[$urandom_range(eligible.size() - 1)];
+            end
+
+            // Directed request, held every cycle of its window
+            if (directed_on && (cycle >= directed_from) && (credits_free() > 0) && ring_credit[directed_ctx]) begin
+                pick = directed_ctx;
+                if (cycle <= directed_until) window_takes = window_takes + 1;
+                if (directed_left > 0) begin
+                    directed_left = directed_left - 1;
+                    if (directed_left == 0) directed_on = 1'b0;
+                end
+            end
+
+            if (pick >= 0) begin
+                if (shrink_mode && (inflight_of[pick] >= room_of(pick))) begin
+                    beyond_room = beyond_room + 1;
+                    fail($sformatf("ctx %0d: take accepted with %0d in flight and room %0d (tail %0d head %0d)",
+                                   pick, inflight_of[pick], room_of(pick), ring_tail[pick*HW+:HW],
+                                   ring_head[pick*HW+:HW]));
+                end
+
+                take_valid  = 1'b1;
+                take_ctx    = CW'(pick);
+                takes_total = takes_total + 1;
+                if (!rate_mode && !shrink_mode && chance(60)) begin
+                    withdraws.push_back('{ctx: pick, due: cycle + 1 + $urandom_range(30)});
+                end else begin
+                    p.ctx      = pick;
+                    p.ready_at = shrink_mode ? cycle + 8 + $urandom_range(directed_delay)
+                               : rate_mode ? cycle + 2 : cycle + 8 + $urandom_range(stall_mode ? 40 : 150);
+                    if ((pipe.size() != 0) && (p.ready_at < pipe[pipe.size()-1].ready_at))
+                        p.ready_at = pipe[pipe.size()-1].ready_at;
+                    p.fcw      = {$urandom, $urandom};
+                    p.index    = 16'(index_of[pick]);
+                    p.kind     = 2'($urandom_range(1));
+                    p.std      = 3'($urandom_range(4));
+                    p.last     = chance(100);
+                    p.irq      = chance(300);
+                    p.pflags   = 16'($urandom);
+                    p.ch       = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom, $urandom};
+                    index_of[pick] = p.last ? 0 : index_of[pick] + 1;
+                    pipe.push_back(p);
                 end
             end
         end
@@ -569,6 +653,7 @@ module tb_dma;
                 index_of[c]   = 0;
                 enabled[c]    = 1'b1;
                 recovering[c] = 1'b0;
+                hold_tail[c]  = 1'b0;
                 restart_wait[c] = 0;
                 pause_until[c]  = 0;
             end
@@ -589,7 +674,7 @@ module tb_dma;
                 if (((head + 1) & ((1 << size_log2_of[c]) - 1)) == tail_of[c]) full_seen = full_seen + 1;
 
                 // Consume at the tail
-                if ((head != tail_of[c]) && (restart_wait[c] == 0) && (recovering[c] || !traffic_on || (cycle >= pause_until[c]))
+                if ((head != tail_of[c]) && !hold_tail[c] && (restart_wait[c] == 0) && (recovering[c] || !traffic_on || (cycle >= pause_until[c]))
                     && chance((recovering[c] || rate_mode) ? 1000 : 300)) begin
                     addr = longint'(base_of[c]) + 64 * tail_of[c];
                     for (int i = 0; i < 4; i++) got[128*i+:128] = memory[(addr >> 4) + i];
@@ -828,6 +913,82 @@ module tb_dma;
 
     always @(posedge clk) cycle <= cycle + 1;
 
+    // ------------------------------------------------------------------------
+    // Tail writes that take the room away
+    // ------------------------------------------------------------------------
+    int tail_writes;
+
+    // Take a number of points for one context, each record due within delay
+    task automatic take_points(input int c, input int count, input int delay);
+        longint limit;
+        if (count == 0) return;
+        @(negedge clk);
+        directed_ctx   = c;
+        directed_left  = count;
+        directed_delay = delay;
+        directed_from  = cycle;
+        directed_until = cycle - 1;
+        directed_on    = 1'b1;
+        limit          = cycle + 2000;
+        while (directed_on && (cycle < limit)) @(negedge clk);
+        if (directed_on) fail($sformatf("ctx %0d: no credit for %0d more points", c, directed_left));
+        directed_on = 1'b0;
+    endtask
+
+    // The new tail leaves exactly the points in flight as room. A take is then
+    // requested in every cycle from start cycles after the tail changes, and
+    // none may be accepted until the tail is given back.
+    task automatic shrink_round(input int c, input bit one_slot_first, input int start);
+        int     mask;
+        int     tail_true;
+        int     fill;
+        int     fly;
+        longint limit;
+
+        mask  = (1 << size_log2_of[c]) - 1;
+        limit = cycle + 20000;
+        while (((inflight_of[c] != 0) || (int'(ring_head[c*HW+:HW]) != tail_of[c])
+                || (int'(ring_tail[c*HW+:HW]) != tail_of[c])) && (cycle < limit))
+            @(negedge clk);
+        if (cycle >= limit) fail($sformatf("ctx %0d: ring did not drain", c));
+        hold_tail[c] = 1'b1;
+        tail_true    = tail_of[c];
+
+        // Records left in the ring, then points kept in flight
+        fill = $urandom_range(6);
+        take_points(c, fill, 10);
+        while ((inflight_of[c] != 0) && (cycle < limit)) @(negedge clk);
+        fly = $urandom_range(3);
+        take_points(c, fly, 120);
+
+        if (one_slot_first) begin
+            @(negedge clk);
+            tail_of[c] = (int'(ring_head[c*HW+:HW]) + 2 + inflight_of[c]) & mask;
+            repeat (4) @(negedge clk);
+        end
+
+        // Tail write, then a take request in every cycle of the window
+        @(negedge clk);
+        tail_of[c]     = (int'(ring_head[c*HW+:HW]) + 1 + inflight_of[c]) & mask;
+        tail_writes    = tail_writes + 1;
+        window_takes   = 0;
+        directed_ctx   = c;
+        directed_left  = -1;
+        directed_delay = 10;
+        directed_from  = cycle + 1 + start;
+        directed_until = directed_from + 23;
+        directed_on    = 1'b1;
+        while (cycle <= directed_until) @(negedge clk);
+        directed_on = 1'b0;
+        if (window_takes != 0)
+            fail($sformatf("ctx %0d: %0d takes accepted after a tail write that left no room", c, window_takes));
+
+        // Give the tail back and take a few more
+        tail_of[c] = tail_true;
+        take_points(c, 1 + $urandom_range(2), 10);
+        hold_tail[c] = 1'b0;
+    endtask
+
     initial begin
         int     resets_done;
         longint next_reset;
@@ -840,6 +1001,7 @@ module tb_dma;
         stall_mode         = 1'b0;
         reset_mode         = 1'b0;
         rate_mode          = 1'b0;
+        shrink_mode        = 1'b0;
         case (test_name)
             "errors": begin
                 write_err_permille = 15;
@@ -848,6 +1010,7 @@ module tb_dma;
             "stall": stall_mode = 1'b1;
             "reset": reset_mode = 1'b1;
             "rate": rate_mode = 1'b1;
+            "shrink": shrink_mode = 1'b1;
             default: ;
         endcase
 
@@ -866,15 +1029,24 @@ module tb_dma;
         cal_loads       = 0;
         lim_loads       = 0;
         resets_done     = 0;
+        tail_writes     = 0;
+        window_takes    = 0;
+        beyond_room     = 0;
+        credit_mismatches = 0;
+        directed_on     = 1'b0;
         for (int c = 0; c < CN; c++) place_ring(c);
 
         rst_n = 1'b0;
         repeat (4) @(posedge clk);
         #0.2 rst_n = 1'b1;
-        traffic_on = 1'b1;
+        traffic_on = !shrink_mode;
+
+        while (shrink_mode && (cycle < run_cycles)) begin
+            shrink_round($urandom_range(CN - 1), 1'($urandom_range(1)), $urandom_range(2));
+        end
 
         next_reset = cycle + 3000 + $urandom_range(6000);
-        while (cycle < run_cycles) begin
+        while (!shrink_mode && (cycle < run_cycles)) begin
             @(posedge clk);
             if (reset_mode && (cycle >= next_reset)) begin
                 #0.2 rst_n = 1'b0;
@@ -900,10 +1072,15 @@ module tb_dma;
         if (reset_mode && (resets_done == 0)) fail("no reset was applied");
 
         if (!rate_mode && (full_seen == 0)) fail("no ring was ever full");
+        if (shrink_mode && (tail_writes == 0)) fail("no tail write took the room away");
         if (rate_mode && (delivered_total * 64 <= run_cycles)) fail($sformatf("%0d records in %0d cycles, fewer than one per 64 cycles", delivered_total, run_cycles));
-        $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d full-ring cycles %0d writes %0d read beats %0d lists %0d loads %0d/%0d resets %0d",
-                 real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total, full_seen, writes_total, reads_beats,
-                 list_done, cal_loads, lim_loads, resets_done);
+        if (shrink_mode)
+            $display("figures: tail writes %0d, takes beyond the room %0d, credit mismatches %0d, records %0d checked %0d",
+                     tail_writes, beyond_room, credit_mismatches, delivered_total, consumed_total);
+        else
+            $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d full-ring cycles %0d writes %0d read beats %0d lists %0d loads %0d/%0d resets %0d",
+                     real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total, full_seen, writes_total, reads_beats,
+                     list_done, cal_loads, lim_loads, resets_done);
         if (errors == 0) $display("TEST PASS %s", test_name);
         else $display("TEST FAIL %s errors %0d", test_name, errors);
         $finish;
