@@ -1035,8 +1035,9 @@ A point is deferred for N points when N other points of its instance were
 selected in its place. The checker replays the deficits of section 6.3 along
 the observed order. The candidate is ranked on the deficits as they stand,
 then the selection credits every backlogged context and charges the selected
-one, and deficits are clamped to twice the sum of the instance's weights. A
-context is backlogged from the enable until its last point is selected. At
+one, and deficits are clamped to twice the sum of the weights of the
+sweeps that still have a point to come after that selection. A context is
+backlogged from the enable until its last point is selected. At
 every selection the head point of the candidate, and of every context with a
 larger deficit than the selected one, is passed over by the selected point.
 The sideband trace (Testbench, section 5) adds the claims that lost, that

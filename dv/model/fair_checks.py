@@ -147,12 +147,13 @@ def passed_over(order, weights, last):
     """For each selection, the backlogged contexts that it passed over.
 
     The rank is taken on the deficits as they stand, and the credit and the
-    charge of the selection follow it. A context is passed over when it was
-    the candidate or held a larger deficit than the selected context. One
-    that only ties with it and has the lower index is listed apart.
+    charge of the selection follow it. The clamp is twice the weights of the
+    sweeps still running after the selection, so a sweep whose last point
+    this is no longer counts. A context is passed over when it was the
+    candidate or held a larger deficit than the selected context. One that
+    only ties with it and has the lower index is listed apart.
     """
     deficit = {c: 0 for c in weights}
-    clamp = 2 * sum(weights.values())
     passed, tied = [], []
     for position, record in enumerate(order):
         backlog = [c for c in sorted(weights) if last[c] >= position]
@@ -169,6 +170,7 @@ def passed_over(order, weights, last):
         for c in backlog:
             deficit[c] += weights[c]
         deficit[selected] -= total
+        clamp = 2 * sum(weights[c] for c in weights if last[c] > position)
         for c in backlog:
             deficit[c] = max(-clamp, min(clamp, deficit[c]))
     return passed, tied

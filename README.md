@@ -139,11 +139,6 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-- ``test-fair_defer_weights`` fails: at one selection of instance 0 the
-  scheduler serves context 4 ahead of context 7, which holds the larger
-  deficit under the round robin of the specification (section Selection),
-  and the passed-over point of context 7 carries no deferred flag. The cause
-  is not yet found.
 - Mutant m02 of `dv/mutants/mutants.tsv` survives: it removes the bank mark
   of a point in its take cycle, which covers only the cycles before the
   scheduler reports the point in flight. A swap followed by a load cannot
