@@ -30,11 +30,15 @@ report_checks -path_delay max -group_path_count 5 -fields {slew cap} -digits 1
 report_wns
 report_tns
 
-# Worst setup slack per unit, by endpoint
+# Worst setup slack per unit, by endpoint. The netlist keeps the unit
+# hierarchy, so the unit is the first level of the endpoint's name.
 set worst [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1] {
     set pin   [get_full_name [get_property $path endpoint]]
-    set unit  [expr {[string first . $pin] < 0 ? "ports" : [lindex [split $pin .] 0]}]
+    set unit  [lindex [split $pin /.] 0]
+    if {[string first / $pin] < 0 && [string first . $pin] < 0} {
+        set unit ports
+    }
     set slack [get_property $path slack]
     if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
         dict set worst $unit $slack
@@ -43,4 +47,3 @@ foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoi
 foreach unit [lsort [dict keys $worst]] {
     puts [format "unit %-10s worst slack %8.1f ps" $unit [dict get $worst $unit]]
 }
-puts "cells [llength [get_cells *]]"
