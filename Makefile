@@ -25,6 +25,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/gate/gate.mk
 
 .PHONY: all lint elab test tests-run clean
 

@@ -226,7 +226,106 @@ once, so the case result then quotes the first assertion message instead.
 The watchdog fails the case when the cycle count reaches the ``timeout``
 value.
 
-7 Limitations
+7 Gate-Level Simulation
+=======================
+
+The synthesized netlist of the instance, as ``make synth`` writes it, is
+simulated with the ASAP7 standard cell models of the PDK, which are read from
+``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``. The make variable
+``GATE_NETLIST`` names the netlist and defaults to
+``build/syn/results/asap7/tnx_top/base/1_2_yosys.v``. Both targets stop with a
+message when it is missing. A copy of the netlist with its top module renamed
+is placed in ``build/gate``, and ``dv/gate/tnx_gate_shell.v`` takes the name
+``tnx_top`` with both parameters, so the testbench instantiates it unchanged.
+The netlist holds the default parameters only, and the shell stops
+elaboration for any other value. The cells have zero delay and their specify
+blocks are ignored, so timing is not simulated.
+
+Combinational cells are the PDK's models in both simulators, and
+``gate-reset`` uses the PDK's sequential models as well. In the Verilator
+build the PDK's flip-flops, which are user-defined primitives, are replaced
+by the plain flip-flops of ``dv/gate/tnx_gate_flops.v``. With the PDK's
+flip-flops, a case on an instance whose context unit alone was a netlist
+wrote no record in Verilator, while Icarus ran the same netlist through its
+first claim and AXI4 write in the same cycles as the RTL. Latches, clock
+gates, scan and set/reset flip-flops have no such model, and a netlist that
+uses them fails to build.
+
+The gate-level targets are listed in the following table. Neither runs in CI.
+
+===================== ========== ==============================================
+Target                Simulator  Check
+===================== ========== ==============================================
+``make gate-case``    Verilator  the case ``GATE_CASE`` (``sig_rl_sweep``) on
+                                 the testbench of section 1 with one netlist
+                                 instance, judged as ``make test-<case>``
+                                 judges it
+``make gate-reset``   Icarus     reset from unknown state and register access,
+                                 fails on any unknown control output
+===================== ========== ==============================================
+
+The bound checkers of ``dv/checkers`` are left out of the gate-level build,
+because they bind to RTL submodules and signals that the netlist does not
+have. Only the sideband checker, which the harness instantiates itself, is
+compiled. The monitors of section 3.4 and ``dv/model/check_case.py`` run as
+on the RTL. Verilator simulates the cell primitives in two-state logic from
+random initial values, so ``gate-case`` cannot see unknowns. Cases that need
+four instances are refused.
+
+The SRAM macros are simulated by ``dv/gate/tnx_gate_macros.v``, which behaves
+as the behavioral model in ``tnx_ram_sp``. The PDK model of
+``fakeram7_2048x39`` ORs every write into the old word and reads unknown data
+while ``ce_in`` is low, and the PDK model of ``fakeram7_64x256`` is an empty
+black box, so neither is used.
+
+``gate-reset`` (``dv/gate/tnx_gate_reset_tb.v``) starts with every cell and
+macro word unknown and every input known. It holds ``rst_n`` low for 16
+cycles, reads ``ID`` in the first cycle after reset, writes and reads back
+``LATENCY``, reads ``STATUS`` and then idles for 256 cycles. From the second
+clock edge of the reset to the end, the outputs below must be 0 or 1 at every
+falling edge, and they must be 0 while ``rst_n`` is low. ``m_axi_wlast`` must
+be known whenever ``m_axi_wvalid`` is high. Unknown bits of the data outputs are counted per output group and
+printed but do not fail the test.
+
+The control outputs checked by ``gate-reset`` are listed in the following
+table.
+
+=================== ========================================================
+Group               Outputs
+=================== ========================================================
+AXI4-Lite           ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+                    ``s_axil_arready``, ``s_axil_rvalid``
+AXI4                ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+                    ``m_axi_arvalid``, ``m_axi_rready``
+Sideband            ``m_tone_active_valid``, ``m_tone_claim_valid``
+Interrupt           ``irq``
+=================== ========================================================
+
+The results on the netlist of the full instance from ``make synth``
+(475,264 standard cells, of which 52,016 are ``DFFHQx4`` flip-flops, and nine
+SRAM macros) are listed in the following table. Times are wall-clock times on
+a shared machine.
+
+=================== ============================ ======= ======================
+Target              Result                       Cycles  Time
+=================== ============================ ======= ======================
+``make gate-reset`` pass, no unknown control     297     build 77 s,
+                    output, all low in reset             simulation 150 s
+``make gate-case``  not completed                \-      Verilator had not
+                                                         finished translating
+                                                         the netlist after
+                                                         27 min (23 min CPU)
+=================== ============================ ======= ======================
+
+The gate-level case has therefore not been run on the full instance. Its
+Verilator run stays a required sign-off step.
+
+After the reset, the DAC words and ``s_axil_rdata`` are known. Of the data
+outputs that go with a valid bit, 64 of the 128 bits of the tone words and
+guards, 34 bits of ``m_axi_awaddr`` and every bit of ``m_axi_araddr`` and
+``m_axi_wdata`` stay unknown while that valid bit is low.
+
+8 Limitations
 =============
 
 The memory model answers every port in order, so the engine's handling of
