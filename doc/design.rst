@@ -252,3 +252,50 @@ The DAC amplitude is A = 131071 x 262082 / 2^22 (8190.00001). The dither is
 (u1 - u2) / 1024 LSB, where u1 and u2 are 10-bit fields of a 127-bit LFSR
 (x^127 + x + 1) that advances 80 bits per cycle and is loaded from a fixed
 seed at every point start.
+
+5 Area
+======
+
+``make synth`` keeps the unit hierarchy and reports cells and area per unit
+and per instance one level below it. The instance comes to about 475,000
+cells, of which 52,000 are flip-flops, and the plan's estimate of 100,000
+cells was low by a factor of four to five. The following table gives the
+units of one run.
+
+========== ======== ========== ================================================
+Unit       Cells    Area um2   Largest parts
+========== ======== ========== ================================================
+tnx_demod  174,459  21,737     five channels of eight 12 x 18 multipliers and
+                               two 56-bit accumulators (14,500 each), four LO
+                               lanes (16,200 each), result FIFO (16,000), start
+                               queue (12,400)
+tnx_vec    69,093   33,049     seven calibration macros (23,500 um2), complex
+                               multiply-accumulate (20,500), grid position
+tnx_ctx    61,378   10,059     registers and staging (22,400), sweep state,
+                               list buffers, descriptor queue macro
+tnx_dds    53,806   6,457      four lanes (12,100 each): sine generator, ramp
+                               table, amplitude multiply and dither
+tnx_db     43,759   9,483      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    37,725   5,303      record buffer of 32 x 128 bits in flip-flops
+                               (21,400), credits
+tnx_sched  34,838   4,751      per-context deficits and head information,
+                               tone comparators
+========== ======== ========== ================================================
+
+The tables in logic take about 48,000 cells, a tenth of the instance: eight
+sine generators with two reads each of the 512 x 19 quarter-wave table (26,500),
+four ramp tables of 1,024 x 18 (9,400) and four window tables of 1,024 x 27
+(11,900). Every lane evaluates its own sample in every cycle, four samples a
+cycle, so one copy per lane is needed for throughput, and no table or
+datapath was found that is copied without that need. The window and ramp
+indices of neighbouring lanes are 8 to 64 table entries apart, so two lanes
+cannot share a read. The ramp table is symmetric about its middle, which
+would allow a half table at the cost of an inverter and an adder per lane
+(about 4,700 cells in all). This was not done, because the saving is 1 % of
+the instance.
+
+The per-module figures of the hierarchical run are somewhat above those of a
+flat synthesis, because logic behind an unused output of a kept module (the
+cosine path of the synthesizer's sine generators) is not removed across the
+boundary. The record buffer is exactly 4,096 bits, at the limit below which
+arrays stay in flip-flops.
