@@ -92,7 +92,14 @@ credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
 held credit belongs to a point bound to a valid bank ``b`` (BANK_VALID set) or
 limited by line ``l`` (LIM_EN set).
 Together with its own count of descriptors and bound sweeps, the context unit
-uses them to refuse table loads and global-setting writes.
+uses them to refuse table loads and global-setting writes. For RAMP writes
+it keeps the settle of every queued slot in registers, as the largest ramp
+log2 that the settle covers, and compares the settle of every running sweep,
+so the check reads no queue RAM. Both give one bit per ramp length, set
+while some descriptor would be too short for it, and the register block
+registers their union once. A descriptor enters the queue summary in the
+cycle after its submit and moves to the running summary in the cycle in
+which it leaves the queue, so no RAMP write can miss it.
 
 3.2 Issue and Start
 -------------------

@@ -107,4 +107,9 @@ IR-2  A RING_TAIL write leaves no free        high     The credit is also held l
       is offered for one more cycle. A                 registered span of tails that
       point taken in it overfills the ring,            leave no room
       which firmware then reads as empty
+IR-3  R = 16, a descriptor with S = 64 is     high     A RAMP write is refused with SLVERR  ``test-ctx-ramp``,
+      queued, and RAMP is then written to              while a queued or running            ``test-ctl_ramp_settle``
+      1,024 with no point in flight: the               descriptor has S below the new R;
+      write is accepted and every point of             per-slot settle summaries in
+      that sweep ramps up into its dwell               registers, no queue RAM search
 ===== ======================================= ======== ==================================== ================================

@@ -362,7 +362,8 @@ Offset  Name         Access Reset        Fields
 0x0008  STATUS       RO     0            [0] point in flight, [1] calibration
                                          load running, [2] limit load running,
                                          [5:4] instance index
-0x000C  RAMP         RW*    4            [3:0] log2 R, 4 to 10
+0x000C  RAMP         RW*    4            [3:0] log2 R, 4 to 10, at most
+                                         log2 of every accepted settle
 0x0010  LATENCY      RW*    0            [9:0] LAT in samples
 0x0014  GUARD_MIN    RW*    0            [31:0] guard minimum
 0x0018  GUARD_BINS   RW*    8            [7:0] guard in window bins
@@ -396,10 +397,14 @@ without a running sweep starts its oldest queued descriptor (STATUS[0] rises)
 whether or not the enable is set. A RAMP write whose field [3:0] is outside 4
 to 10 receives SLVERR.
 
-The settle check of a submit uses R as it is at the submit. If R is raised
-later above the settle of a queued descriptor, that descriptor's points are
-played with the ramp up reaching into the dwell, and their results are not
-accurate. Firmware raises R only with no descriptor queued.
+A RAMP write is also refused with SLVERR while any accepted descriptor, queued
+or running, in any context has a settle S below the new R. A descriptor
+counts from the OKAY response of its submit until its sweep ends by the
+selection of its last point, an abort or an error. A selected point is in
+flight, so every RAMP write is refused until its record is written. The
+submit check of section 8.2 compares S with R as it
+is at the submit. Together the two rules ensure that no point is ever played
+with S below R. Lowering R is refused only while a point is in flight.
 
 The interrupt output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.
@@ -718,6 +723,16 @@ status or counter read and an update      the read returns the earlier value
 counter clear and an event                the event is counted after the clear
 interrupt clear and an event              the bit stays set
 global-setting write while points fly     SLVERR, no effect
+RAMP write and a submit                   serialized by the register port in
+                                          acceptance order: a later submit is
+                                          checked against the new R, a later
+                                          RAMP write against the new settle
+RAMP write and a sweep start              no effect on the outcome: the
+                                          descriptor counts while queued and
+                                          while running
+RAMP write and an abort                   serialized: after the abort's
+                                          response the discarded descriptors
+                                          no longer count
 calibration swap and a running load       SLVERR, no effect
 calibration load and a bank in use        SLVERR, no effect
 limit load and a submit naming the line   the first accepted wins: the submit

@@ -137,6 +137,8 @@ module tnx_ctx #(
     wire                        submit_done;
     wire [            CN*3-1:0] queue_count;
     wire [              LN-1:0] queue_line_used;
+    wire [`TNX_RAMP_LOG2_MAX:0] queue_settle_below;
+    wire [`TNX_RAMP_LOG2_MAX:0] sweep_settle_below;
     wire [              CN-1:0] running;
     wire                        load_valid;
     wire [              CW-1:0] load_ctx;
@@ -261,6 +263,8 @@ module tnx_ctx #(
         .i_running        (running),
         .i_sweep_bank_used(sweep_bank_used),
         .i_sweep_line_used(sweep_line_used),
+        .i_queue_settle_below(queue_settle_below),
+        .i_sweep_settle_below(sweep_settle_below),
         .o_submit_valid   (submit_valid),
         .o_submit_ctx     (submit_ctx),
         .o_submit_desc    (submit_desc),
@@ -326,6 +330,7 @@ module tnx_ctx #(
         .o_submit_done    (submit_done),
         .o_queue_count    (queue_count),
         .o_queue_line_used(queue_line_used),
+        .o_queue_settle_below(queue_settle_below),
         .i_running        (running),
         .i_discard_valid  (abort_valid),
         .i_discard_ctx    (abort_ctx),
@@ -377,6 +382,7 @@ module tnx_ctx #(
         .o_running        (running),
         .o_bank_used      (sweep_bank_used),
         .o_line_used      (sweep_line_used),
+        .o_settle_below   (sweep_settle_below),
         .o_err_valid      (list_err_valid),
         .o_err_ctx        (list_err_ctx),
         .o_err_code       (list_err_code),

@@ -18,6 +18,7 @@ module tnx_ctx_engine (
     // Queue state
     output wire [  `TNX_CTX_N*3-1:0] o_queue_count,
     output wire [`TNX_LIM_LINES-1:0] o_queue_line_used,
+    output wire [`TNX_RAMP_LOG2_MAX:0] o_queue_settle_below,
 
     // Sweep state and discard
     input wire [`TNX_CTX_N-1:0] i_running,
@@ -51,6 +52,8 @@ module tnx_ctx_engine (
     localparam PW = `TNX_POINTS_W;
     localparam LN = `TNX_LIM_LINES;
     localparam HALF_W = 24;
+    localparam RN = `TNX_RAMP_LOG2_MAX + 1;
+    localparam [`TNX_SETTLE_W-1:0] SETTLE_ONE = 1;
 
     // Engine states
     localparam [3:0] ST_IDLE = 4'd0;
@@ -73,6 +76,7 @@ module tnx_ctx_engine (
     reg slot_lim_reg[0:CN*QD-1];
     reg [3:0] slot_line_reg[0:CN*QD-1];
     reg [LN-1:0] line_used_reg;
+    reg [`TNX_RAMP_W-1:0] slot_settle_reg[0:CN*QD-1];
 
     reg [3:0] state_reg;
     reg [CW-1:0] ctx_reg;
@@ -124,26 +128,46 @@ module tnx_ctx_engine (
         end
     end
 
-    // Line metadata of queued slots
+    // Largest ramp log2 that a settle covers, capped at the ramp maximum
+    function automatic [`TNX_RAMP_W-1:0] settle_log2;
+        input [`TNX_SETTLE_W-1:0] settle;
+        integer k;
+        begin
+            settle_log2 = {`TNX_RAMP_W{1'b0}};
+            for (k = 1; k < RN; k = k + 1) begin
+                if (settle >= (SETTLE_ONE << k)) settle_log2 = k[`TNX_RAMP_W-1:0];
+            end
+        end
+    endfunction
+
+    // Line and settle metadata of queued slots
     always @(posedge clk) begin
         if (submit_write) begin
-            slot_lim_reg[{i_submit_ctx, submit_slot}]  <= i_submit_desc[`TNX_D0_LIM_EN];
-            slot_line_reg[{i_submit_ctx, submit_slot}] <= i_submit_desc[`TNX_D0_LINE];
+            slot_lim_reg[{i_submit_ctx, submit_slot}]    <= i_submit_desc[`TNX_D0_LIM_EN];
+            slot_line_reg[{i_submit_ctx, submit_slot}]   <= i_submit_desc[`TNX_D0_LINE];
+            slot_settle_reg[{i_submit_ctx, submit_slot}] <=
+                settle_log2(i_submit_desc[7*32+:`TNX_SETTLE_W]);
         end
     end
 
     reg [LN-1:0] line_used_next;
+    reg [RN-1:0] settle_below;
     reg [   1:0] slot_age;
 
     always @(*) begin : p_line_use
         integer c;
         integer s;
+        integer k;
         line_used_next = {LN{1'b0}};
+        settle_below   = {RN{1'b0}};
         for (c = 0; c < CN; c = c + 1) begin
             for (s = 0; s < QD; s = s + 1) begin
                 slot_age = s[1:0] - rd_ptr_reg[c];
-                if ({1'b0, slot_age} < count_reg[c] && slot_lim_reg[c*QD+s]) begin
-                    line_used_next[slot_line_reg[c*QD+s]] = 1'b1;
+                if ({1'b0, slot_age} < count_reg[c]) begin
+                    if (slot_lim_reg[c*QD+s]) line_used_next[slot_line_reg[c*QD+s]] = 1'b1;
+                    for (k = 0; k < RN; k = k + 1) begin
+                        if (slot_settle_reg[c*QD+s] < k[`TNX_RAMP_W-1:0]) settle_below[k] = 1'b1;
+                    end
                 end
             end
         end
@@ -421,6 +445,7 @@ module tnx_ctx_engine (
     // ------------------------------------------------------------------------
     assign o_submit_done     = submit_write;
     assign o_queue_line_used = line_used_reg;
+    assign o_queue_settle_below = settle_below;
 
     genvar g;
     generate

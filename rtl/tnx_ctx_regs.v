@@ -40,6 +40,8 @@ module tnx_ctx_regs #(
     input wire [    `TNX_CTX_N-1:0] i_running,
     input wire [               1:0] i_sweep_bank_used,
     input wire [`TNX_LIM_LINES-1:0] i_sweep_line_used,
+    input wire [`TNX_RAMP_LOG2_MAX:0] i_queue_settle_below,
+    input wire [`TNX_RAMP_LOG2_MAX:0] i_sweep_settle_below,
 
     // Submit
     output wire                  o_submit_valid,
@@ -275,6 +277,7 @@ module tnx_ctx_regs #(
     reg [31:0] bank_mant_reg[0:1];
     reg [5:0] bank_shift_reg[0:1];
     reg [1:0] bank_used_reg;
+    reg [`TNX_RAMP_LOG2_MAX:0] settle_below_reg;
 
     reg [31:4] lim_addr_lo_reg;
     reg [HI_W-1:0] lim_addr_hi_reg;
@@ -320,6 +323,9 @@ module tnx_ctx_regs #(
     wire wctx_idle = wqueue_count == 3'd0 && !i_running[wctx_reg] && !i_ctx_inflight[wctx_reg];
     wire [31:0] wring_mask = (32'd1 << ring_size_reg[wctx_reg]) - 32'd1;
     wire [`TNX_RAMP_W-1:0] wramp = wdata_reg[`TNX_RAMP_W-1:0];
+    wire wramp_range = wramp >= `TNX_RAMP_LOG2_MIN && wramp <= `TNX_RAMP_LOG2_MAX;
+    wire [15:0] settle_below_all = {{15 - `TNX_RAMP_LOG2_MAX{1'b0}}, settle_below_reg};
+    wire wramp_short = settle_below_all[wramp];
     wire [`TNX_RSIZE_W-1:0] wsize = wdata_reg[`TNX_RSIZE_W-1:0];
     wire [CPW-1:0] cal_points_min = {{CPW - 2{1'b0}}, 2'd2};
     wire exec = ws_reg == WS_EXEC && abort_pend_reg == {CN{1'b0}};
@@ -425,8 +431,7 @@ module tnx_ctx_regs #(
     always @(*) begin
         wresp_ok = 1'b1;
         case (wid_reg)
-            R_RAMP:
-            wresp_ok = !(i_busy || wramp < `TNX_RAMP_LOG2_MIN || wramp > `TNX_RAMP_LOG2_MAX);
+            R_RAMP: wresp_ok = !i_busy && wramp_range && !wramp_short;
             R_LATENCY, R_GUARD_MIN, R_GUARD_BINS: wresp_ok = !i_busy;
             R_CAL_CTRL:
             wresp_ok = !(wdata_reg[0] && wdata_reg[1])
@@ -561,14 +566,16 @@ module tnx_ctx_regs #(
         end
     end
 
-    // Bank and line use, registered
+    // Bank, line and settle use, registered
     always @(posedge clk) begin
         if (!rst_n) begin
-            bank_used_reg <= 2'b00;
-            line_used_reg <= {LN{1'b0}};
+            bank_used_reg    <= 2'b00;
+            line_used_reg    <= {LN{1'b0}};
+            settle_below_reg <= {`TNX_RAMP_LOG2_MAX + 1{1'b0}};
         end else begin
-            bank_used_reg <= i_sweep_bank_used | i_bank_busy;
-            line_used_reg <= i_queue_line_used | i_sweep_line_used | i_line_busy;
+            bank_used_reg    <= i_sweep_bank_used | i_bank_busy;
+            line_used_reg    <= i_queue_line_used | i_sweep_line_used | i_line_busy;
+            settle_below_reg <= i_queue_settle_below | i_sweep_settle_below;
         end
     end
 

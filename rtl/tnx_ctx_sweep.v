@@ -48,6 +48,7 @@ module tnx_ctx_sweep (
     output wire [    `TNX_CTX_N-1:0] o_running,
     output wire [               1:0] o_bank_used,
     output wire [`TNX_LIM_LINES-1:0] o_line_used,
+    output wire [`TNX_RAMP_LOG2_MAX:0] o_settle_below,
 
     // Runtime list errors
     output wire                  o_err_valid,
@@ -62,6 +63,8 @@ module tnx_ctx_sweep (
     localparam PW = `TNX_POINTS_W;
     localparam LN = `TNX_LIM_LINES;
     localparam HALF_W = 24;
+    localparam RN = `TNX_RAMP_LOG2_MAX + 1;
+    localparam [`TNX_SETTLE_W-1:0] SETTLE_ONE = 1;
 
     // List entry codes
     localparam [1:0] ENTRY_OK = 2'd0;
@@ -448,6 +451,22 @@ module tnx_ctx_sweep (
     end
 
     // ------------------------------------------------------------------------
+    // Settle of running sweeps against ramp lengths
+    // ------------------------------------------------------------------------
+    reg [RN-1:0] settle_below;
+
+    always @(*) begin : p_settle
+        integer c;
+        integer k;
+        settle_below = {RN{1'b0}};
+        for (c = 0; c < CN; c = c + 1) begin
+            for (k = 0; k < RN; k = k + 1) begin
+                if (running_reg[c] && settle_reg[c] < (SETTLE_ONE << k)) settle_below[k] = 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // List errors
     // ------------------------------------------------------------------------
     reg                  err_valid_reg;
@@ -504,6 +523,7 @@ module tnx_ctx_sweep (
 
     assign o_bank_used = bank_used_reg;
     assign o_line_used = line_used_reg;
+    assign o_settle_below = settle_below;
     assign o_err_valid = err_valid_reg;
     assign o_err_ctx   = err_ctx_reg;
     assign o_err_code  = err_code_reg;

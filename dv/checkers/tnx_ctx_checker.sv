@@ -29,6 +29,8 @@ module tnx_ctx_checker (
 
     // Selection and abort
     input logic [`TNX_CTX_N-1:0] o_head_valid,
+    input logic [`TNX_CTX_N*`TNX_PT_W-1:0] o_head_point,
+    input logic [`TNX_RAMP_W-1:0] o_ramp_log2,
     input logic [`TNX_CTX_N-1:0] i_take,
     input logic                  o_abort_valid,
     input logic [`TNX_CTX_W-1:0] o_abort_ctx,
@@ -127,6 +129,9 @@ module tnx_ctx_checker (
     genvar c;
     generate
         for (c = 0; c < CN; c = c + 1) begin : g_ctx
+            logic [`TNX_PT_W-1:0] head;
+            assign head = o_head_point[c*`TNX_PT_W+:`TNX_PT_W];
+
             a_take_valid :
             assert property (@(posedge clk) disable iff (!rst_n) i_take[c] |-> o_head_valid[c]);
             a_take_drop :
@@ -137,6 +142,10 @@ module tnx_ctx_checker (
             a_abort_no_take :
             assert property (@(posedge clk) disable iff (!rst_n)
                 o_abort_valid && o_abort_ctx == c |-> !i_take[c]);
+            // A head point never settles for less than the ramp length
+            a_head_settle :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                o_head_valid[c] |-> head[`TNX_PT_SETTLE] >= (`TNX_SETTLE_W'(1) << o_ramp_log2));
             a_head_running :
             assert property (@(posedge clk) disable iff (!rst_n) o_head_valid[c] |-> running[c]);
             a_queue_range :
@@ -168,6 +177,8 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .s_axil_rdata    (s_axil_rdata),
     .s_axil_rresp    (s_axil_rresp),
     .o_head_valid    (o_head_valid),
+    .o_head_point    (o_head_point),
+    .o_ramp_log2     (o_ramp_log2),
     .i_take          (i_take),
     .o_abort_valid   (o_abort_valid),
     .o_abort_ctx     (o_abort_ctx),

@@ -645,6 +645,7 @@ module tb_ctx;
             "limit":    test_limit();
             "counters": test_counters();
             "reset":    test_reset();
+            "ramp":     test_ramp();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

@@ -735,7 +735,9 @@ task automatic test_reset();
                 submit_list(c, 30, -1, -1);
             end
         end
-        wr(`TNX_REG_RAMP, 32'd9, `TNX_RESP_OKAY, "ramp before reset");
+        // Every queued settle is 64, so 64 is the longest ramp accepted
+        wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_SLVERR, "ramp above the settles before reset");
+        wr(`TNX_REG_RAMP, 32'd6, `TNX_RESP_OKAY, "ramp before reset");
         wr(`TNX_REG_IRQ_ENABLE, 32'hF_FFFF, `TNX_RESP_OKAY, "irq enable before reset");
         repeat ($urandom_range(50, 400)) @(negedge clk);
         do_reset($urandom_range(1, 10));
@@ -775,4 +777,83 @@ task automatic test_reset();
         take_pct = 100;
         drain(100000);
     end
+endtask
+
+// ----------------------------------------------------------------------------
+// Ramp length against the settle of queued and running sweeps
+// ----------------------------------------------------------------------------
+task automatic wait_started(input int c, input int queued_want);
+    int q;
+    bit r;
+    int n;
+    n = 0;
+    do begin
+        queue_status(c, q, r);
+        n++;
+    end while (!(r && q == queued_want) && n < 200);
+    check(r && q == queued_want, $sformatf("ctx %0d: running %0d queued %0d, want 1 and %0d", c, r,
+                                           q, queued_want));
+endtask
+
+task automatic test_ramp();
+    desc_t d;
+    int    refused;
+
+    // Context 0 runs settle 64 with settle 512 queued, context 1 runs 256 with 128 queued
+    take_enable = 1'b0;
+    submit_linear(0, linear_desc(0, 0, 48'd1000, 48'd9000, 4, 256, 64));
+    submit_linear(0, linear_desc(0, 0, 48'd2000, 48'd3000, 3, 256, 512));
+    submit_linear(1, linear_desc(1, 0, 48'd5000, 48'd1000, 3, 256, 256));
+    submit_linear(1, linear_desc(1, 0, 48'd7000, 48'd7100, 150, 256, 128));
+    wait_started(0, 1);
+    wait_started(1, 1);
+
+    // A running settle of 64 allows R up to 64
+    wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_SLVERR, "ramp 128 above a running settle");
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_SLVERR, "ramp 1024 above a running settle");
+    rd_expect(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "refused ramp has no effect");
+    check(ramp_log2 == 4'd4, "ramp output after refusals");
+    wr(`TNX_REG_RAMP, 32'd6, `TNX_RESP_OKAY, "ramp 64 equal to the smallest settle");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+
+    // With context 0 aborted only the queued settle of 128 limits R
+    wr(creg(0, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort context 0");
+    wr(`TNX_REG_RAMP, 32'd8, `TNX_RESP_SLVERR, "ramp 256 above a queued settle");
+    wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_OKAY, "ramp 128 equal to the queued settle");
+    check(ramp_log2 == 4'd7, "ramp output 128");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+
+    // A RAMP write right behind each submit sees the new descriptor
+    axi_gap = 0;
+    for (int i = 0; i < 5; i++) begin
+        submit_linear(2, linear_desc(2, 0, 48'd100, 48'd200, 2, 256, 64 + i));
+        wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_SLVERR, "ramp right behind a submit");
+    end
+    wr(creg(2, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort context 2");
+    wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_OKAY, "ramp 128 after the abort");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+    axi_gap = 3;
+
+    // The queued settle keeps refusing R = 256 while it becomes the running sweep
+    take_pct    = 100;
+    take_hold   = ~8'h02;
+    take_enable = 1'b1;
+    refused     = 0;
+    for (int i = 0; i < 60; i++) begin
+        logic [1:0] resp;
+        axi_write(`TNX_REG_RAMP, 32'd8, resp);
+        if (resp == `TNX_RESP_SLVERR) refused++;
+    end
+    check(refused == 60, $sformatf("ramp 256 refused %0d of 60 times across the sweep start", refused));
+    check(expected_q[1].size() > 0, "context 1 still has points after the writes");
+    wait_started(1, 0);
+    take_hold = 8'h00;
+    drain(100000);
+
+    // Nothing queued or running, every ramp length is accepted
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 1024 when idle");
+    submit_linear(3, linear_desc(3, 0, 48'd10, 48'd20, 2, 256, 1024));
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 1024 equal to a settle of 1024");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+    drain(100000);
 endtask

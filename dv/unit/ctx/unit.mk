@@ -19,7 +19,8 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # limit: line loads, loading and used lines
 # counters: event counters, clears, interrupts, record write error
 # reset: reset in mid-traffic and an access in the first cycle after
-CTX_CASES    := regs checks linear list abort cal limit counters reset
+# ramp: RAMP writes against the settle of queued and running sweeps
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
