@@ -149,9 +149,6 @@ reports it as a known issue.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 470 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
-- Raising R above the settle of a queued descriptor (allowed while no point
-  is in flight) gives that descriptor inaccurate results, because its ramp
-  up reaches into the dwell.
 - ``test-cov_defer_saturate`` fails: it takes an urgent context's ring room
   away with a RING_TAIL write and gives it back, to reach the scheduler's
   deferral count at three. The bound record-writer checker stops it at the
