@@ -767,15 +767,14 @@ merged.
 10 Mutation Testing
 ===================
 
-Thirty deliberate one-line faults check that the tests detect a wrong line
-of RTL. ``dv/mutants/draw.sh`` drew the lines once with ``shuf`` on a fixed
-random source from the hand-written RTL of the seven units and
-``tnx_sincos.v``. Comments, blank lines, declarations without logic, loop
-headers, port connections and generated tables were left out. Fifteen lines
-are control logic (state machines, handshakes, counters, credits, pointers
-and enables) and fifteen are datapath. Each line takes one fault, picked on
-the same random source from the operators that apply to it. The operators
-are listed in the following table.
+Sixty deliberate one-line faults check that the tests detect a wrong line of
+RTL. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from the hand-written
+RTL of the seven units and ``tnx_sincos.v``. Comments, blank lines,
+declarations without logic, loop headers, port connections and generated
+tables are left out. A line counts as control logic (state machines,
+handshakes, counters, credits, pointers and enables) or as datapath. Each
+line takes one fault, picked at random from the operators that apply to it.
+The operators are listed in the following table.
 
 ===================== ======================================================
 Operator              Fault
@@ -794,13 +793,37 @@ swap-sub-operands     the operands of a subtraction are exchanged
 stuck-at-one          an enable, valid or start is driven by ``1'b1``
 ===================== ======================================================
 
+The random source of ``shuf`` is an AES-256 counter-mode stream keyed from
+the seed (``MUTANT_SEED``), so one seed always gives the same draw and every
+line is equally likely. ``draw.sh N`` gives every unit a share of N in
+proportion to its hand-written line count, rounded by largest remainder, and
+draws half of the rows from control lines. A unit with an odd share gives
+its spare row to control or datapath in a seeded order. The first thirty
+rows (m01 to m30) came from an earlier script that fed ``shuf`` a constant
+byte stream, so they fell on five units only: ctx 12, dds 12, demod 5, db 1
+and dma 1. They are kept unchanged. The second draw (m31 to m60, seed
+``tnx-2``) is split as in the following table.
+
+====== ========== ======= ========
+Unit   RTL lines  Control Datapath
+====== ========== ======= ========
+ctx    3065       4       3
+sched  1512       2       2
+dds    1129       2       1
+demod  1216       1       2
+vec    2608       3       3
+db     1454       1       2
+dma    1526       2       2
+====== ========== ======= ========
+
 ``dv/mutants/mutants.tsv`` holds, for every mutant, the unit, file, line,
 class, operator, old and new text, the test expected to catch it and the
 last result. Its rows are deliberate test bugs and are applied only to
-copies, never to the product RTL. A row leaves the table only if it does not
-build or its line is gone, and a later draw (``draw.sh N``) only adds rows.
-The draw gave ctx 12 rows, dds 12, demod 5, db 1 and dma 1, and none to the
-scheduler or the vector unit.
+copies, never to the product RTL. The table is committed before its new rows
+run. A row leaves the table only if it does not build or its line is gone,
+and a later draw only adds rows. The test of each row is a unit-bench test
+chosen for the line, because a unit bench rebuilds far faster than the
+top-level bench.
 
 ``make mutants`` takes one snapshot of ``rtl/``, ``dv/`` and the Makefile,
 runs every named test on an unmutated copy, then copies the snapshot once
@@ -827,15 +850,39 @@ A build error or a wall-clock time-out is never a kill. The target prints
 equivalent, waived with its reason (two rows at most) or marked as a known
 issue that the README lists. Only the rows of the units in ``MUTANT_UNITS``
 run, and a unit joins that list in the landing where its own tests pass.
+Every unit is in the list.
 
-Of the 30 mutants, 27 are killed. Two are waived (m05 and m08): each changes
-only the reset value of a register that is never read before it is loaded,
-and eqy could not prove them, because its partitions are proved by induction
-from any state. m07 survived its first run and is killed by the divider
-assertion that a result only follows a busy step. m02, which removes the
-bank mark of a point in its take cycle, survives and is a known issue: the
-mark covers only the cycles before the scheduler reports the point in
+An eqy proof of a mutant is kept beside the table as ``<id>.eqy`` and is
+named in the row's result. ``run.sh`` runs it in the mutant's copy, where
+``gold/`` holds the original file, and the row counts as equivalent only when
+eqy reports PASS. eqy proves each partition from any state, so it cannot show
+that a changed reset value is never read.
+
+Of the first thirty mutants, 27 are killed. Two are waived (m05 and m08):
+each changes only the reset value of a register that is never read before it
+is loaded, and eqy could not prove them, because its partitions are proved
+by induction from any state. m07 survived its first run and is killed by the
+divider assertion that a result only follows a busy step. m02, which removes
+the bank mark of a point in its take cycle, survives and is a known issue:
+the mark covers only the cycles before the scheduler reports the point in
 flight, which a swap followed by a load cannot reach.
+
+Of the second thirty, 25 were killed on their first run. m51 survived
+``test-ctx-regs``, which never clears the points counter, and its test is
+now ``test-ctx-counters``. m57 lets a context whose claim has lost be claimed
+again before the next selection. No existing case reached it, so the
+scheduler case ``lost-claim`` was added: the winner's claim is withdrawn by
+an abort so that the tone is free again, and the loser's other context must
+play first. m56 is proved equivalent by ``m56.eqy``: the sentinel bit of the
+redundant-sign count always ends the group search by the last group, so the
+default group index is never used. m34 and m52 survive and are known
+issues. Each changes a reset value that is never used: ``position_reg`` of
+the interpolator is read only while ``busy_reg`` is set, and every busy
+period begins by loading 0, and a conflict bit of the scan is used only while
+its fresh bit is set, which happens only in the compare that rewrites it.
+An eqy proof from reset, with both designs reset in the first cycle, no
+inner net matched and ``abc pdr`` as the engine, was stopped unfinished on
+both after about 20 minutes, so no equivalence proof was made.
 
 11 Formal Proofs
 ================

@@ -6,7 +6,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-TABLE=dv/mutants/mutants.tsv
+TABLE=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 COUNT=${1:-30}
 SEED=${MUTANT_SEED:-tnx}
 
@@ -256,6 +256,15 @@ mode == "apply" {
 AWK
 
 # ----------------------------------------------------------------------------
+# Random source
+# ----------------------------------------------------------------------------
+# AES-256 in counter mode keyed from the seed gives every draw its own
+# uniform byte stream, so one seed always gives one draw.
+random_bytes() {
+    openssl enc -aes-256-ctr -md sha256 -pass pass:"$1" -nosalt < /dev/zero 2>/dev/null
+}
+
+# ----------------------------------------------------------------------------
 # Candidate lines
 # ----------------------------------------------------------------------------
 sources=()
@@ -263,8 +272,75 @@ for file in rtl/tnx_{ctx,sched,dds,demod,vec,db,dma}*.v rtl/tnx_sincos.v; do
     head -n 4 "$file" | grep -qi 'generated' || sources+=("$file")
 done
 
+unit_of() {
+    local unit
+    unit=$(basename "$1" .v)
+    unit=${unit#tnx_}
+    unit=${unit%%_*}
+    [ "$unit" = sincos ] && unit=dds
+    echo "$unit"
+}
+
 candidates=$(gawk -v mode=list "$OPERATORS" "${sources[@]}" \
-    | shuf --random-source=<(yes "$SEED"))
+    | shuf --random-source=<(random_bytes "$SEED"))
+
+# ----------------------------------------------------------------------------
+# Quotas
+# ----------------------------------------------------------------------------
+# Each unit's share follows its hand-written line count, rounded by largest
+# remainder. Half the rows are control. A unit with an odd share gives its
+# spare row to control or datapath in a seeded order, so the halves come out
+# exactly.
+declare -A unit_lines=()
+for file in "${sources[@]}"; do
+    unit=$(unit_of "$file")
+    unit_lines[$unit]=$(( ${unit_lines[$unit]:-0} + $(wc -l < "$file") ))
+done
+
+declare -A quota=()
+while read -r unit share; do
+    quota[$unit]=$share
+done < <(for unit in "${!unit_lines[@]}"; do echo "$unit ${unit_lines[$unit]}"; done | sort \
+    | awk -v count="$COUNT" '
+        { unit[NR] = $1; lines[NR] = $2; total += $2 }
+        END {
+            for (i = 1; i <= NR; i++) {
+                exact = count * lines[i] / total
+                share[i] = int(exact)
+                rest[i] = exact - share[i]
+                left += share[i]
+            }
+            for (left = count - left; left > 0; left--) {
+                best = 0
+                for (i = 1; i <= NR; i++) if (!best || rest[i] > rest[best]) best = i
+                share[best]++
+                rest[best] = -1
+            }
+            for (i = 1; i <= NR; i++) print unit[i], share[i]
+        }')
+
+declare -A want=()
+odd=()
+control_left=$((COUNT / 2))
+for unit in $(printf '%s\n' "${!quota[@]}" | sort); do
+    want[$unit,control]=$(( quota[$unit] / 2 ))
+    want[$unit,datapath]=$(( quota[$unit] / 2 ))
+    control_left=$(( control_left - quota[$unit] / 2 ))
+    [ $(( quota[$unit] % 2 )) -eq 1 ] && odd+=("$unit")
+done
+for unit in $(printf '%s\n' "${odd[@]}" | shuf --random-source=<(random_bytes "$SEED-odd")); do
+    if [ "$control_left" -gt 0 ]; then
+        want[$unit,control]=$(( want[$unit,control] + 1 ))
+        control_left=$((control_left - 1))
+    else
+        want[$unit,datapath]=$(( want[$unit,datapath] + 1 ))
+    fi
+done
+
+for unit in $(printf '%s\n' "${!quota[@]}" | sort); do
+    printf '%-6s %5d lines  %2d control  %2d datapath\n' \
+        "$unit" "${unit_lines[$unit]}" "${want[$unit,control]}" "${want[$unit,datapath]}"
+done
 
 # ----------------------------------------------------------------------------
 # Table header
@@ -298,37 +374,29 @@ declare -A default_test=(
 )
 
 last=$(grep -v '^#' "$TABLE" | awk -F'\t' 'NR > 1 { sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0 } END { print n + 0 }')
-want_control=$((COUNT / 2))
-want_datapath=$((COUNT - COUNT / 2))
+left=$COUNT
 id=$last
 
 while IFS=$'\t' read -r file line class ops text; do
-    [ "$class" = control ] && [ "$want_control" -eq 0 ] && continue
-    [ "$class" = datapath ] && [ "$want_datapath" -eq 0 ] && continue
+    unit=$(unit_of "$file")
+    [ "${want[$unit,$class]:-0}" -eq 0 ] && continue
     if awk -F'\t' -v f="$file" -v t="$text" '$3 == f && $7 == t { found = 1 } END { exit !found }' "$TABLE"; then
         continue
     fi
 
     id=$((id + 1))
     name=$(printf 'm%02d' "$id")
-    operator=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(yes "$SEED-$name"))
+    operator=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(random_bytes "$SEED-$name"))
     new=$(printf '%s\n' "$text" | gawk -v mode=apply -v op="$operator" "$OPERATORS")
-
-    unit=$(basename "$file" .v)
-    unit=${unit#tnx_}
-    unit=${unit%%_*}
-    [ "$unit" = sincos ] && unit=dds
 
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
         "$name" "$unit" "$file" "$line" "$class" "$operator" "$text" "$new" \
         "${default_test[$unit]}" "not run" >> "$TABLE"
 
-    if [ "$class" = control ]; then
-        want_control=$((want_control - 1))
-    else
-        want_datapath=$((want_datapath - 1))
-    fi
-    [ $((want_control + want_datapath)) -eq 0 ] && break
+    want[$unit,$class]=$(( want[$unit,$class] - 1 ))
+    left=$((left - 1))
+    [ "$left" -eq 0 ] && break
 done <<<"$candidates"
 
-echo "drew $((id - last)) rows into $TABLE"
+echo "drew $((id - last)) rows into $TABLE with seed $SEED"
+[ "$left" -eq 0 ] || { echo "$left rows short of the quotas" >&2; exit 1; }

@@ -9,7 +9,7 @@ BUILD ?= build
 # Rows
 # ----------------------------------------------------------------------------
 # A unit joins this list in the landing where its own tests first pass.
-MUTANT_UNITS ?= ctx dds demod db dma
+MUTANT_UNITS ?= ctx sched dds demod vec db dma
 MUTANT_JOBS  ?= 2
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WORK  := $(BUILD)/mutants

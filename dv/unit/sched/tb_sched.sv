@@ -976,6 +976,56 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Lost claim: the loser's other context goes next
+    // ------------------------------------------------------------------------
+    // Instance 1 loses its claim on F to the older one of instance 0, which is
+    // then withdrawn by an abort, so that F is free again before instance 1
+    // selects. The lost context must still wait for the next selection.
+    task automatic test_lost_claim();
+        for (int offset = 0; offset <= 12; offset++) begin
+            longint rise_lo = -1;
+            longint rise_hi = -1;
+            logic [TW-1:0] word_hi;
+            clear_config();
+            for (int i = 0; i < NI; i++) begin
+                start_count[i] = 0;
+                start_cycle_log[i].delete();
+                start_ctx_log[i].delete();
+                end_cycle_log[i].delete();
+            end
+            cfg_remaining[0][5] = 1;
+            cfg_freq[0][5][0]   = 32'h3000_0000;
+            cfg_remaining[1][5] = 1;
+            cfg_freq[1][5][0]   = 32'h3000_0000;
+            cfg_remaining[1][6] = 1;
+            cfg_freq[1][6][0]   = 32'h5000_0000;
+            enable[0] = 1'b1;
+            enable[1] = 1'b1;
+            reset_all(3);
+            fork
+                begin
+                    @(posedge claim_valid[0]);
+                    rise_lo = cycle;
+                end
+                begin
+                    @(posedge claim_valid[1]);
+                    rise_hi = cycle;
+                    word_hi = claim_word[1*TW+:TW];
+                end
+            join
+            wait_cycles(offset);
+            cfg_remaining[0][5] = 0;
+            abort(0, 5);
+            wait_cycles(800);
+            figures.push_back($sformatf("offset %0d: claims rose in cycles %0d and %0d, instance 1 started contexts %s",
+                                        offset, rise_lo, rise_hi, int_list(start_ctx_log[1])));
+            if (rise_hi < rise_lo || word_hi != cfg_freq[1][5][0]) fail($sformatf("offset %0d: instance 1 did not claim F after instance 0", offset));
+            else if (start_ctx_log[1].size() != 2) fail($sformatf("offset %0d: instance 1 must play both points", offset));
+            else if (start_ctx_log[1][0] != 6) fail($sformatf("offset %0d: context 5 was claimed again before a selection", offset));
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
     // DR-8 case A: a conflicting context with a low deficit
     // ------------------------------------------------------------------------
     task automatic test_dr8a();
@@ -1246,6 +1296,7 @@ module tb_sched;
                     "deferral":   test_deferral(300000, 1'b0, 6);
                     "dr6":        test_deferral(300000, 1'b1, 24);
                     "same_freq":  test_same_freq();
+                    "lost_claim": test_lost_claim();
                     "dr8a":       test_dr8a();
                     "dr8b":       test_dr8b();
                     "dr9":        test_dr9();

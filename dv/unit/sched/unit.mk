@@ -13,13 +13,14 @@ SCHED_SOURCES  := -f rtl/tnx_sched.f dv/checkers/tnx_sched_checker.sv dv/unit/sc
 # deferral: dense conflicts on four instances, points passed over
 # dr6: different dwells and guard settings per instance
 # same-freq: two instances claim one tone in the same cycle
+# lost-claim: the loser's tone freed by an abort before it selects again
 # dr8a: conflicting context with a low deficit beside a long point
 # dr8b: single client against a neighbour that plays continuously
 # dr9: urgent claim withdrawn by an abort while a neighbour claims
 # random: aborts, full rings, enable, credit backpressure, resets
 # staggered: six conflicts of one instance that end at different times
 # sblat3: the deferral case with one extra sideband stage
-SCHED_CASES    := fairness sweep-end deferral dr6 same-freq dr8a dr8b dr9 random staggered
+SCHED_CASES    := fairness sweep-end deferral dr6 same-freq lost-claim dr8a dr8b dr9 random staggered
 SCHED_ALL      := $(SCHED_CASES) sblat3
 
 UNIT_TESTS += $(addprefix test-sched-,$(SCHED_ALL))
@@ -70,6 +71,7 @@ $(eval $(call SCHED_CASE,sweep-end,sweep_end,2))
 $(eval $(call SCHED_CASE,deferral,deferral,2))
 $(eval $(call SCHED_CASE,dr6,dr6,2))
 $(eval $(call SCHED_CASE,same-freq,same_freq,2))
+$(eval $(call SCHED_CASE,lost-claim,lost_claim,2))
 $(eval $(call SCHED_CASE,dr8a,dr8a,2))
 $(eval $(call SCHED_CASE,dr8b,dr8b,2))
 $(eval $(call SCHED_CASE,dr9,dr9,2))
