@@ -83,7 +83,9 @@ claim it holds for that context.
 deferral and ring overflow counters, one cycle after their event. The
 scheduler samples the backlog at each issue, so a context's deficit is reset
 only when it is out of the backlog at an issue, and the one-cycle head gap
-after a take never clears it. ``o_head_weight[c]`` is 0 while context c has
+after a take never clears it. A context that leaves the backlog loses the
+mark that a claim set when it passed the context over, while its urgency and
+deferral count stay with the head point. ``o_head_weight[c]`` is 0 while context c has
 no sweep running. The deficit clamp is twice the sum of ``i_head_weight`` as
 it stands in the cycle after the issue, which leaves out a sweep whose last
 point was just taken. The scheduler decides once every backlogged

@@ -112,4 +112,9 @@ IR-3  R = 16, a descriptor with S = 64 is     high     A RAMP write is refused w
       1,024 with no point in flight: the               descriptor has S below the new R;
       write is accepted and every point of             per-slot settle summaries in
       that sweep ramps up into its dwell               registers, no queue RAM search
+IR-4  An urgent context whose ring room is    high     The skip mark is cleared while a     ``test-sched-ring-drop``
+      taken away keeps a skip mark from                context is out of the backlog; a
+      before its promotion. It returns while           context that returns while a claim
+      another claim waits, and that claim's            is up is not passed over by it
+      issue counts a fourth deferral
 ===== ======================================= ======== ==================================== ================================

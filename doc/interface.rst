@@ -320,10 +320,16 @@ If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next backlogged context that does not conflict
 is claimed instead. A deferral is counted for the candidate and for every
 other backlogged context that was passed over for a conflict while holding a
-larger deficit than the selected one. The point carries the deferred flag in
-its record. A context becomes urgent after its head point has been deferred
-three times, or at once when it is the candidate, conflicts, and no other
-backlogged context can run. An urgent context is never passed over: the
+larger deficit than the selected one. A context is passed over only by a
+claim chosen while it is backlogged, and only if it stays backlogged until
+that claim's point is handed to the synthesizer. A context that returns to
+the backlog while a claim is up, urgent or not, is therefore not passed over
+by that claim and takes part in the next choice. The point carries the
+deferred flag in its record. A context becomes urgent after its head point
+has been deferred three times, or at once when it is the candidate,
+conflicts, and no other backlogged context can run. The urgency and the
+deferral count belong to the head point and are kept while the context is
+out of the backlog. An urgent context is never passed over: the
 scheduler claims for the context with the largest deficit among the urgent
 contexts and the contexts whose tones are free and whose claims have not lost
 since the last selection, and holds an urgent claim until it wins. Every context ranked ahead of the one claimed is therefore

@@ -341,7 +341,10 @@ module tnx_sched_select (
                     end
                 end
 
-                if (!i_head_valid[i] || !i_enable || i_issue) begin
+                // The mark is cleared when the context leaves the backlog,
+                // because it is then no longer passed over. Its head and its
+                // urgency are kept.
+                if (!i_backlog[i] || !i_enable || i_issue) begin
                     skip_reg[i] <= 1'b0;
                 end else if (i_skip && i_skip_ctx[i]) begin
                     skip_reg[i] <= 1'b1;

@@ -119,8 +119,10 @@ module tnx_sched_select_checker (
     input wire                             clk,
     input wire                             rst_n,
     input wire [`TNX_CTX_N-1:0]            i_head_valid,
+    input wire [`TNX_CTX_N-1:0]            i_backlog,
     input wire                             i_issue,
     input wire [`TNX_CTX_N-1:0]            i_issue_ctx,
+    input wire                             i_raise,
     input wire [`TNX_CTX_N-1:0]            o_cand,
     input wire [`TNX_CTX_N-1:0]            o_pick,
     input wire [`TNX_CTX_N-1:0]            eligible_reg,
@@ -138,13 +140,28 @@ module tnx_sched_select_checker (
     a_pick_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_pick));
     a_urgent_head: assert property (@(posedge clk) disable iff (!rst_n)
         (urgent_reg & ~$past(i_head_valid)) == 0);
-    a_skip_head: assert property (@(posedge clk) disable iff (!rst_n)
-        (skip_reg & ~$past(i_head_valid)) == 0);
+    a_skip_backlog: assert property (@(posedge clk) disable iff (!rst_n)
+        (skip_reg & ~$past(i_backlog)) == 0);
 
-    // Deferral bound: an urgent point is never passed over, and a point turns
-    // urgent no later than its third deferral
+    // Contexts in the backlog from the choice of the claim to its issue. The
+    // pick that rises was made from the view one cycle before the rise.
+    logic [CN-1:0] eligible_last;
+    logic [CN-1:0] stayed;
+
+    always @(posedge clk) begin
+        eligible_last <= eligible_reg;
+        if (i_raise) begin
+            stayed <= eligible_last & eligible_reg;
+        end else begin
+            stayed <= stayed & eligible_reg;
+        end
+    end
+
+    // Deferral bound: an urgent point in the backlog when a claim is chosen
+    // is never passed over by it, and a point turns urgent no later than its
+    // third deferral
     a_urgent_not_passed: assert property (@(posedge clk) disable iff (!rst_n)
-        i_issue |-> (eligible_reg & urgent_reg & ahead_of_issue & ~i_issue_ctx) == 0);
+        i_issue |-> (stayed & eligible_reg & urgent_reg & ahead_of_issue & ~i_issue_ctx) == 0);
     a_urgent_not_deferred: assert property (@(posedge clk) disable iff (!rst_n)
         (defer_event & urgent_reg) == 0);
 
@@ -379,8 +396,10 @@ bind tnx_sched_select tnx_sched_select_checker u_tnx_sched_select_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .i_head_valid   (i_head_valid),
+    .i_backlog      (i_backlog),
     .i_issue        (i_issue),
     .i_issue_ctx    (i_issue_ctx),
+    .i_raise        (i_raise),
     .o_cand         (o_cand),
     .o_pick         (o_pick),
     .eligible_reg   (eligible_reg),

@@ -1275,6 +1275,110 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Ring room of an urgent context taken away and given back
+    // ------------------------------------------------------------------------
+    // Instance 0 sits on the tone of a long neighbour point. Context 1 is made
+    // urgent and parked by its ring, context 2 passes context 0 twice, and
+    // context 1 then passes it a third time, which sets its skip mark. After
+    // the promotion of context 0 both rings are blocked and released again so
+    // that context 0 returns to the backlog while the claim of context 1
+    // waits. Context 0 was out of the backlog when that claim rose, so its
+    // point must end with three deferral pulses.
+    task automatic test_ring_drop();
+        int     pulses = 0;
+        bit     mark_at_urgent;
+        bit     counting = 1;
+        int     order [$];
+        clear_config();
+
+        // Neighbour and the three contexts of instance 0
+        cfg_remaining[1][0] = 1;
+        cfg_dwell[1][0]     = 131072;
+        cfg_freq[1][0][0]   = 32'h3000_0000;
+        cfg_weight[0][0]    = 15;
+        cfg_freq[0][0][0]   = 32'h3000_0000;
+        cfg_freq[0][1][0]   = 32'h3000_0000;
+        cfg_nfreq[0][2]     = 2;
+        cfg_dwell[0][2]     = 16384;
+        cfg_freq[0][2][0]   = 32'h6000_0000;
+        cfg_freq[0][2][1]   = 32'h6800_0000;
+        enable[1] = 1'b1;
+        reset_all(3);
+
+        fork
+            while (counting) begin
+                @(posedge clk);
+                if (defer_inc[0][0]) pulses++;
+            end
+        join_none
+
+        wait (start_count[1] == 1);
+
+        // Context 1 alone is promoted, then parked without ring room
+        @(negedge clk);
+        cfg_remaining[0][1] = 1;
+        enable[0]           = 1'b1;
+        wait_cycles(200);
+        if (!(claim_valid[0] && g_inst[0].u_dut.u_select.urgent_reg[1])) fail("context 1 is not waiting on an urgent claim");
+        @(negedge clk);
+        ring_block[0][1] = 1'b1;
+        wait_cycles(200);
+        if (claim_valid[0]) fail("the claim of context 1 did not drop with its ring room");
+
+        // Contexts 0 and 2 backlogged before the enable
+        @(negedge clk);
+        enable[0]           = 1'b0;
+        cfg_remaining[0][0] = 1;
+        cfg_remaining[0][2] = 2;
+        wait_cycles(100);
+        @(negedge clk);
+        enable[0] = 1'b1;
+
+        // Context 1 returns while the second point of context 2 plays
+        wait (start_count[0] == 2);
+        @(negedge clk);
+        ring_block[0][1] = 1'b0;
+        wait (claim_valid[0]);
+        wait_cycles(20);
+        if (g_inst[0].u_dut.claim_ctx_reg != 8'b0000_0010) fail("context 1 did not claim after its return");
+
+        // Context 0 promoted with its mark set, then parked
+        @(negedge clk);
+        ring_block[0][1] = 1'b1;
+        wait (g_inst[0].u_dut.u_select.urgent_reg[0] && claim_valid[0]);
+        mark_at_urgent = g_inst[0].u_dut.u_select.skip_reg[0];
+        wait_cycles(50);
+        @(negedge clk);
+        ring_block[0][0] = 1'b1;
+        wait_cycles(100);
+        if (claim_valid[0]) fail("the urgent claim of context 0 did not drop with its ring room");
+
+        // Context 1 claims again and context 0 returns before it wins
+        @(negedge clk);
+        ring_block[0][1] = 1'b0;
+        wait (claim_valid[0]);
+        wait_cycles(50);
+        @(negedge clk);
+        ring_block[0][0] = 1'b0;
+        wait_cycles(50);
+        if (!(g_inst[0].u_dut.u_select.eligible_reg[0] && claim_valid[0] && start_count[0] == 2))
+            fail("context 0 is not back in the backlog while the claim of context 1 waits");
+
+        // Both points play after the neighbour
+        wait (start_count[0] == 4);
+        wait_cycles(100);
+        counting = 0;
+        for (int k = 0; k < start_ctx_log[0].size(); k++) order.push_back(start_ctx_log[0][k]);
+        figures.push_back($sformatf("instance 0 start order %s", int_list(order)));
+        figures.push_back($sformatf("context 0 skip mark when it turned urgent %0d", mark_at_urgent));
+        figures.push_back($sformatf("context 0 deferral pulses %0d (expected %0d)", pulses, DEFER_LIMIT));
+        figures.push_back($sformatf("worst deferral pulses for one point %0d", worst_defer_pulses));
+        if (pulses != DEFER_LIMIT) fail("context 0 was not counted exactly three deferrals");
+        if (worst_defer_pulses > DEFER_LIMIT) fail("a point was counted more deferrals than the limit");
+        if (order.size() != 4 || order[2] != 1 || order[3] != 0) fail("contexts 1 and 0 did not play in claim order");
+    endtask
+
+    // ------------------------------------------------------------------------
     // Main
     // ------------------------------------------------------------------------
     initial begin
@@ -1302,6 +1406,7 @@ module tb_sched;
                     "dr9":        test_dr9();
                     "random":     test_random(200000);
                     "staggered":  test_staggered(300000);
+                    "ring_drop":  test_ring_drop();
                     default:      fail({"unknown test ", test_name});
                 endcase
             end
