@@ -1000,13 +1000,16 @@ in simulation.
 
 The DMA proofs take the whole ``tnx_dma`` with two contexts, 5-bit ring
 indices, 4-bit sequence numbers, four record slots (``REC_SLOTS``, 8 in the
-product) and rings of 4 to 16 records. The harness plays the scheduler and
+product) and rings of 4 to 32 records. The harness plays the scheduler and
 the memory. It holds five pipeline credits, takes a ring credit only while
 one is offered, withdraws only points it holds, and hands a record over only
-for a point it holds. A ring restarts only while its context is idle, and the
-tail advances only over records in the ring. The write slave stalls at will
-and answers OKAY or SLVERR until the harness stops, after which it is always
-ready and no point is taken or handed over.
+for a point it holds. A ring restarts only while its context is idle. The
+tail advances over records in the ring, and on a ring of 16 or 32 records it
+can also move back by any step, which takes room away. A step back onto a
+slot that a point in flight or a point taken in the same cycle already holds
+is an overrun. The write slave stalls at will and answers OKAY or SLVERR
+until the harness stops, after which it is always ready and no point is
+taken or handed over.
 
 Each record is numbered by its arrival within its context and carries that
 number in its point index. The properties of the following table are proved
@@ -1022,10 +1025,13 @@ pipeline return once      a pipeline credit returned only for a record that
 in-flight count           the credit unit's count equals the points taken and
                           not yet withdrawn, discarded or answered
 credit with room          a credit is offered only while the ring has room
-                          beyond the points in flight
+                          beyond the points in flight, also in the cycle in
+                          which a tail write takes that room away
 credit from the own ring  a ring that had room and was running in the cycle
-                          before is offered its credit, whatever the other
-                          ring holds
+                          before, and still has room with the tail as it
+                          reads back, is offered its credit, whatever the
+                          other ring holds, except in a restart and in the
+                          cycle after an overrun
 record order              a record header leaves after every earlier record
                           of its context and only once
 sequence number           the header's sequence number equals its arrival
@@ -1038,12 +1044,35 @@ drain offer               two cycles after the last record left, every ring
 
 The proofs close by k-induction (smtbmc with yices) with invariants that
 place every record in the writer: in assembly, in a slot, in the write
-response queue, in the W FIFO or in the answer register. The order proof
-answers every write with OKAY, so no record is discarded in it. Ordering and
-numbering across discards are checked in simulation only, by the checker's
-``a_record_order`` and ``a_record_seq`` in the error cases. The drain
-progress bound covers the reduced sizes only, and its SVA form counts only
-cycles in which the slave does not stall and no point arrives.
+response queue, in the W FIFO or in the answer register. Further invariants
+keep every ring size within the range of the harness and, until an overrun,
+the points in flight within the room. The order proof answers every write
+with OKAY, so no record is discarded in it. Ordering and numbering across
+discards are checked in simulation only, by the checker's ``a_record_order``
+and ``a_record_seq`` in the error cases. The drain progress bound covers the
+reduced sizes only, and its SVA form counts only cycles in which the slave
+does not stall and no point arrives.
+
+Rings of 4 and 8 records lie below the sizes of the specification, and on
+them the tail only advances. The credit unit finds a tail without room
+within one block of 16 indices and the next, which is exact only for rings
+of 16 records or more.
+
+Two cases are left out of the credit from the own ring. In the cycle of a
+restart the credit can be withheld, because the tail is already 0 while the
+head still holds its old value. The context is idle then, so no point waits
+for it. After an overrun onto the slot just past the head, in the cycle in
+which the record at the head is answered, the head moves onto the new tail
+and the ring reads back empty. The credit unit measures the new tail from the
+old head, finds no room and withholds the credit for that one cycle, where
+the specification offers it. The base case of the drain proof, run with
+this case kept in the property, reached it at step 22. A point already
+taken into an overrun slot still writes its record there, which no credit
+rule can prevent.
+
+No cover reaches a withheld credit whose tail lies in the block after the
+head's block, because the head must first advance close to the end of a
+block of 16. That path is proved by the induction but not shown reachable.
 
 12 Fairness and Deferral
 ========================

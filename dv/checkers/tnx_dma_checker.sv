@@ -385,6 +385,7 @@ module tnx_dma_checker #(
             logic          err_done_last;
             logic          reset_last;
             logic          halted_last;
+            logic          take_last;
             int            inflight_last;
             int            settle;
             logic [HW-1:0] room;
@@ -395,6 +396,7 @@ module tnx_dma_checker #(
                 err_done_last <= err_done;
                 reset_last    <= i_ring_reset[g] || !rst_n;
                 halted_last   <= o_ring_halted[g];
+                take_last     <= i_ring_take_valid && (i_ring_take_ctx == g);
                 inflight_last <= inflight;
                 settle        <= (!rst_n || i_ring_reset[g]) ? 6 : (settle > 0) ? settle - 1 : 0;
             end
@@ -432,10 +434,16 @@ module tnx_dma_checker #(
             logic          done_hit_last;
             logic          run_last;
             logic [HW-1:0] room_last;
+            logic [HW-1:0] room_back;
+            logic          overrun;
 
             assign discard_hit     = discard_valid && (discard_ctx == g);
             assign done_hit        = o_rec_done_valid && (o_rec_done_ctx == g);
             assign pending_zero[g] = (pending == 0);
+
+            // A tail write that lands on a slot already held by a point
+            assign room_back = (tail + ~head_last) & mask;
+            assign overrun   = (tail != tail_last[g*HW+:HW]) && (int'(room_back) < inflight_last + int'(take_last));
 
             always_ff @(posedge clk) begin
                 if (!rst_n) begin
@@ -458,9 +466,14 @@ module tnx_dma_checker #(
             a_count_exact: assert property (
                 int'(inflight_count[g*5+:5]) == inflight + int'(done_hit_last));
 
-            // A ring with room gets its credit whatever the other rings hold
+            // A ring with room gets its credit whatever the other rings hold.
+            // Room that the tail or a restart takes away is withheld from the
+            // cycle the new tail shows, room it adds is offered a cycle later.
+            // An overrun is left out, because the head may have moved onto
+            // the new tail while the credit unit still measures from the old.
             a_credit_own: assert property (
-                run_last && !o_ring_halted[g] && (int'(room_last) > inflight + int'(done_hit_last))
+                run_last && !o_ring_halted[g] && !i_ring_reset[g] && !overrun
+                && (int'(room_last) > inflight + int'(done_hit_last)) && (int'(room) > inflight)
                 |-> o_ring_credit[g]);
 
             // Two quiet cycles after the last record left, every ring with room has credit

@@ -10,7 +10,8 @@ module tnx_dma_formal #(
     parameter REC_SLOTS    = 4,
     parameter PROGRESS_LIMIT = 24,
     parameter SIZE_MIN     = 2,
-    parameter SIZE_MAX     = 4
+    parameter SIZE_MAX     = 5,
+    parameter SIZE_BACK    = 4
 ) (
     input wire clk,
 
@@ -26,6 +27,7 @@ module tnx_dma_formal #(
     input wire                                bvalid_in,
     input wire                                berr_in,
     input wire [`TNX_CTX_N*`TNX_HEAD_W-1:0]   tail_step_in,
+    input wire [             `TNX_CTX_N-1:0]  tail_back_in,
     input wire [             `TNX_CTX_N-1:0]  restart_in,
     input wire [`TNX_CTX_N*`TNX_RSIZE_W-1:0]  size_in,
     input wire                                stop_in
@@ -234,6 +236,8 @@ module tnx_dma_formal #(
     reg                hold_reg;
     reg  [     CW-1:0] hold_ctx_reg;
     reg  [     CN-1:0] restart_reg;
+    reg  [     CN-1:0] overrun_last_reg;
+    reg  [     CN-1:0] overrun_seen_reg;
 
     wire [     CN-1:0] restart_req;
     wire [        4:0] pipe_held;
@@ -301,6 +305,9 @@ module tnx_dma_formal #(
             wire [HW-1:0] occupancy;
             wire [HW-1:0] room;
             wire [HW-1:0] step;
+            wire          tail_free;
+            wire          back;
+            wire          overrun;
             wire          take_hit;
             wire          withdraw_hit;
             wire          fire_hit;
@@ -325,18 +332,32 @@ module tnx_dma_formal #(
                           && !ctx_inflight[g];
             assign restart_req[g] = rst_n && !stop_reg && restart_in[g] && idle[g];
 
-            // Firmware reads only records that are in the ring
+            // Firmware moves the tail on over records in the ring or, on rings
+            // of SIZE_BACK and more, back by any step. A step back onto a slot
+            // that a point in flight or a take of this cycle holds overruns
+            // the ring, and the hardware cannot give that slot back.
+            assign tail_free = !stop_reg && !restart_reg[g];
+            assign back      = tail_free && tail_back_in[g] && (size_reg >= SIZE_BACK);
+            assign overrun   = back && ({2'd0, room} < {2'd0, taken_reg[g]} + {2'd0, pend_reg[g]}
+                                                       + {6'd0, take_hit} + {2'd0, step});
+
             always @(posedge clk) begin
                 if (!rst_n) begin
-                    size_reg       <= size_pick;
-                    tail_reg       <= {HW{1'b0}};
-                    restart_reg[g] <= 1'b0;
+                    size_reg            <= size_pick;
+                    tail_reg            <= {HW{1'b0}};
+                    restart_reg[g]      <= 1'b0;
+                    overrun_last_reg[g] <= 1'b0;
+                    overrun_seen_reg[g] <= 1'b0;
                 end else begin
-                    restart_reg[g] <= restart_req[g];
+                    restart_reg[g]      <= restart_req[g];
+                    overrun_last_reg[g] <= !restart_req[g] && overrun;
+                    overrun_seen_reg[g] <= !restart_req[g] && (overrun_seen_reg[g] || overrun);
                     if (restart_req[g]) begin
                         size_reg <= size_pick;
                         tail_reg <= {HW{1'b0}};
-                    end else if (!stop_reg && !restart_reg[g] && (step <= occupancy)) begin
+                    end else if (back) begin
+                        tail_reg <= (tail_reg - step) & mask;
+                    end else if (tail_free && !tail_back_in[g] && (step <= occupancy)) begin
                         tail_reg <= (tail_reg + step) & mask;
                     end
                 end
@@ -364,9 +385,10 @@ module tnx_dma_formal #(
             // Ring invariants that the credit properties rest on
             always @(posedge clk) begin
                 if (rst_n && !restart_reg[g]) begin
+                    size_range: assert ((size_reg >= SIZE_MIN) && (size_reg <= SIZE_MAX));
                     ring_masked: assert (((head & ~mask) == {HW{1'b0}}) && ((tail_reg & ~mask) == {HW{1'b0}}));
                     mask_in_step: assert ((age_reg < 2'd2) || (u_dma.ring_mask_reg[g*HW+:HW] == mask));
-                    no_overflow: assert ({1'b0, room} >= taken_reg[g] + pend_reg[g]);
+                    no_overflow: assert (overrun_seen_reg[g] || ({1'b0, room} >= taken_reg[g] + pend_reg[g]));
                 end
             end
 `endif
@@ -555,18 +577,25 @@ module tnx_dma_formal #(
             count_exact_1: assert (u_dma.u_credit.g_ctx[1].inflight_reg
                                    == taken_reg[1] + pend_reg[1] + {4'd0, done_last_reg[1]});
 
-            // A credit only with room, and always with room, from the own ring alone
+            // A credit only with room, and always with room, from the own ring
+            // alone. Room taken away by the tail or a restart counts from the
+            // cycle the new tail shows, room added from the cycle after. The
+            // cycle after an overrun is left out, because the head may have
+            // moved onto the new tail and emptied the ring while the credit
+            // unit still measures from the old head.
             credit_room_0: assert (!ring_credit[0] || restart_reg[0]
                                    || ({1'b0, room_flat[0+:HW]} > taken_reg[0] + pend_reg[0]));
             credit_room_1: assert (!ring_credit[1] || restart_reg[1]
                                    || ({1'b0, room_flat[HW+:HW]} > taken_reg[1] + pend_reg[1]));
-            credit_own_0: assert (!(ran_last_reg[0] && !ring_halted[0]
+            credit_own_0: assert (!(ran_last_reg[0] && !ring_halted[0] && !restart_reg[0] && !overrun_last_reg[0]
                                     && ({1'b0, room_last_reg[0]}
-                                        > taken_reg[0] + pend_reg[0] + {4'd0, done_last_reg[0]}))
+                                        > taken_reg[0] + pend_reg[0] + {4'd0, done_last_reg[0]})
+                                    && ({1'b0, room_flat[0+:HW]} > taken_reg[0] + pend_reg[0]))
                                   || ring_credit[0]);
-            credit_own_1: assert (!(ran_last_reg[1] && !ring_halted[1]
+            credit_own_1: assert (!(ran_last_reg[1] && !ring_halted[1] && !restart_reg[1] && !overrun_last_reg[1]
                                     && ({1'b0, room_last_reg[1]}
-                                        > taken_reg[1] + pend_reg[1] + {4'd0, done_last_reg[1]}))
+                                        > taken_reg[1] + pend_reg[1] + {4'd0, done_last_reg[1]})
+                                    && ({1'b0, room_flat[HW+:HW]} > taken_reg[1] + pend_reg[1]))
                                   || ring_credit[1]);
         end
     end
