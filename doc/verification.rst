@@ -722,16 +722,20 @@ cov_deficit_clamp   a weight-15 context deferred behind a neighbour's long
                     point until its deficit is clamped
 cov_halt_write      register writes stepped one cycle at a time across the
                     cycle in which a record-write halt is pending
-cov_defer_saturate  an urgent context with three deferrals, whose claims are
-                    dropped and restored by RING_TAIL writes that take away
-                    and return its ring room, passed over once more
+cov_defer_saturate  a context with three deferrals that returns to the
+                    backlog while another context's urgent claim waits, its
+                    claims dropped and restored by RING_TAIL writes that take
+                    away and give back its ring room
 =================== ==========================================================
 
 9.4 Results
 -----------
 
 The last ``make coverage`` run ran 58 cases and merged 57, all but
-``cov_defer_saturate``. Its figures are given in the following table.
+``cov_defer_saturate``. It was taken before the two scheduler and ring
+credit fixes described below and before the deferral count saturation was
+excluded, and it has not been repeated since. Its figures are given in the
+following table.
 
 ============ ======== ===========================
 Measure      Target   Result
@@ -742,27 +746,38 @@ cover points all      22 of 22
 ============ ======== ===========================
 
 The branch not reached is the saturation of the deferral count in
-``tnx_sched_select``, where a context whose count is already three is
-deferred once more. An urgent context is never passed over and its claims
-never lose, so it can only be deferred again with a skip mark that was set
-before it became urgent. That takes a promotion of a context that was
-passed over and has two deferrals, a drop of its urgent claim while its
-point stays at the head, and its return to the backlog before another
-context's claim issues. Reading the RTL, the only input found that drops
-such a claim without discarding the point or clearing the mark is a
-RING_TAIL write that leaves the ring no room. The register accepts any tail
-below the ring size, so the branch is not excluded.
+``tnx_sched_select``, where a deferral is counted for a context whose count
+is already three. The ring credit is no longer offered in the cycle after a
+tail write that removes the room, and a context out of the backlog is no
+longer counted as deferred. Since then a count reaches three only when the
+context becomes urgent, and an urgent context is never passed over and holds
+no skip mark at an issue. The branch is therefore excluded as unreachable
+from a reading of the scheduler. No proof covers it.
 
-``cov_defer_saturate`` drives that sequence. Run with assertions switched
-off, it reaches the branch, and the DEFERRALS counter of the context reads
-4 for a point that three points passed over. With assertions on, the run
-stops at the first tail write that takes the room away, on ``a_credit_room``
-of the bound DMA checker, because the ring credit is registered one cycle
-after the room it is computed from. The record checker, run on the logs of
-the run without assertions, also rejects the case, because the model does
-not follow a ring that a tail write fills and expects OVERFLOWS of 0 where
-the engine reads 1. The case is therefore a known issue, and its run is not
-merged.
+``cov_defer_saturate`` now drives a context with three deferrals back into
+the backlog while another context's urgent claim waits, so that it is not
+passed over by that claim. Its results are listed in the following table.
+
+============================================ ===================================
+Run or read                                  Result
+============================================ ===================================
+``make test-cov_defer_saturate``             stops at the first tail write that
+                                             removes the room, on
+                                             ``a_credit_own`` of the bound DMA
+                                             checker
+same build with ``+verilator+noassert``      testbench PASS in 69,006 cycles,
+                                             record checker PASS
+instance 0 DEFERRALS, contexts 0, 1 and 2    3, 1 and 0
+instance 0 OVERFLOWS, contexts 0 and 1       1 and 1
+============================================ ===================================
+
+The assertion still expects the credit from the room of the cycle before,
+whereas the ring rules of the interface specification withhold the room from
+the first cycle in which RING_TAIL reads back the new value. Each of the two
+OVERFLOWS counts is the waiting point of a context whose ring a tail write
+left full, which the record checker allows because it follows the tail as
+written. The case stays a known issue until the assertion follows the same
+rule, and its run is not merged.
 
 10 Mutation Testing
 ===================

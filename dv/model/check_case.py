@@ -745,8 +745,7 @@ class Checker:
                     self.fail(f"{name}: DEFERRALS {data} above {high}, three per deferred point selected "
                               f"by the read, per waiting head and per abort")
             elif offset == tm.CR_OVERFLOWS:
-                self.check_overflows(name, context, data, [r for r in records if r.cycle <= cycle - READ_SLACK],
-                                     bool(clears))
+                self.check_overflows(name, context, data, records, cycle, command_index, bool(clears))
             elif offset == tm.CR_WORST_MARGIN:
                 self.check_worst(name, data, sure, maybe)
             elif offset == tm.CR_RING_HEAD:
@@ -758,17 +757,41 @@ class Checker:
                 if data & 0xFFFF not in allowed:
                     self.fail(f"{name}: RING_HEAD {data}, expected one of {sorted(allowed)}")
 
-    def check_overflows(self, name, context, data, written, cleared):
-        full_possible = False
+    def check_overflows(self, name, context, data, records, cycle, command_index, cleared):
+        ceiling = 0
         for ring in context.rings:
-            total = sum(len(s.points) for g in context.groups for s in g.sweeps if s.ring is ring)
-            if total > ring.size - 1:
-                full_possible = True
-                mine = [r for r in written if r.point.sweep.ring is ring and r.okay]
-                if not ring.tail_written and len(mine) == ring.size - 1 and not cleared and data == 0:
-                    self.fail(f"{name}: ring of {ring.size} filled with points pending but OVERFLOWS is 0")
-        if not full_possible and data != 0:
-            self.fail(f"{name}: OVERFLOWS {data} although the ring never fills")
+            if ring.command >= command_index:
+                continue
+            mine = [r for r in records if r.okay and r.point.sweep.ring is ring]
+            tails = [t for t in ring.tails if t[0] < command_index]
+
+            # A tail write can leave the ring full at any head it may have seen
+            heads = []
+            for tail_command, _ in tails:
+                low, high = self.bracket(tail_command)
+                heads.append((sum(1 for r in mine if r.cycle < low),
+                              sum(1 for r in mine if high is None or r.cycle <= high)))
+            limits = ring.fill_limits(heads)
+
+            ends = [c for c, _ in limits[1:]] + [command_index]
+            fills = False
+            for (_, fill), end in zip(limits, ends):
+                submitted = sum(len(s.points) for g in context.groups for s in g.sweeps
+                                if s.ring is ring and s.command < end)
+                fills = fills or submitted > fill
+            if not fills:
+                continue
+            ceiling += sum(len(s.points) for g in context.groups for s in g.sweeps
+                           if s.ring is ring and s.command < command_index)
+
+            settled = [r for r in mine if r.cycle <= cycle - READ_SLACK]
+            if not tails and len(settled) == ring.size - 1 and not cleared and data == 0:
+                self.fail(f"{name}: ring of {ring.size} filled with points pending but OVERFLOWS is 0")
+        if ceiling == 0 and data != 0:
+            self.fail(f"{name}: OVERFLOWS {data} although the ring never fills, "
+                      f"with the tail as written")
+        elif data > ceiling:
+            self.fail(f"{name}: OVERFLOWS {data} above {ceiling}, one per point that can find its ring full")
 
     def check_worst(self, name, data, sure, maybe):
         def worst(records):

@@ -418,12 +418,28 @@ class RingConfig:
     base: int
     size_log2: int
     command: int
-    tail_written: bool = False
     ident: int = 0
+    tails: list = field(default_factory=list)
 
     @property
     def size(self):
         return 1 << self.size_log2
+
+    @property
+    def tail_written(self):
+        return bool(self.tails)
+
+    def fill_limits(self, heads):
+        """Issue count at which the ring is full, from its start and each tail write.
+
+        heads holds, per tail write, the range of records completed on the
+        ring when the write took effect, and the smallest count is kept.
+        """
+        limits = [(self.command, self.size - 1)]
+        for (command, tail), (low, high) in zip(self.tails, heads):
+            fill = min(head + (tail - 1 - head) % self.size for head in range(low, high + 1))
+            limits.append((command, fill))
+        return limits
 
 
 @dataclass
@@ -971,8 +987,11 @@ class CaseModel:
             context.accepted_since_abort = 0
             return
         if offset == CR_RING_TAIL:
-            if okay:
-                context.ring.tail_written = True
+            tail = data & 0xFFFF
+            if okay and tail >= context.ring.size:
+                self.error(command, "RING_TAIL not below the ring size must receive SLVERR")
+            elif okay:
+                context.ring.tails.append((command.index, tail))
             return
         if offset == CR_CTRL:
             if okay and data & 1:

@@ -1,6 +1,7 @@
 ninst 4
-# An urgent context with three deferrals passed over once more, its ring
-# room taken away and restored by tail writes while claims wait
+# A context deferred three times returns to the backlog while another
+# context's urgent claim waits, its ring room taken away and given back by
+# tail writes
 seed 917
 timeout 400000
 
@@ -29,8 +30,8 @@ wr 0x1220 0x00A20000
 wr 0x1228 4
 wr 0x0004 1
 
-# Context 1 on the same tone, promoted and left waiting, then its room is
-# taken away so that the claim drops
+# Context 1 on the same tone, urgent at once and left waiting, then its room
+# is taken away so that the claim drops
 wr 0x1100 0x01000100
 wr 0x1104 0x00010000
 wr 0x1108 0xAAAAAAAA
@@ -65,18 +66,18 @@ wr 0x121C 64
 wait 100
 wr 0x0004 1
 
-# Context 2 passes context 0 twice; context 1 returns while the second
-# point plays and passes context 0 a third time as its urgent claim waits
+# Context 2 passes context 0 twice. Context 1 returns while the second point
+# plays, and context 0 is deferred a third time as that urgent claim waits
 wait 7000
 wr 0x1130 0
 wait 6000
 
-# Context 1 drops its claim and context 0 is promoted with its skip mark set
+# Context 1 drops its claim and context 0, now urgent, claims
 wr 0x1130 1
 wait 200
 
-# Context 0 drops its urgent claim, context 1 claims again, and context 0
-# is backlogged once more before that claim wins
+# Context 0 drops its claim, context 1 claims again, and context 0 returns
+# to the backlog while that claim waits, so it is not passed over by it
 wr 0x1030 1
 wait 200
 wr 0x1130 0
