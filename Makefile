@@ -26,6 +26,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 -include dv/gate/gate.mk
+-include syn/pnr.mk
 
 .PHONY: all lint elab test tests-run clean
 

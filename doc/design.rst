@@ -308,3 +308,121 @@ flat synthesis, because logic behind an unused output of a kept module (the
 cosine path of the synthesizer's sine generators) is not removed across the
 boundary. The record buffer is exactly 4,096 bits, at the limit below which
 arrays stay in flip-flops.
+
+6 Synthesis and Layout
+======================
+
+6.1 Flow Setup
+--------------
+
+Synthesis and layout use the stock OpenROAD flow on ASAP7, driven by one
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). ``make synth`` synthesizes the full instance
+``tnx_top`` with the units kept as hierarchy, for an area breakdown by
+module. The full instance is far above 40,000 cells, so ``make pnr`` lays it
+out unit by unit. The flow variable ``UNIT`` selects a unit (``UNIT=dma``),
+which is synthesized flat from its own file list with ``tnx_fifo``, ``tnx_ram_sp``
+and ``tnx_ram_macro``, and with only the SRAM macros that unit contains.
+The demodulator's list is extended with the sine generator that it shares
+with the synthesizer.
+
+The constraints apply to the instance and to every unit alike. They are
+listed in the following table.
+
+================= ========== ==============================================
+Constraint        Value      Applies to
+================= ========== ==============================================
+Clock period      2,222 ps   ``clk`` (450 MHz)
+Input delay, max  666.6 ps   every input except ``clk``, ``rst_n`` included
+Input delay, min  111.1 ps   every input except ``clk``, ``rst_n`` included
+Output delay, max 666.6 ps   every output
+Output delay, min 111.1 ps   every output
+Delay reference   clock pin  of the first register of the design
+Corners           WC, BC     setup and hold, each at both corners
+================= ========== ==============================================
+
+The port delays are taken from the clock at one register rather than from
+the ideal clock, because in the instance every unit port meets a register of
+a neighbouring unit on the same clock tree. With an ideal reference, the
+inputs that are registered directly fail hold by close to the clock insertion
+delay once the tree is built (-198 ps worst hold slack in the first run of
+``make pnr-sched``).
+
+The layouts carry no timing exception. ``make synth`` alone declares
+``rst_n`` a false path, because before placement the reset tree is
+unbuffered.
+
+``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
+the three units below 40,000 cells two at a time, then the others one at a
+time because each needs close to 20 GB, and then ``syn/pnr_report.py``. The
+script reads the flow's reports of every unit and prints cells, area, the
+worst setup and hold slack at each corner, the router's DRC count and the
+number of unrouted nets. A unit passes with every net routed, no DRC violation and no
+negative slack. A missing report or section fails the unit, and any failing
+unit makes the script exit non-zero.
+
+6.2 Unit Sizes
+--------------
+
+The following table gives the cells of every unit after flat synthesis at
+full size and the size at which each is laid out. ``make pnr-synth-<unit>``
+synthesizes a unit at its layout size, so the full-size figure of the
+demodulator comes from ``make pnr-synth-demod UNIT_PARAMETERS_demod=``.
+
+======== ========= ====================== ==================================
+Unit     Cells     SRAM macros            Layout size
+======== ========= ====================== ==================================
+ctx      62,101    one fakeram7_64x256    full
+sched    30,371    none                   full
+dds      50,322    none                   full
+demod    163,844   none                   ``CHANNELS=1``, 100,678 cells
+vec      67,139    seven fakeram7_2048x39 full
+db       38,002    one fakeram7_2048x39   full
+dma      32,868    none                   full
+======== ========= ====================== ==================================
+
+At its reduced size the demodulator keeps its incident channel (channel 0)
+alone.
+The four reflected channels are left out, together with their share of the
+result FIFO and the selection of the reflected streams. Every channel is
+the same ``tnx_demod_chan`` fed by the same registers, so the layout holds
+the paths of every channel. What it cannot show is the load of the shared
+LO coefficients, which drive five channels in the instance and one here.
+
+``tnx_ctx``, ``tnx_dds`` and ``tnx_vec`` stay above 40,000 cells and have no
+size parameter, so they are laid out whole. The demodulator's lanes are set by
+the shared definitions rather than by a parameter, so even at one channel it
+has 100,678 cells. About 60,000 cells need 18 GB in layout, so that size does
+not fit a 24 GB machine, and the demodulator has no layout yet. It needs
+either a lane parameter through ``tnx_demod_ctrl``, ``tnx_demod_lane`` and
+``tnx_demod_chan`` or separate layouts of those modules.
+
+6.3 Layout Results
+------------------
+
+No unit layout has finished yet, so no figure is given and ``make pnr`` has
+not passed. The following table gives the state of each unit.
+
+======== ==================================================================
+Unit     State
+======== ==================================================================
+ctx      not started
+sched    first run failed in clock tree synthesis, second run started
+dds      not started
+demod    not started, too large at its reduced size (section 6.2)
+vec      not started
+db       not started
+dma      started with ideal port references, must be run again
+======== ==================================================================
+
+The first run of ``tnx_sched`` took its port delays from the ideal clock.
+Its hold repair after clock tree synthesis stopped at the buffer limit with
+-27 ps worst slack left, from -198 ps at the start. The failing endpoints
+were the first tone stages of ``tnx_sched_claim``, loaded straight from the
+sideband ports. The ``tnx_dma`` run started with the same reference and
+needed 6,173 hold buffers, so its figures will not be those of the
+constraints as they stand.
+
+Once layouts finish, ``make pnr-report`` prints for each unit its size,
+cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
+DRC count, the unrouted nets and the run time.

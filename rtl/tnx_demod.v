@@ -5,7 +5,10 @@
 
 `include "tnx_defs.vh"
 
-module tnx_demod (
+module tnx_demod #(
+    // Layout at reduced size only; the instance uses every channel
+    parameter CHANNELS = `TNX_CHAN_N
+) (
     input wire                  clk,
     input wire                  rst_n,
     input wire [           1:0] i_instance_id,
@@ -26,16 +29,14 @@ module tnx_demod (
     input  wire                              m_res_ready,
     output wire [             `TNX_PT_W-1:0] m_res_point,
     output wire                              m_res_aborted,
-    output wire [           `TNX_CHAN_N-1:0] m_res_ovr,
-    output wire [`TNX_CHAN_N*`TNX_ACC_W-1:0] m_res_i,
-    output wire [`TNX_CHAN_N*`TNX_ACC_W-1:0] m_res_q
+    output wire [              CHANNELS-1:0] m_res_ovr,
+    output wire [   CHANNELS*`TNX_ACC_W-1:0] m_res_i,
+    output wire [   CHANNELS*`TNX_ACC_W-1:0] m_res_q
 );
 
     // verilog_format: off
     localparam PTW              = `TNX_PT_W;
     localparam LANES            = `TNX_LANES;
-    localparam CHANNELS         = `TNX_CHAN_N;
-    localparam PAIRS            = `TNX_PAIR_N;
     localparam ADC_W            = `TNX_ADC_W;
     localparam COEF_W           = `TNX_SC_AMP_W;
     localparam PHASE_W          = `TNX_FCW_W;
@@ -81,7 +82,7 @@ module tnx_demod (
 
     genvar p;
     generate
-        for (p = 0; p < PAIRS; p = p + 1) begin : gen_reflected
+        for (p = 0; p < CHANNELS - 1; p = p + 1) begin : gen_reflected
             always @(posedge clk) begin
                 sample_reg[(p+1)*STREAM_W+:STREAM_W] <= s_adc_data[(2*p+1)*STREAM_W+:STREAM_W];
                 overrange_sample_reg[p+1]            <= s_adc_ovr[2*p+1];

@@ -1,33 +1,79 @@
 # ============================================================================
 # config.mk
-# OpenROAD flow configuration of the instance on ASAP7
+# OpenROAD flow configuration of the instance and its units on ASAP7
 # ============================================================================
 
 export PLATFORM               = asap7
-export DESIGN_NAME            = tnx_top
-export DESIGN_NICKNAME        = tnx_top
 
 export SYN_ROOT              := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_ROOT             := $(abspath $(SYN_ROOT)/..)
 
-# VERILOG_FILES is passed by the top Makefile from rtl/tnx_top.f
+# Design selection
+# UNIT empty builds the full instance, whose VERILOG_FILES the top Makefile
+# passes from rtl/tnx_top.f. UNIT=dma (ctx, sched, dds, demod, vec, db) builds
+# one unit on its own from rtl/tnx_<unit>.f.
+UNIT                         ?=
+
+ifeq ($(UNIT),)
+export DESIGN_NAME            = tnx_top
+export DESIGN_NICKNAME        = tnx_top
+MACROS                        = fakeram7_2048x39 fakeram7_64x256
+else
+export DESIGN_NAME            = tnx_$(UNIT)
+export DESIGN_NICKNAME        = tnx_$(UNIT)
+endif
+
 export VERILOG_INCLUDE_DIRS   = $(REPO_ROOT)/rtl
 export VERILOG_DEFINES        = -DTNX_SYNTH_MACROS
 export SDC_FILE               = $(SYN_ROOT)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE        :=
 
+# Unit file lists
+# The demodulator shares the sine generator listed under the synthesizer,
+# so it is added to its own list.
+UNIT_FILE_LIST                = $(shell awk '!/^[+-]/{print}' $(REPO_ROOT)/rtl/tnx_$(UNIT).f)
+UNIT_SHARED                   = rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_ram_macro.v
+UNIT_EXTRA_demod              = rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
+
+# SRAM macros per unit
+MACROS_ctx                    = fakeram7_64x256
+MACROS_sched                  =
+MACROS_dds                    =
+MACROS_demod                  =
+MACROS_vec                    = fakeram7_2048x39
+MACROS_db                     = fakeram7_2048x39
+MACROS_dma                    =
+
+ifneq ($(UNIT),)
+export VERILOG_FILES          = $(addprefix $(REPO_ROOT)/,$(UNIT_FILE_LIST) $(UNIT_EXTRA_$(UNIT)) $(UNIT_SHARED))
+MACROS                        = $(MACROS_$(UNIT))
+
+# Units are flattened, so placement sees one netlist
+export SYNTH_HIERARCHICAL     = 0
+
+# Reduced sizes
+# A unit above about 40,000 cells is laid out with the top-level parameters
+# in UNIT_PARAMETERS_<unit>, each given as NAME=value. The demodulator keeps
+# channel 0 alone. Its channels are identical, so the one left holds every
+# channel path, but its LO coefficient nets drive one channel instead of five.
+UNIT_PARAMETERS_demod         = CHANNELS=1
+UNIT_PARAMETERS               = $(UNIT_PARAMETERS_$(UNIT))
+ifneq ($(strip $(UNIT_PARAMETERS)),)
+export VERILOG_TOP_PARAMS     = $(subst =, ,$(UNIT_PARAMETERS))
+endif
+LAYOUT_SIZE                   = $(or $(strip $(UNIT_PARAMETERS)),full)
+else
 # Units and their larger submodules keep their hierarchy, so the statistics
 # break the area down by module
 export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 400
-export ADDER_MAP_FILE        :=
+endif
 
-export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                                $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS        = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                                $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER                 = WC
 export CORNERS                = WC BC
@@ -38,6 +84,9 @@ export CORE_UTILIZATION       = 40
 export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*
+
+# Per-corner slack and unrouted nets for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL  = $(SYN_ROOT)/pnr_corners.tcl
 
 # The generated sine, window and log tables are inferred as read-only memories
 # and mapped to logic. Every RAM array above 4,096 bits is a macro already
