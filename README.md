@@ -149,16 +149,6 @@ reports it as a known issue.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 470 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
-- ``test-cov_defer_saturate`` fails: it takes an urgent context's ring room
-  away with a RING_TAIL write and gives it back, to reach the scheduler's
-  deferral count at three. The bound record-writer checker stops it at the
-  first such write, because the ring credit is still offered for one cycle
-  after a tail write that removes the last free slot, so a point taken in
-  that cycle would overfill the ring. The branch it aims at is therefore not
-  reached by any passing case (`make coverage`). With assertions off the
-  context's DEFERRALS counter also reads 4 for a point passed over by three
-  others, and the reference model does not follow a ring that a tail write
-  fills.
 - `make pnr` (layout to routed, DRC-clean, timed at both corners) and the
   gate-level test from X have not been run, so the design is not yet a
   release. The timing figures are pre-placement only.
