@@ -12,7 +12,8 @@ DEMOD_RESULTS := $(BUILD)/results
 DEMOD_SIM     := $(DEMOD_BUILD)/obj/Vtb_demod
 DEMOD_RTL     := $(filter-out +%,$(shell cat rtl/tnx_demod.f))
 DEMOD_SOURCES := rtl/tnx_fifo.v rtl/tnx_sincos_rom.v rtl/tnx_sincos.v $(DEMOD_RTL) \
-                 dv/checkers/tnx_demod_checker.sv dv/unit/demod/tb_demod.sv
+                 dv/checkers/tnx_demod_checker.sv dv/checkers/tnx_demod_queue_checker.sv \
+                 dv/unit/demod/tb_demod.sv
 DEMOD_TESTS   := accuracy dwell latency overrange cut overflow exact random reset
 
 # Writes a FAIL report when a check stops before writing its own
