@@ -65,12 +65,15 @@ BANK_VALID   1     the bound bank held a valid table when bound
 head point. ``o_head_valid[c]`` is low in the cycle after a take and rises
 again when the next point is ready, so the scheduler never sees a stale head.
 
-Until a sweep's first take, the BANK and BANK_VALID fields of its head
-bundle follow the active bank, and the binding uses their value in the take
-cycle, so the scheduler copies the bundle in that cycle. ``i_bank_busy`` and
-``i_line_busy`` must cover a taken point within two cycles of the take,
-because the sweep's own hold on its bank and line ends two cycles after its
-last take.
+The BANK and BANK_VALID fields are set when the sweep is loaded from the
+queue and never change while it runs, so the scheduler may copy the bundle
+when its claim rises, any number of cycles before the take. A running sweep
+marks its bank and line in use up to the take of its last point, and
+``i_bank_busy`` and ``i_line_busy`` must cover a taken point from the cycle
+after its take. The mark of a starting sweep reaches the load check three
+cycles after the load from the queue. The register port accepts at most one
+write in five cycles, so a swap in or after the start cycle is always
+followed by a load that sees the mark.
 
 An abort is a one-cycle ``o_abort_valid`` with ``o_abort_ctx``, never high
 in two consecutive cycles. It reaches
@@ -94,7 +97,9 @@ credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
 held credit belongs to a point bound to a valid bank ``b`` (BANK_VALID set) or
 limited by line ``l`` (LIM_EN set).
 Together with its own count of descriptors and bound sweeps, the context unit
-uses them to refuse table loads and global-setting writes. For RAMP writes
+uses them to refuse table loads and global-setting writes. Because
+``i_busy`` rises only in the cycle after a take, a global-setting write is
+also refused in a cycle in which ``i_take`` is set. For RAMP writes
 it keeps the settle of every queued slot in registers, as the largest ramp
 log2 that the settle covers, and compares the settle of every running sweep,
 so the check reads no queue RAM. Both give one bit per ramp length, set

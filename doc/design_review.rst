@@ -117,4 +117,18 @@ IR-4  An urgent context whose ring room is    high     The skip mark is cleared 
       before its promotion. It returns while           context that returns while a claim
       another claim waits, and that claim's            is up is not passed over by it
       issue counts a fourth deferral
+IR-5  At R = 1,024 a queued sweep's first     high     A sweep binds to the active bank     ``test-ctx-cal``,
+      point is claimed, and its bundle                 when it starts, so its head bundle   ``test-cal_bind_rampdown``
+      copied, during the previous point's              carries that bank before any claim,
+      ramp-down. A swap and a load of the              and a load into it is refused from
+      old bank follow before the take. The             the start
+      first point plays on the bank being
+      reloaded and the rest of the sweep on
+      the other bank
+IR-6  LATENCY, GUARD_MIN or GUARD_BINS is     medium   The write is also refused in a       ``test-ctx-regs``
+      written in the cycle of a take, one              cycle with a take
+      cycle before the point is reported in
+      flight. The write is accepted, and
+      the point plays with the old guard of
+      its claim beside the new settings
 ===== ======================================= ======== ==================================== ================================

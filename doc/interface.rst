@@ -200,8 +200,12 @@ E_T and term 3 + p the through term N_p of pair p. A term is stored as a
 16-bit real and a 16-bit imaginary mantissa with a 6-bit signed exponent, and
 its value is (re + j im) x 2^exp.
 
-A sweep binds to the active bank when its first point is selected and keeps
-it to its end. For a point of tuning word F, with e the bit length of step
+A sweep binds to the bank that is active in the cycle in which it starts, and
+every point of the sweep uses that bank, whatever swaps follow. A sweep
+starts when its descriptor leaves the queue (STATUS[3:1] of the context
+drops), which is when the previous sweep of the context ends, or shortly after
+the submit's OKAY response when the context is idle. Firmware that needs a
+new table for a sweep must therefore swap before it submits the sweep. For a point of tuning word F, with e the bit length of step
 and m = floor((2^(e+31) - 1) / step), the grid position is
 x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
 A point below f0 uses k = 0 with fraction 0 and sets the clamped flag. A
@@ -358,7 +362,9 @@ effect.
 
 The global registers are listed in the following table. Access RW* marks the
 global settings, which can be written only while no point is in flight
-(STATUS[0] low). A write to them at other times receives SLVERR.
+(STATUS[0] low). A write to them at other times receives SLVERR. A point is
+in flight from the cycle in which it is selected, so a write accepted in that
+cycle receives SLVERR as well.
 
 ======= ============ ====== ============ =====================================
 Offset  Name         Access Reset        Fields
@@ -468,13 +474,14 @@ context has no effect and receives OKAY.
 Writing CAL_CTRL[0] starts a load of the table at CAL_ADDR into the inactive
 bank, with the grid of CAL_F0, CAL_STEP and CAL_POINTS. The load is refused
 with SLVERR while a calibration load is running, while the inactive bank is
-in use (a running sweep is bound to it or a point bound to it is in flight),
+in use (a running sweep is bound to it from its start, or a point bound to it
+is in flight),
 when CAL_POINTS is outside 2 to 1024, or when the step is zero. At load start
 the bank becomes invalid. When the last beat has been read the bank becomes
 valid and IRQ_STATUS[16] is set. A read error leaves the bank invalid and sets
 IRQ_STATUS[17]. Writing CAL_CTRL[1] makes the inactive bank the active one.
 A swap is refused with SLVERR while a load is running, and a write that sets
-both bits is refused. A swap never changes a sweep that is already bound.
+both bits is refused. A swap never changes a sweep that has started.
 
 Writing LIM_CTRL[8] loads line LIM_CTRL[3:0] from LIM_ADDR. The load is
 refused with SLVERR while a limit load is running or while the line is in
@@ -741,6 +748,17 @@ RAMP write and an abort                   serialized: after the abort's
                                           no longer count
 calibration swap and a running load       SLVERR, no effect
 calibration load and a bank in use        SLVERR, no effect
+calibration swap and a sweep start        the sweep binds to the bank active
+                                          before the swap, which applies
+                                          from the next cycle
+calibration load and a sweep start        both proceed: the load fills the
+                                          inactive bank, and the sweep binds
+                                          to the active one
+swap, then load, while a started sweep    the load receives SLVERR, and the
+waits for its first point                 sweep keeps the bank it started
+                                          with
+global-setting write and a selection in   SLVERR, no effect
+one cycle
 limit load and a submit naming the line   the first accepted wins: the submit
                                           is then rejected with code 11, or the
                                           load with SLVERR

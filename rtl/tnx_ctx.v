@@ -256,6 +256,7 @@ module tnx_ctx #(
         .o_guard_min      (o_guard_min),
         .o_guard_bins     (o_guard_bins),
         .i_busy           (i_busy),
+        .i_take_any       (|i_take),
         .i_bank_busy      (i_bank_busy),
         .i_line_busy      (i_line_busy),
         .i_queue_count    (queue_count),

@@ -33,6 +33,7 @@ module tnx_ctx_regs #(
 
     // Pipeline and context state
     input wire                      i_busy,
+    input wire                      i_take_any,
     input wire [               1:0] i_bank_busy,
     input wire [`TNX_LIM_LINES-1:0] i_line_busy,
     input wire [  `TNX_CTX_N*3-1:0] i_queue_count,
@@ -432,7 +433,9 @@ module tnx_ctx_regs #(
         wresp_ok = 1'b1;
         case (wid_reg)
             R_RAMP: wresp_ok = !i_busy && wramp_range && !wramp_short;
-            R_LATENCY, R_GUARD_MIN, R_GUARD_BINS: wresp_ok = !i_busy;
+            // The scheduler reports a point in flight from the cycle after its
+            // take, so a take in the write cycle refuses the write as well.
+            R_LATENCY, R_GUARD_MIN, R_GUARD_BINS: wresp_ok = !i_busy && !i_take_any;
             R_CAL_CTRL:
             wresp_ok = !(wdata_reg[0] && wdata_reg[1])
                     && !(wdata_reg[0] && (cal_running_reg || bank_used_reg[!active_bank_reg]

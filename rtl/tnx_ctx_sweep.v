@@ -102,7 +102,6 @@ module tnx_ctx_sweep (
     reg  [           PW-1:0] acc_reg                         [0:CN-1];
     reg                      last_reg                        [0:CN-1];
 
-    reg                      bound_reg                       [0:CN-1];
     reg                      bank_reg                        [0:CN-1];
     reg                      bank_valid_reg                  [0:CN-1];
 
@@ -300,15 +299,11 @@ module tnx_ctx_sweep (
     // Context state update
     // ------------------------------------------------------------------------
     wire [CN-1:0] take_hit;
-    wire [CN-1:0] bundle_bank;
-    wire [CN-1:0] bundle_bank_valid;
 
     genvar g;
     generate
         for (g = 0; g < CN; g = g + 1) begin : g_head
             assign take_hit[g] = i_take[g] && head_valid_reg[g];
-            assign bundle_bank[g] = bound_reg[g] ? bank_reg[g] : i_active_bank;
-            assign bundle_bank_valid[g] = bound_reg[g] ? bank_valid_reg[g] : i_bank_valid[i_active_bank];
         end
     endgenerate
 
@@ -321,7 +316,6 @@ module tnx_ctx_sweep (
                 gen_pending_reg[c] <= 1'b0;
                 gen_busy_reg[c]    <= 1'b0;
                 first_reg[c]       <= 1'b0;
-                bound_reg[c]       <= 1'b0;
                 list_reg[c]        <= 1'b0;
                 lim_en_reg[c]      <= 1'b0;
                 weight_reg[c]      <= {`TNX_WEIGHT_W{1'b0}};
@@ -333,15 +327,15 @@ module tnx_ctx_sweep (
                     head_valid_reg[c]  <= 1'b0;
                     gen_pending_reg[c] <= 1'b0;
                     gen_busy_reg[c]    <= 1'b0;
-                    bound_reg[c]       <= 1'b0;
                 end else begin
-                    // Load from the queue
+                    // Load from the queue, bound to the active bank
                     if (i_load_valid && i_load_ctx == c[CW-1:0]) begin
                         running_reg[c]     <= 1'b1;
                         head_valid_reg[c]  <= 1'b0;
                         gen_pending_reg[c] <= 1'b0;
                         first_reg[c]       <= 1'b1;
-                        bound_reg[c]       <= 1'b0;
+                        bank_reg[c]        <= i_active_bank;
+                        bank_valid_reg[c]  <= i_bank_valid[i_active_bank];
                         kind_reg[c]        <= i_load_desc[`TNX_D0_KIND];
                         std_reg[c]         <= i_load_desc[`TNX_D0_STD];
                         mask_reg[c]        <= i_load_desc[`TNX_D0_MASK];
@@ -378,7 +372,6 @@ module tnx_ctx_sweep (
                         first_reg[c]    <= 1'b0;
                         if (write_error) begin
                             running_reg[c] <= 1'b0;
-                            bound_reg[c]   <= 1'b0;
                         end else begin
                             head_valid_reg[c] <= 1'b1;
                             fcw_reg[c]        <= write_fcw;
@@ -391,14 +384,8 @@ module tnx_ctx_sweep (
                     // Take
                     if (take_hit[c]) begin
                         head_valid_reg[c] <= 1'b0;
-                        if (!bound_reg[c]) begin
-                            bound_reg[c]      <= 1'b1;
-                            bank_reg[c]       <= i_active_bank;
-                            bank_valid_reg[c] <= i_bank_valid[i_active_bank];
-                        end
                         if (last_reg[c]) begin
                             running_reg[c] <= 1'b0;
-                            bound_reg[c]   <= 1'b0;
                         end else begin
                             gen_pending_reg[c] <= 1'b1;
                         end
@@ -411,42 +398,30 @@ module tnx_ctx_sweep (
     // ------------------------------------------------------------------------
     // Bank and line use
     // ------------------------------------------------------------------------
-    // A point taken in the last two cycles keeps its bank and line marked in
-    // use, to cover the cycles before the scheduler reports it in flight.
+    // A sweep marks its bank and line up to the take of its last point. The
+    // scheduler reports that point in flight from the next cycle on.
     reg [   1:0] bank_used_reg;
-    reg [   1:0] bank_recent_reg;
     reg [LN-1:0] line_used_reg;
-    reg [LN-1:0] line_recent_reg;
     reg [   1:0] bank_used_next;
-    reg [   1:0] bank_take_next;
     reg [LN-1:0] line_used_next;
-    reg [LN-1:0] line_take_next;
 
     always @(*) begin : p_use
         integer c;
         bank_used_next = 2'b00;
-        bank_take_next = 2'b00;
         line_used_next = {LN{1'b0}};
-        line_take_next = {LN{1'b0}};
         for (c = 0; c < CN; c = c + 1) begin
-            if (running_reg[c] && bound_reg[c]) bank_used_next[bank_reg[c]] = 1'b1;
-            if (take_hit[c]) bank_take_next[bundle_bank[c]] = 1'b1;
+            if (running_reg[c]) bank_used_next[bank_reg[c]] = 1'b1;
             if (running_reg[c] && lim_en_reg[c]) line_used_next[line_reg[c]] = 1'b1;
-            if (take_hit[c] && lim_en_reg[c]) line_take_next[line_reg[c]] = 1'b1;
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            bank_used_reg   <= 2'b00;
-            bank_recent_reg <= 2'b00;
-            line_used_reg   <= {LN{1'b0}};
-            line_recent_reg <= {LN{1'b0}};
+            bank_used_reg <= 2'b00;
+            line_used_reg <= {LN{1'b0}};
         end else begin
-            bank_recent_reg <= bank_take_next;
-            line_recent_reg <= line_take_next;
-            bank_used_reg   <= bank_used_next | bank_take_next | bank_recent_reg;
-            line_used_reg   <= line_used_next | line_take_next | line_recent_reg;
+            bank_used_reg <= bank_used_next;
+            line_used_reg <= line_used_next;
         end
     end
 
@@ -507,8 +482,8 @@ module tnx_ctx_sweep (
             assign point[`TNX_PT_DEFERRED] = 1'b0;
             assign point[`TNX_PT_LAST] = last_reg[g];
             assign point[`TNX_PT_IRQ] = irq_reg[g];
-            assign point[`TNX_PT_BANK] = bundle_bank[g];
-            assign point[`TNX_PT_BANK_VALID] = bundle_bank_valid[g];
+            assign point[`TNX_PT_BANK] = bank_reg[g];
+            assign point[`TNX_PT_BANK_VALID] = bank_valid_reg[g];
 
             assign o_head_valid[g] = head_valid_reg[g];
             assign o_head_point[g*`TNX_PT_W+:`TNX_PT_W] = point;

@@ -433,55 +433,122 @@ module tb_ctx;
     endtask
 
     // ------------------------------------------------------------------------
-    // Scheduler stand-in: takes head points and checks them
+    // Scheduler stand-in: claims head points, takes them and checks them
     // ------------------------------------------------------------------------
-    bit          take_enable = 1'b1;
-    int          take_pct = 30;
-    bit [CN-1:0] take_hold = '0;
-    int          taken[CN];
-    bit          model_active_bank = 1'b0;
-    bit [1:0]    model_bank_valid = 2'b00;
-    bit          bound_bank[CN];
-    bit          bound_valid[CN];
+    // With claim_cycles above zero the bundle is copied when the claim is
+    // raised and taken that many cycles later, as the scheduler does while
+    // the DAC is still busy. The copied bundle is the one checked.
+    bit             take_enable = 1'b1;
+    int             take_pct = 30;
+    bit [CN-1:0]    take_hold = '0;
+    int             taken[CN];
+    int             claim_cycles = 0;
+    int             claim_ctx = -1;
+    int             claim_wait = 0;
+    logic [PTW-1:0] claim_point;
+    int             take_once = -1;
+    bit             busy_follow = 1'b0;
+    int             busy_cycles = 40;
+    int             busy_left = 0;
+    bit             model_active_bank = 1'b0;
+    bit [1:0]       model_bank_valid = 2'b00;
+    bit             bound_bank[CN];
+    bit             bound_valid[CN];
+    bit [CN-1:0]    running_seen = '0;
+
+    // A sweep binds when it starts, seen as its weight appearing
+    always @(posedge clk) begin
+        for (int c = 0; c < CN; c++) begin
+            if (rst_n && head_weight[c*4+:4] != 4'd0 && !running_seen[c]) begin
+                bound_bank[c]  = model_active_bank;
+                bound_valid[c] = model_bank_valid[model_active_bank];
+            end
+            running_seen[c] = rst_n && head_weight[c*4+:4] != 4'd0;
+        end
+    end
+
+    task automatic take_point(input int c, input logic [PTW-1:0] got);
+        take[c] = 1'b1;
+        taken[c]++;
+        if (expected_q[c].size() == 0) begin
+            check(1'b0, $sformatf("ctx %0d: unexpected point index %0d fcw %h", c,
+                                  got[`TNX_PT_INDEX], got[`TNX_PT_FCW]));
+        end else begin
+            logic [PTW-1:0] want;
+            want = expected_q[c].pop_front();
+            check((got & ~bank_field_mask) == want,
+                  $sformatf("ctx %0d point %0d: got fcw %h index %0d last %0d inc %h, want fcw %h index %0d last %0d inc %h (diff %h)",
+                            c, want[`TNX_PT_INDEX], got[`TNX_PT_FCW], got[`TNX_PT_INDEX],
+                            got[`TNX_PT_LAST], got[`TNX_PT_INC], want[`TNX_PT_FCW],
+                            want[`TNX_PT_INDEX], want[`TNX_PT_LAST], want[`TNX_PT_INC],
+                            (got & ~bank_field_mask) ^ want));
+            check(got[`TNX_PT_BANK] == bound_bank[c] && got[`TNX_PT_BANK_VALID] == bound_valid[c],
+                  $sformatf("ctx %0d point %0d: bank %0d/%0d, want %0d/%0d", c,
+                            want[`TNX_PT_INDEX], got[`TNX_PT_BANK], got[`TNX_PT_BANK_VALID],
+                            bound_bank[c], bound_valid[c]));
+        end
+    endtask
 
     always @(negedge clk) begin
         take = '0;
-        if (rst_n && take_enable && $urandom_range(0, 99) < take_pct) begin
+
+        // Claims end with a reset, an abort or a lost head
+        if (claim_ctx >= 0 && (!rst_n || !head_valid[claim_ctx]
+                               || (abort_valid && abort_ctx == 3'(claim_ctx)))) begin
+            claim_ctx = -1;
+        end
+
+        if (rst_n && take_once >= 0) begin
+            if (head_valid[take_once]) take_point(take_once, head_point[take_once*PTW+:PTW]);
+            take_once = -1;
+        end else if (claim_ctx >= 0) begin
+            if (claim_wait > 0) begin
+                claim_wait--;
+            end else if (take_enable) begin
+                take_point(claim_ctx, claim_point);
+                claim_ctx = -1;
+            end
+        end else if (rst_n && take_enable && $urandom_range(0, 99) < take_pct) begin
             int candidates[$];
             candidates.delete();
             for (int c = 0; c < CN; c++) begin
                 if (head_valid[c] && !take_hold[c] && !(abort_valid && abort_ctx == 3'(c))) candidates.push_back(c);
             end
             if (candidates.size() > 0) begin
-                int             c;
-                logic [PTW-1:0] got;
-                c   = candidates[$urandom_range(0, candidates.size() - 1)];
-                got = head_point[c*PTW+:PTW];
-                take[c] = 1'b1;
-                taken[c]++;
-                if (expected_q[c].size() == 0) begin
-                    check(1'b0, $sformatf("ctx %0d: unexpected point index %0d fcw %h", c,
-                                          got[`TNX_PT_INDEX], got[`TNX_PT_FCW]));
+                int c;
+                c = candidates[$urandom_range(0, candidates.size() - 1)];
+                if (claim_cycles > 0) begin
+                    claim_ctx   = c;
+                    claim_wait  = claim_cycles;
+                    claim_point = head_point[c*PTW+:PTW];
                 end else begin
-                    logic [PTW-1:0] want;
-                    want = expected_q[c].pop_front();
-                    check((got & ~bank_field_mask) == want,
-                          $sformatf("ctx %0d point %0d: got fcw %h index %0d last %0d inc %h, want fcw %h index %0d last %0d inc %h (diff %h)",
-                                    c, want[`TNX_PT_INDEX], got[`TNX_PT_FCW], got[`TNX_PT_INDEX],
-                                    got[`TNX_PT_LAST], got[`TNX_PT_INC], want[`TNX_PT_FCW],
-                                    want[`TNX_PT_INDEX], want[`TNX_PT_LAST], want[`TNX_PT_INC],
-                                    (got & ~bank_field_mask) ^ want));
-                    if (want[`TNX_PT_INDEX] == 16'd0) begin
-                        bound_bank[c]  = model_active_bank;
-                        bound_valid[c] = model_bank_valid[model_active_bank];
-                    end
-                    check(got[`TNX_PT_BANK] == bound_bank[c] && got[`TNX_PT_BANK_VALID] == bound_valid[c],
-                          $sformatf("ctx %0d point %0d: bank %0d/%0d, want %0d/%0d", c,
-                                    want[`TNX_PT_INDEX], got[`TNX_PT_BANK], got[`TNX_PT_BANK_VALID],
-                                    bound_bank[c], bound_valid[c]));
+                    take_point(c, head_point[c*PTW+:PTW]);
                 end
             end
         end
+
+        // Points in flight from the cycle after the take
+        if (busy_follow) begin
+            busy = busy_left > 0;
+            if (take != '0) busy_left = busy_cycles;
+            else if (busy_left > 0) busy_left--;
+        end
+    end
+
+    // Settings never move at the edge that registers a take
+    bit          settings_race = 1'b0;
+    int          settings_hits = 0;
+    bit          settings_check = 1'b0;
+    logic [49:0] settings_taken;
+
+    always @(posedge clk) begin
+        if (settings_check) begin
+            check({lat, guard_min, guard_bins} == settings_taken,
+                  "a setting changed at the edge of a take");
+        end
+        settings_check = rst_n && take != '0;
+        settings_taken = {lat, guard_min, guard_bins};
+        if (settings_race && take != '0 && dut.u_regs.exec) settings_hits++;
     end
 
     // Table load starts
@@ -612,6 +679,7 @@ module tb_ctx;
         for (int c = 0; c < CN; c++) expected_q[c].delete();
         model_active_bank = 1'b0;
         model_bank_valid  = 2'b00;
+        claim_ctx = -1;
         rst_n = 1'b1;
     endtask
 

@@ -7,6 +7,12 @@
 // Registers, reset values and refusals
 // ----------------------------------------------------------------------------
 task automatic test_regs();
+    desc_t       d;
+    logic [1:0]  resp;
+    logic [31:0] value;
+    logic [15:0] setting[3];
+    logic [31:0] field[3];
+    logic [31:0] want[3];
     logic [31:0] data;
     logic [31:0] staging_mask[8];
 
@@ -119,6 +125,40 @@ task automatic test_regs();
     check(aborts[6] == 1, "idle abort pulse");
     wr(creg(6, `TNX_CR_CTRL), 32'd0, `TNX_RESP_OKAY, "ctrl without abort");
     check(aborts[6] == 1, "no pulse without abort bit");
+
+    // Global settings written around a take, busy from the next cycle
+    setting   = '{`TNX_REG_LATENCY, `TNX_REG_GUARD_MIN, `TNX_REG_GUARD_BINS};
+    field     = '{32'h0000_03FF, 32'hFFFF_FFFF, 32'h0000_00FF};
+    want      = '{32'd1023, 32'hCAFE_F00D, 32'd17};
+    take_enable = 1'b0;
+    busy_follow = 1'b1;
+    busy_cycles = 8;
+    d = linear_desc(0, 0, 48'd5000, 48'd9000, 200, 256, 2048);
+    submit_linear(0, d);
+    settings_race = 1'b1;
+    for (int k = 0; k < 126; k++) begin
+        int n;
+        n = k % 3;
+        while (!head_valid[0] || busy_left > 0 || busy) @(negedge clk);
+        value = $urandom & field[n];
+        fork
+            axi_write(setting[n], value, resp);
+            begin
+                repeat ((k / 3) % 14) @(negedge clk);
+                take_once = 0;
+            end
+        join
+        check(resp == `TNX_RESP_OKAY || resp == `TNX_RESP_SLVERR, "setting write response");
+        if (resp == `TNX_RESP_OKAY) want[n] = value;
+        check(lat == want[0][9:0] && guard_min == want[1] && guard_bins == want[2][7:0],
+              $sformatf("settings %h %h %h after write %0d", lat, guard_min, guard_bins, k));
+    end
+    settings_race = 1'b0;
+    check(settings_hits > 0, "no take met a setting write in its cycle");
+    take_enable = 1'b1;
+    drain(100000);
+    busy_follow = 1'b0;
+    busy = 1'b0;
 endtask
 
 // ----------------------------------------------------------------------------
@@ -489,24 +529,34 @@ task automatic test_cal();
     rd(`TNX_REG_IRQ_STATUS, data);
     check(data[17], "cal error interrupt");
 
-    // Bank binding follows the active bank at the first take
+    // A sweep binds to the active bank when it starts. The claim copies the
+    // head bundle, then a swap and a load of the other bank come before the take.
+    cal_program(48'd0, 48'd77, 8, 40'h100);
     take_enable = 1'b0;
     d = linear_desc(0, 0, 48'd1000, 48'd2000, 50, 256, 64);
     submit_linear(0, d);
     repeat (200) @(negedge clk);
-    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap before the first take");
+    check(head_valid[0], "head point waits for its claim");
+    take_pct     = 100;
+    take_hold    = 8'hFE;
+    claim_cycles = 400;
+    take_enable  = 1'b1;
+    repeat (3) @(negedge clk);
+    check(claim_ctx == 0, "claim copied the head point");
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap after the sweep start");
     model_active_bank = !model_active_bank;
-    take_pct  = 100;
-    take_hold = 8'hFE;
-    take_enable = 1'b1;
+    rd(`TNX_REG_CAL_STATUS, data);
+    check(data[4+int'(!model_active_bank)], $sformatf("started sweep holds its bank, cal status %h", data));
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "load into the bank of a started sweep");
+    check(claim_ctx == 0, "swap and load came before the take");
+    for (int n = 0; n < 1000 && claim_ctx >= 0; n++) @(negedge clk);
+    claim_cycles = 0;
     repeat (60) @(negedge clk);
     take_enable = 1'b0;
     repeat (5) @(negedge clk);
-    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap while bound");
-    model_active_bank = !model_active_bank;
+    check(taken[0] > 1, "points after the claimed one");
     rd(`TNX_REG_CAL_STATUS, data);
-    check(data[5:4] != 2'b00, $sformatf("bank in use while bound, cal status %h", data));
-    cal_program(48'd0, 48'd77, 8, 40'h100);
+    check(data[4+int'(!model_active_bank)], $sformatf("bank in use while bound, cal status %h", data));
     wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_SLVERR, "load into a bound bank");
     wr(creg(0, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort releases the bank");
     repeat (5) @(negedge clk);

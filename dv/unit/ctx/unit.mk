@@ -10,12 +10,12 @@ CTX_SOURCES  := rtl/tnx_ram_sp.v -f rtl/tnx_ctx.f dv/checkers/tnx_ctx_checker.sv
 CTX_BIN      := $(CTX_DIR)/obj/tb_ctx
 CTX_STAMP    := $(CTX_DIR)/build.status
 
-# regs: reset values, refusals, rings and staging
+# regs: reset values, refusals, rings, staging and settings against takes
 # checks: every descriptor check in its order, queue full
 # linear: random linear sweeps on all contexts against exact points
 # list: list sweeps, bad entries and read errors at the head point
 # abort: aborts of running, preparing and list sweeps beside others
-# cal: load refusals, reciprocal for every step length, bank binding
+# cal: load refusals, reciprocal for every step length, binding at sweep start
 # limit: line loads, loading and used lines
 # counters: event counters, clears, interrupts, record write error
 # reset: reset in mid-traffic and an access in the first cycle after
