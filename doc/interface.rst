@@ -236,7 +236,10 @@ and L[127] for g = 127. Limits and margins are in 1/1024 dB.
 
 Each instance drives an active tone and a claim tone. Each is a valid bit, a
 word and a guard. The word is F[47:16] of the point. The guard of a point is
-max(GUARD_MIN, GUARD_BINS x floor(2^32 / D)), saturated to 32 bits. Two tones
+max(GUARD_MIN, GUARD_BINS x floor(2^32 / D)), saturated to 32 bits, taken
+when the point's claim rises. A GUARD_MIN or GUARD_BINS write accepted while
+a claim is up applies to the next claim, so a point keeps the guard of its
+claim on the sideband until its last sample. Two tones
 conflict when the absolute difference of their words is below the larger of
 their two guards. The active tone is valid from the cycle in which the point's
 first sample enters the synthesizer pipeline until its last ramp-down sample

@@ -6,7 +6,8 @@
 CTX_DIR      := $(BUILD)/ctx
 CTX_SEED     ?= 7
 CTX_SIM_ARGS := +verilator+seed+$(CTX_SEED) +verilator+rand+reset+2
-CTX_SOURCES  := rtl/tnx_ram_sp.v -f rtl/tnx_ctx.f dv/checkers/tnx_ctx_checker.sv dv/unit/ctx/tb_ctx.sv
+CTX_SOURCES  := rtl/tnx_ram_sp.v -f rtl/tnx_ctx.f dv/checkers/tnx_ctx_checker.sv \
+                dv/checkers/tnx_ctx_queue_checker.sv dv/unit/ctx/tb_ctx.sv
 CTX_BIN      := $(CTX_DIR)/obj/tb_ctx
 CTX_STAMP    := $(CTX_DIR)/build.status
 
