@@ -33,6 +33,35 @@ assumption that the other tone is far outside the guard. A channel whose
 streams carry more of another instance than of its own pair is not compared,
 and the zero flag of a channel without an own path is then left open.
 
+Every point of a sweep is corrected with one calibration bank, the bank that
+was active in the cycle in which the sweep started (Interface Specification,
+section 5.3). A sweep starts no earlier than the OKAY response of its submit
+and no earlier than the end of the previous sweep of its context, which ends
+when its last point is selected, by an abort or by an error. The model does
+not know the start cycle, so it keeps for every sweep the banks that were
+active from its submit until the case shows that the sweep has started. A
+swap adds the newly active bank to every sweep whose start is still open. A
+load changes only the inactive bank and adds none. The start is taken as
+shown by the following commands:
+
+- a ``waitrec`` of the context whose count exceeds the records that the
+  earlier sweeps on the same ring can write (P per sweep, or the points
+  before the failing entry of a list entry error),
+- a read or poll of the context's STATUS that shows fewer queued descriptors
+  than the model holds unstarted, in which case the oldest of them have
+  started,
+- an abort or an accepted ring base or size write of the context,
+- once every earlier sweep of the context is known to have ended, the next
+  ``wait``, ``poll``, ``waitrec`` or ``waitirq`` (a ``wait 0`` excepted).
+
+The Interface Specification (section 5.3) gives no cycle count for the start
+after a submit to an idle context, so the last rule assumes that it is
+shorter than any command that waits on the design. An earlier sweep is known to have ended
+when a ``waitrec`` count covers every record it can write, when STATUS shows
+it neither queued nor running, or at an abort or accepted ring write of the
+context. A STATUS read that shows a sweep still queued restarts its list with
+the bank active at that read, because the sweep can only start later.
+
 The model and checker are NumPy only. SciPy is not needed, because the truth
 is evaluated directly on the capture samples rather than through freqz.
 
@@ -73,10 +102,19 @@ flags                 uncorrected, clamped, zero and no-limit exactly as
                       predicted, no deferral in a one-instance case
 margin                limit - magnitude of the record for a corrected channel
                       of a limited sweep, otherwise 0
+calibration bank      every record of a sweep fits the same bank, which is
+                      one of the banks of its start window (section 1)
 counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
                       RING_HEAD of every logged read, against the records
                       completed before the read
 ===================== ========================================================
+
+The records of a sweep are compared with the prediction of every bank of its
+start window, and the sweep is bound to the first bank that all of them fit.
+When no single bank fits them all, the sweep is reported with the number of
+records that each bank fits, followed by the failures of the bank that fits
+the most. The NumPy comparison of section 2.3 and the calibration flow checks
+use the bound bank.
 
 Counter reads are compared with a window, because a record completes a few
 cycles before its OKAY is counted. The lower bound counts records completed

@@ -69,8 +69,8 @@ def relative_tolerance(expectation):
 
 
 def bank_of(record):
-    banks = [b for b in record.point.sweep.banks if b is not None and b.valid]
-    return banks[-1] if banks else None
+    bank = record.point.sweep.bound
+    return bank if bank is not None and bank.valid else None
 
 
 def grid_index(bank, fcw):
@@ -378,7 +378,7 @@ def bound_directive(checker, number, args):
                 or record.beats != 4):
             continue
         sweep = record.point.sweep
-        expectations = predictor.predict(record.point, sweep.banks[0], sweep.limit)
+        expectations = predictor.predict(record.point, sweep.submit_bank, sweep.limit)
         where = f"line {number}: record line {record.line} (ctx {record.ctx} index {record.index})"
         errors, _ = checker.compare_channels(where, record, expectations)
         checked += 1

@@ -177,9 +177,9 @@ def rewrite_values(name, folder, fault):
             continue
         predictor = tm.PointPredictor(checker.model.plant, record.inst)
         sweep = record.point.sweep
-        clean = predictor.predict(record.point, sweep.banks[0], sweep.limit)
+        clean = predictor.predict(record.point, sweep.bound, sweep.limit)
         with fault():
-            faulty = predictor.predict(record.point, sweep.banks[0], sweep.limit)
+            faulty = predictor.predict(record.point, sweep.bound, sweep.limit)
         value = record.value
         for ch in range(tm.CHANNELS):
             if not clean[ch].corrected or clean[ch].value == 0 or faulty[ch].value == 0:

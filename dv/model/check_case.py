@@ -252,6 +252,10 @@ class Checker:
                     if record.point is not None:
                         label = f"epoch {epoch.index} inst {state.inst} ctx {record.ctx}"
                         self.check_record(label, state, predictor, record)
+                self.bind_sweeps(epoch, state, inst_records)
+                for record in inst_records:
+                    if getattr(record, "accumulators", None) is not None:
+                        self.check_demodulation(state, record)
         for e, r in self.records:
             if r.inst >= self.model.instances:
                 self.fail(f"records.log line {r.line}: instance {r.inst} not present")
@@ -465,24 +469,40 @@ class Checker:
                     self.fail(f"{where}: aborted channel {ch} with overrange or zero flag")
             return
 
-        banks = point.sweep.banks
         limit = point.sweep.limit
-        best = None
-        for bank in banks:
+        record.fits = []
+        for bank in point.sweep.banks:
             expectations = predictor.predict(point, bank, limit)
-            problems = self.compare_channels(where, record, expectations)
-            if best is None or len(problems[0]) < len(best[0]):
-                best = problems
-            if not problems[0]:
-                break
-        errors, figures = best
-        for text in errors:
-            self.fail(text)
-        if not errors:
-            for key in ("mag_err_db", "phase_err_deg", "mag_ratio", "phase_ratio"):
-                self.figures[key] = max(self.figures[key], figures[key])
-            self.figures["values_checked"] += figures["checked"]
-        record.expectations = expectations
+            errors, figures = self.compare_channels(where, record, expectations)
+            record.fits.append((errors, figures, expectations))
+
+    # -------------------------------------------------------------------------
+    # One bank for every record of a sweep
+    # -------------------------------------------------------------------------
+    def bind_sweeps(self, epoch, state, records):
+        sweeps = {}
+        for record in records:
+            if getattr(record, "fits", None):
+                sweeps.setdefault(id(record.point.sweep), (record.point.sweep, []))[1].append(record)
+        for sweep, mine in sweeps.values():
+            fitting = [sum(1 for r in mine if not r.fits[b][0]) for b in range(len(sweep.banks))]
+            choice = max(range(len(sweep.banks)), key=lambda b: (fitting[b], -b))
+            if fitting[choice] < len(mine) and len(sweep.banks) > 1:
+                line = self.model.commands[sweep.command].line
+                counts = ", ".join(str(n) for n in fitting)
+                self.fail(f"epoch {epoch.index} inst {state.inst} ctx {sweep.ctx}: the {len(mine)} records "
+                          f"of the sweep submitted at line {line} fit no single bank of its start window "
+                          f"(its candidate banks in order fit {counts})")
+            sweep.bound = sweep.banks[choice]
+            for record in mine:
+                errors, figures, expectations = record.fits[choice]
+                for text in errors:
+                    self.fail(text)
+                if not errors:
+                    for key in ("mag_err_db", "phase_err_deg", "mag_ratio", "phase_ratio"):
+                        self.figures[key] = max(self.figures[key], figures[key])
+                    self.figures["values_checked"] += figures["checked"]
+                record.expectations = expectations
 
     def compare_channels(self, where, record, expectations):
         errors = []
@@ -673,9 +693,15 @@ class Checker:
         if record.aborted:
             return
         offset = start - 4 * trace.first
-        accumulators = [tm.demodulate(trace.samples[s, offset:offset + point.dwell], point) for s in streams]
+        record.accumulators = [tm.demodulate(trace.samples[s, offset:offset + point.dwell], point)
+                               for s in streams]
+
+    def check_demodulation(self, state, record):
+        point = record.point
+        accumulators = record.accumulators
+        streams = tm.channel_streams(state.inst)
         predictor = tm.PointPredictor(self.model.plant, state.inst)
-        bank = point.sweep.banks[0]
+        bank = point.sweep.bound
         plant = self.model.plant
         for ch in range(tm.CHANNELS):
             mag, phs, _, chflags = record.channels[ch]

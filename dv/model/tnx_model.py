@@ -410,6 +410,16 @@ class Sweep:
     note: str = ""
     guard: int = 0
     plant: object = None
+    window_open: bool = True
+    ended: bool = False
+    bound: object = None
+    submit_bank: object = None
+
+    @property
+    def most_records(self):
+        if self.error == ERR_LIST_ENTRY:
+            return len(self.points)
+        return self.descriptor.points
 
 
 @dataclass
@@ -730,6 +740,8 @@ class ContextState:
         self.ctx = ctx
         self.staging = [0] * 8
         self.groups = [Group(ctx)]
+        self.sweeps = []
+        self.settled = 0
         self.ring = RingConfig(ctx, 0, 4, -1)
         self.rings = [self.ring]
         self.accepted_since_abort = 0
@@ -821,8 +833,10 @@ class CaseModel:
                     self.error(command, "ninst must be the first command")
             elif op == "seed":
                 self.seed = parse_number(args[0])
-            elif op in ("timeout", "wait", "waitrec", "waitirq", "end", "poll", "rd", "rdlog"):
+            elif op in ("timeout", "end", "rdlog"):
                 pass
+            elif op in ("wait", "waitrec", "waitirq", "poll", "rd"):
+                self.observe(epoch, inst, command)
             elif op == "inst":
                 inst = parse_number(args[0])
                 if inst >= self.instances:
@@ -944,18 +958,89 @@ class CaseModel:
                 state.banks[target] = Bank()
             else:
                 state.banks[target] = load_bank(self.memory, lo, cal["f0"], cal["step"], cal["points"])
-            self.bank_changed(state)
         if data & 2:
             state.active_bank = 1 - state.active_bank
-            self.bank_changed(state)
+            active = state.banks[state.active_bank]
+            for context in state.contexts:
+                for sweep in context.sweeps[context.settled:]:
+                    if sweep.window_open and all(bank is not active for bank in sweep.banks):
+                        sweep.banks.append(active)
 
-    def bank_changed(self, state):
-        # A queued sweep binds at its first point, so it may see either bank
-        for context in state.contexts:
-            for group in context.groups:
-                for sweep in group.sweeps:
-                    if sweep.banks[-1] is not state.banks[state.active_bank]:
-                        sweep.banks.append(state.banks[state.active_bank])
+    # -------------------------------------------------------------------------
+    # Sweep start windows
+    # -------------------------------------------------------------------------
+    # A sweep binds to the bank active when it starts, which lies between its
+    # submit and the first command that shows it has started. Until then
+    # every swap adds the newly active bank to the sweep's candidates.
+    def observe(self, epoch, inst, command):
+        op, args = command.op, command.args
+        if op == "waitrec":
+            target = parse_number(args[0])
+            if target < len(epoch.instances):
+                context = epoch.instances[target].contexts[parse_number(args[1]) % CONTEXTS]
+                self.records_seen(context, parse_number(args[2]))
+        elif op in ("rd", "poll") and inst < len(epoch.instances):
+            ctx, offset = decode_context_address(parse_number(args[0]))
+            options = [a.lower() for a in args[2:]]
+            okay = op == "poll" or "slverr" not in options
+            masks = [a for a in options if a not in ("okay", "slverr")]
+            mask = parse_number(masks[0]) if masks else 0xFFFFFFFF
+            if ctx is not None and offset == CR_STATUS and okay:
+                state = epoch.instances[inst]
+                self.status_seen(state, state.contexts[ctx], parse_number(args[1]), mask)
+
+        # The start after a submit to an idle context is not given in cycles,
+        # so the model takes it to have passed once the case waits on the design.
+        if op == "rd" or (op == "wait" and parse_number(args[0]) == 0):
+            return
+        for state in epoch.instances:
+            for context in state.contexts:
+                self.time_passed(context)
+
+    def records_seen(self, context, count):
+        before = 0
+        for sweep in context.sweeps:
+            if sweep.ring is not context.ring:
+                continue
+            if count > before:
+                sweep.window_open = False
+            before += sweep.most_records
+            if count >= before:
+                sweep.ended = True
+
+    def status_seen(self, state, context, expected, mask):
+        if mask & 0xE != 0xE:
+            return
+        live = [s for s in context.sweeps if not s.ended]
+        queued = min((expected >> 1) & 7, len(live))
+        started = len(live) - queued
+        for sweep in live[:started]:
+            sweep.window_open = False
+
+        # Still queued at the read, so only banks active from now on count
+        for sweep in live[started:]:
+            sweep.window_open = True
+            sweep.banks = [state.banks[state.active_bank]]
+        if mask & 1:
+            for sweep in live[:max(0, started - (expected & 1))]:
+                sweep.ended = True
+
+    def time_passed(self, context):
+        ready = True
+        for sweep in context.sweeps[context.settled:]:
+            if not ready:
+                break
+            sweep.window_open = False
+            ready = sweep.ended
+        while context.settled < len(context.sweeps) and context.sweeps[context.settled].ended \
+                and not context.sweeps[context.settled].window_open:
+            context.settled += 1
+
+    def end_sweeps(self, context):
+        for sweep in context.sweeps:
+            sweep.window_open = False
+            sweep.ended = True
+        context.settled = len(context.sweeps)
 
     def context_write(self, state, context, command, offset, data, okay, read_errors):
         if offset < CR_DESC7 and offset % 4 == 0:
@@ -981,6 +1066,7 @@ class CaseModel:
                 base = (base & 0xFFFFFFFF) | (data << 32)
             else:
                 size = data & 31
+            self.end_sweeps(context)
             context.ring = RingConfig(context.ctx, base, size, command.index, ident=next(state.ring_counter))
             context.rings.append(context.ring)
             context.groups.append(Group(context.ctx))
@@ -995,6 +1081,7 @@ class CaseModel:
             return
         if offset == CR_CTRL:
             if okay and data & 1:
+                self.end_sweeps(context)
                 context.groups[-1].abort_command = command.index
                 context.groups[-1].cut_reasons.append("aborted")
                 context.aborts.append(command.index)
@@ -1026,11 +1113,13 @@ class CaseModel:
         sweep = Sweep(context.ctx, descriptor, state.ramp, state.latency, context.ring,
                       [bank], limit, command.index)
         sweep.guard = tone_guard(state.guard_min, state.guard_bins, descriptor.dwell)
+        sweep.submit_bank = bank
 
         # A case may change the plant between sweeps (calibration standards)
         sweep.plant = self.plant.copy()
         self.expand(state, sweep, read_errors)
         context.groups[-1].sweeps.append(sweep)
+        context.sweeps.append(sweep)
         self.submits[command.index] = (state.inst, sweep)
 
     def check_descriptor(self, state, d):
