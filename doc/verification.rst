@@ -438,8 +438,10 @@ cycle is therefore not observed, only that nothing deadlocked and that no two
 conflicting tones played together. The ``passover`` bound counts points
 between services and holds only for equal weights with every context
 backlogged. The guard table covers one neighbour. Three neighbours ramping in
-one capture can add their splatter. A calibration swap while a sweep is queued may bind the sweep to
-either bank, and the checker accepts the bank that fits.
+one capture can add their splatter. A calibration swap while a sweep is
+queued may bind the sweep to either bank, because the start of a sweep is
+not tied to a cycle, and the checker accepts one bank of the start window
+for all records of the sweep.
 
 8 Calibration, Limit and Abort-Burst Cases
 ==========================================
@@ -590,7 +592,8 @@ Directive                       Check
 =============================== ==============================================
 
 The ``bound`` directive is stricter than the record check of section 2.2,
-which accepts any bank made active after the submit. It holds in these cases
+which accepts any one bank that was active between the submit and the
+earliest start of the sweep. It holds in these cases
 because every swap follows a record of the sweeps that must keep their bank.
 
 8.4 Abort Burst
