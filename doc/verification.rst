@@ -893,8 +893,8 @@ Outcome         Meaning
 =============== ============================================================
 killed          the test reported FAIL, including by its cycle watchdog
 survived        the test passed
-equivalent      the test passed and the eqy script named in the table
-                proved the mutant equivalent
+equivalent      the test passed and the eqy or sby proof named in the
+                table proved the mutant equivalent
 no-build        the mutant or its bench did not compile, or no verdict
 timeout         the wall-clock limit of the run or of the bench expired
 stale           the old text is no longer in the file
@@ -914,6 +914,21 @@ named in the row's result. ``run.sh`` runs it in the mutant's copy, where
 eqy reports PASS. eqy proves each partition from any state, so it cannot show
 that a changed reset value is never read.
 
+A changed reset value is proved instead by a SymbiYosys miter,
+``<id>.sby`` with ``<id>_miter.sv``. The script copies the product file,
+applies the fault with ``sed`` in the sby work folder and stops with an error
+unless exactly the module name and the mutated line differ. The miter holds
+the original and the mutant side by side on the same inputs. Reset is
+asserted in the first cycle and is free afterwards. Registers without a reset
+start from independent values in the two copies. From the second cycle on,
+every output must be equal, except outputs that the unit's own valid or
+fresh bit marks as not meaningful, which are compared only while that bit is
+set. Lemmas tie the state of the two copies together, so k-induction closes
+at depth 3 with smtbmc and yices in prove mode. ``run.sh`` runs the
+proof from the unmutated snapshot and counts the row as equivalent only when
+sby leaves its PASS marker. A failure, an error or the time-out of
+``MUTANT_PROOF_TIMEOUT`` (600 s by default) leaves the row a survivor.
+
 Of the first thirty mutants, 27 are killed. Two are waived (m05 and m08):
 each changes only the reset value of a register that is never read before it
 is loaded, and eqy could not prove them, because its partitions are proved
@@ -931,14 +946,37 @@ scheduler case ``lost-claim`` was added: the winner's claim is withdrawn by
 an abort so that the tone is free again, and the loser's other context must
 play first. m56 is proved equivalent by ``m56.eqy``: the sentinel bit of the
 redundant-sign count always ends the group search by the last group, so the
-default group index is never used. m34 and m52 survive and are known
-issues. Each changes a reset value that is never used: ``position_reg`` of
-the interpolator is read only while ``busy_reg`` is set, and every busy
-period begins by loading 0, and a conflict bit of the scan is used only while
-its fresh bit is set, which happens only in the compare that rewrites it.
-An eqy proof from reset, with both designs reset in the first cycle, no
-inner net matched and ``abc pdr`` as the engine, was stopped unfinished on
-both after about 20 minutes, so no equivalence proof was made.
+default group index is never used.
+
+m34 and m52 each change a reset value that is never used, and each is proved
+equivalent by its sby miter. m34 resets ``position_reg`` of the interpolator
+to 1. The register is counted only while ``busy_reg`` is set, and every busy
+period begins with ``i_valid``, which loads 0. The tag and value outputs
+carry the pipeline contents on every cycle, so they can differ while
+``o_valid`` is low, and the vector unit reads them only with ``o_valid``.
+Each pipeline stage of the miter, the normalizer included, is tied while its
+valid bit is set. The four slope products are replaced by free values that
+agree whenever both copies multiply the same operands, because the solver
+did not finish on two 25 by 9 bit multipliers compared bit by bit. m52 resets
+bit 0 of ``cmp_clm_valid_reg`` of the scan to 1, which can change the
+conflict bit of context 0 that is written in the first cycles after reset.
+The fresh bit of that context is low then, it is set only in a compare that
+rewrites the conflict bit, and the scheduler uses a conflict bit only while
+its fresh bit is set. The miter compares ``o_fresh`` on every cycle and each
+bit of ``o_conflict`` while its fresh bit is set. The select and compare
+stages are tied while their ready bits are set. An earlier eqy proof from
+reset with ``abc pdr`` was stopped unfinished after about 20 minutes on both.
+
+The outcome of the sixty rows is given in the following table.
+
+================ ====== ==================================================
+Result           Rows   Mutants
+================ ====== ==================================================
+killed           54     every row not listed below
+equivalent       3      m34, m52, m56
+waived           2      m05, m08
+known issue      1      m02
+================ ====== ==================================================
 
 11 Formal Proofs
 ================

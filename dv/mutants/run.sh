@@ -9,6 +9,7 @@ cd "$(dirname "$0")/../.."
 TABLE=dv/mutants/mutants.tsv
 WORK=${MUTANT_WORK:-build/mutants}
 LIMIT=${MUTANT_TIMEOUT:-1150}
+PROOF_LIMIT=${MUTANT_PROOF_TIMEOUT:-600}
 VERILATOR=${VERILATOR:-verilator}
 TIMEOUT=$(command -v timeout)
 # The context bench compiles for many minutes at -Os, and these runs gain
@@ -182,14 +183,36 @@ for id in "$@"; do
         reason="${reason:+$reason, }$seconds s"
     fi
 
-    # A survivor named equivalent in the table must pass its eqy proof
-    proof=$(field "$id" 10 | sed -n 's/^equivalent: *\([^ ]*\.eqy\).*/\1/p')
+    # A survivor named equivalent in the table must pass its eqy or sby proof
+    proof=$(field "$id" 10 | sed -n 's/^equivalent: *\([^ ]*\.\(eqy\|sby\)\).*/\1/p')
     if [ "$outcome" = survived ] && [ -n "$proof" ]; then
-        if (cd "$dir" && eqy -f -d eqy "$OLDPWD/$proof" > eqy.log 2>&1); then
+        start=$(date +%s)
+        case $proof in
+        *.eqy)
+            (cd "$dir" && eqy -f -d eqy "$OLDPWD/$proof" > eqy.log 2>&1)
+            status=$?
+            log=$dir/eqy.log ;;
+        *.sby)
+            # The sby proof makes its own mutant from the unmutated snapshot,
+            # and only its PASS marker counts.
+            rm -rf "$dir/sby"
+            out=$(realpath "$dir")/sby
+            (cd "$WORK/source" && TMPDIR=/tmp "$TIMEOUT" "$PROOF_LIMIT" sby -f -d "$out" "$proof") \
+                > "$dir/sby.log" 2>&1
+            status=$?
+            if [ $status -eq 0 ] && [ ! -e "$dir/sby/PASS" ]; then
+                status=1
+            fi
+            log=$dir/sby.log ;;
+        esac
+        seconds=$(( $(date +%s) - start ))
+        if [ $status -eq 0 ]; then
             outcome="equivalent"
-            reason="$proof proved"
+            reason="$proof proved in $seconds s, test ${reason:-not run}"
+        elif [ $status -eq 124 ]; then
+            reason="$proof timed out after $seconds s, see $log"
         else
-            reason="$proof not proved, see $dir/eqy.log"
+            reason="$proof not proved, see $log"
         fi
     fi
 
