@@ -933,10 +933,9 @@ Of the first thirty mutants, 27 are killed. Two are waived (m05 and m08):
 each changes only the reset value of a register that is never read before it
 is loaded, and eqy could not prove them, because its partitions are proved
 by induction from any state. m07 survived its first run and is killed by the
-divider assertion that a result only follows a busy step. m02, which removes
-the bank mark of a point in its take cycle, survives and is a known issue:
-the mark covers only the cycles before the scheduler reports the point in
-flight, which a swap followed by a load cannot reach.
+divider assertion that a result only follows a busy step. m02 removed the bank mark of a point in its take cycle. The mark went away
+when sweeps began to bind their bank at the sweep start, so its line is gone
+and the row has left the table.
 
 Of the second thirty, 25 were killed on their first run. m51 survived
 ``test-ctx-regs``, which never clears the points counter, and its test is
