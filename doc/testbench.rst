@@ -230,26 +230,49 @@ value.
 =======================
 
 The synthesized netlist of the instance, as ``make synth`` writes it, is
-simulated with the ASAP7 standard cell models of the PDK, which are read from
-``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``. The make variable
-``GATE_NETLIST`` names the netlist and defaults to
-``build/syn/results/asap7/tnx_top/base/1_2_yosys.v``. Both targets stop with a
-message when it is missing. A copy of the netlist with its top module renamed
-is placed in ``build/gate``, and ``dv/gate/tnx_gate_shell.v`` takes the name
-``tnx_top`` with both parameters, so the testbench instantiates it unchanged.
-The netlist holds the default parameters only, and the shell stops
-elaboration for any other value. The cells have zero delay and their specify
-blocks are ignored, so timing is not simulated.
+simulated in place of the RTL. The make variable ``GATE_NETLIST`` names the
+netlist and defaults to ``build/syn/results/asap7/tnx_top/base/1_2_yosys.v``.
+Both targets stop with a message when it or a PDK file is missing. A copy of
+the netlist with its top module renamed is placed in ``build/gate``, and
+``dv/gate/tnx_gate_shell.v`` takes the name ``tnx_top`` with both
+parameters, so the testbench instantiates it unchanged. The netlist holds the
+default parameters only, and the shell stops elaboration for any other value.
+The cells have zero delay, so timing is not simulated.
 
-Combinational cells are the PDK's models in both simulators, and
-``gate-reset`` uses the PDK's sequential models as well. In the Verilator
-build the PDK's flip-flops, which are user-defined primitives, are replaced
-by the plain flip-flops of ``dv/gate/tnx_gate_flops.v``. With the PDK's
-flip-flops, a case on an instance whose context unit alone was a netlist
-wrote no record in Verilator, while Icarus ran the same netlist through its
-first claim and AXI4 write in the same cycles as the RTL. Latches, clock
-gates, scan and set/reset flip-flops have no such model, and a netlist that
-uses them fails to build.
+The two targets model the cells in different ways, as listed in the
+following table. The PDK files are read from ``$(FLOW_HOME)/platforms/asap7``.
+
+=================== ==================================== ====================
+Target              Standard cells                       SRAM macros
+=================== ==================================== ====================
+``make gate-case``  functions of the RVT slow-corner     ``dv/gate/``
+                    Liberty files, converted by Yosys    ``tnx_gate_macros.v``
+                    to assignments and flip-flops
+``make gate-reset`` Verilog models of the PDK            ``dv/gate/``
+                    (``verilog/stdcell``, RVT typical),  ``tnx_gate_macros.v``
+                    specify blocks ignored
+=================== ==================================== ====================
+
+Verilator did not finish translating the 475,264 cell instances of the full
+netlist with the PDK's Verilog models, so ``gate-case`` does not use them.
+Before the Verilator build, the netlist is cut at module ends into eight
+parts (``GATE_PARTS``), and one Yosys run per part reads the Liberty files
+without ``-lib``, so each cell becomes the logic of its ``function`` and
+``ff`` groups. The cells are then flattened into their modules, and every
+module is written as plain Verilog. The units stay separate modules and the
+SRAM macros stay instances. A run on one part peaks at about 0.6 GB, while
+a single run on the whole netlist passed 8 GB. Two parts are converted at a
+time (``GATE_YOSYS_JOBS``). The build fails when the number of modules
+changes or when a cell has no Liberty function, as the clock gates (``ICG``)
+have none.
+
+``DFFHQx4``, the only flip-flop type of the netlist, has the ``ff`` group
+``clocked_on`` ``CLK`` and ``next_state`` ``D``, with ``Q`` taken from
+``IQ``. It is imported as a positive-edge flip-flop, and the converted
+netlist holds exactly 52,016 ``always @(posedge clk)`` blocks, one per
+flip-flop. The 71 combinational cell types of the netlist were checked by
+hand against the PDK's Verilog models with Yosys (``equiv_simple``), and
+every one was equivalent.
 
 The gate-level targets are listed in the following table. Neither runs in CI.
 
@@ -268,8 +291,9 @@ The bound checkers of ``dv/checkers`` are left out of the gate-level build,
 because they bind to RTL submodules and signals that the netlist does not
 have. Only the sideband checker, which the harness instantiates itself, is
 compiled. The monitors of section 3.4 and ``dv/model/check_case.py`` run as
-on the RTL. Verilator simulates the cell primitives in two-state logic from
-random initial values, so ``gate-case`` cannot see unknowns. Cases that need
+on the RTL. Verilator simulates the netlist in two-state logic, and the
+flip-flops and macro words start from random values (the seed of the case),
+so ``gate-case`` cannot see unknowns. Cases that need
 four instances are refused.
 
 The SRAM macros are simulated by ``dv/gate/tnx_gate_macros.v``, which behaves
@@ -304,21 +328,23 @@ Interrupt           ``irq``
 The results on the netlist of the full instance from ``make synth``
 (475,264 standard cells, of which 52,016 are ``DFFHQx4`` flip-flops, and nine
 SRAM macros) are listed in the following table. Times are wall-clock times on
-a shared machine.
+a shared machine with a load of about 20 on eight cores.
 
 =================== ============================ ======= ======================
 Target              Result                       Cycles  Time
 =================== ============================ ======= ======================
-``make gate-reset`` pass, no unknown control     297     build 77 s,
-                    output, all low in reset             simulation 150 s
-``make gate-case``  not completed                \-      Verilator had not
-                                                         finished translating
-                                                         the netlist after
-                                                         27 min (23 min CPU)
+``make gate-reset`` pass, no unknown control     297     build 59 s,
+                    output, all low in reset             simulation 82 s
+``make gate-case``  ``sig_rl_sweep`` pass, 67    61,104  conversion 106 s,
+                    records, checker pass                build 1,361 s,
+                                                         simulation 135 s
 =================== ============================ ======= ======================
 
-The gate-level case has therefore not been run on the full instance. Its
-Verilator run stays a required sign-off step.
+The records and register reads of the case, with their cycle numbers, were
+identical to those of ``make test-sig_rl_sweep`` on the RTL. The Verilator
+build uses the flags of the testbench with two C++ jobs (``GATE_JOBS``). It
+took 526 s to translate and 833 s to compile, and Verilator allocated
+6.9 GB. The conversion was run with three Yosys jobs.
 
 After the reset, the DAC words and ``s_axil_rdata`` are known. Of the data
 outputs that go with a valid bit, 64 of the 128 bits of the tone words and

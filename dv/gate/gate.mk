@@ -5,6 +5,7 @@
 
 VERILATOR ?= verilator
 IVERILOG  ?= iverilog
+YOSYS     ?= yosys
 VVP       ?= vvp
 PYTHON    ?= python3
 BUILD     ?= build
@@ -15,7 +16,7 @@ FLOW_HOME ?= /opt/orfs/flow
 # ----------------------------------------------------------------------------
 GATE_NETLIST   ?= $(BUILD)/syn/results/asap7/tnx_top/base/1_2_yosys.v
 GATE_CASE      ?= sig_rl_sweep
-GATE_JOBS      ?= 4
+GATE_JOBS      ?= 2
 GATE_DIR       := dv/gate
 GATE_OUT       := $(BUILD)/gate
 GATE_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -24,22 +25,28 @@ GATE_CELLS     := $(GATE_CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
                   $(GATE_CELL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
                   $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
                   $(GATE_CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-GATE_COMB      := $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
+GATE_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBS      := $(GATE_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(GATE_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(GATE_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(GATE_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(GATE_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 GATE_MODELS    := $(GATE_DIR)/tnx_gate_macros.v $(GATE_DIR)/tnx_gate_shell.v
 GATE_COPY      := $(GATE_OUT)/tnx_gate_netlist.v
+GATE_FLAT      := $(GATE_OUT)/tnx_gate_flat.v
 GATE_SIDEBAND  := $(GATE_OUT)/tnx_gate_sideband.sv
 
 # The bound checkers name RTL submodules and signals that the netlist does
 # not have, so only the harness's own sideband checker is compiled, taken
 # unchanged from its file.
 GATE_TB_SOURCES = $(GATE_SIDEBAND) $(TB_SOURCES)
-GATE_VFLAGS     = $(TB_VFLAGS) -Wno-SPECIFYIGN --build-jobs $(GATE_JOBS)
+GATE_VFLAGS     = $(TB_VFLAGS) --build-jobs $(GATE_JOBS)
 
 .PHONY: gate-check gate-case-check gate-case gate-reset
 
 gate-check:
 	@test -f "$(GATE_NETLIST)" || { echo "gate: netlist $(GATE_NETLIST) not found, run make synth or set GATE_NETLIST"; exit 1; }
-	@for f in $(GATE_CELLS); do test -f $$f || { echo "gate: cell model $$f not found, check FLOW_HOME"; exit 1; }; done
+	@for f in $(GATE_CELLS) $(GATE_LIBS); do test -f $$f || { echo "gate: PDK file $$f not found, check FLOW_HOME"; exit 1; }; done
 	@mkdir -p $(GATE_OUT)
 
 # The copy is replaced only when its text changes, so a rerun does not
@@ -58,15 +65,49 @@ $(GATE_SIDEBAND): dv/checkers/tnx_sched_checker.sv
 # ----------------------------------------------------------------------------
 # Case on the netlist (Verilator)
 # ----------------------------------------------------------------------------
+# Verilator did not finish on 475,000 cell instances. Yosys therefore takes
+# the cell functions from the Liberty files and replaces every cell by plain
+# assignments and flops, module by module, leaving submodules and SRAM macros
+# as instances. The netlist is cut into parts at module ends and each part
+# is converted by its own Yosys run, because the whole netlist flattened in
+# one run passed 8 GB. The top attribute is removed, or flatten would delete
+# every module of a part that the top module does not instantiate.
+GATE_PARTS        ?= 8
+GATE_YOSYS_JOBS   ?= 2
+GATE_SPLIT        := $(GATE_OUT)/split
+GATE_YOSYS         = $(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+                     read_verilog $$1.v; \
+                     setattr -mod -unset top; \
+                     flatten -noscopeinfo; \
+                     delete *_ASAP7_75t_R; \
+                     opt_clean -purge; \
+                     stat; \
+                     write_verilog -noattr $$1.flat.v
+
 gate_ninst = $(shell grep -Eqs '^[[:space:]]*ninst[[:space:]]+4\b' $(TB_CASE_DIR)/$(GATE_CASE).cmd && echo 4)
 
-$(GATE_OUT)/obj_case/Vtnx_tb_top: $(GATE_COPY) $(GATE_SIDEBAND) $(GATE_MODELS) $(GATE_DIR)/tnx_gate_flops.v $(TB_SOURCES) \
+$(GATE_FLAT): $(GATE_COPY)
+	@rm -rf $(GATE_SPLIT)
+	@mkdir -p $(GATE_SPLIT)
+	@echo "gate: converting $(GATE_NETLIST) to assignments and flops"
+	@start=$$(date +%s); \
+	awk -v parts=$(GATE_PARTS) -v total=$$(wc -l < $<) -v dir=$(GATE_SPLIT) \
+	    '{ print > (dir "/part" part + 0 ".v") } /^endmodule/ { part = int(NR * parts / total) }' $<; \
+	ls $(GATE_SPLIT)/part*.v | sed 's/\.v$$//' | \
+	    xargs -n 1 -P $(GATE_YOSYS_JOBS) sh -c 'TMPDIR=/tmp $(YOSYS) -q -l $$1.log -p "$(GATE_YOSYS)" > /dev/null 2>&1 || { echo "gate: Yosys failed on $$1.v"; tail -20 $$1.log; exit 1; }' sh \
+	    || { rm -f $@; exit 1; }; \
+	cat $(GATE_SPLIT)/part*.flat.v > $@; \
+	before=$$(grep -c '^module ' $<); after=$$(grep -c '^module ' $@); \
+	test "$$before" -eq "$$after" || { echo "gate: $$before modules in, $$after out"; rm -f $@; exit 1; }; \
+	echo "gate: conversion took $$(( $$(date +%s) - start )) s"
+
+$(GATE_OUT)/obj_case/Vtnx_tb_top: $(GATE_FLAT) $(GATE_SIDEBAND) $(GATE_MODELS) $(TB_SOURCES) \
                                   $(TB_DIR)/tnx_tb_commands.svh | gate-case-check
 	@mkdir -p $(GATE_OUT)/obj_case
-	@echo "gate: building the case bench on $(GATE_NETLIST)"
+	@echo "gate: building the case bench on $(GATE_FLAT)"
 	@start=$$(date +%s); \
 	$(VERILATOR) $(GATE_VFLAGS) -GNINST=1 -Mdir $(GATE_OUT)/obj_case \
-	    $(GATE_COMB) $(GATE_DIR)/tnx_gate_flops.v $(GATE_MODELS) $(GATE_COPY) $(GATE_TB_SOURCES) \
+	    $(GATE_MODELS) $(GATE_FLAT) $(GATE_TB_SOURCES) \
 	    > $(GATE_OUT)/obj_case/build.log 2>&1 \
 	    || { tail -40 $(GATE_OUT)/obj_case/build.log; exit 1; }; \
 	echo "gate: build took $$(( $$(date +%s) - start )) s"
