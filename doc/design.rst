@@ -271,28 +271,28 @@ seed at every point start.
 ======
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
-and per instance one level below it. The instance comes to about 475,000
-cells, of which 52,000 are flip-flops, and the plan's estimate of 100,000
+and per instance one level below it. The instance comes to about 480,000
+cells, of which 52,600 are flip-flops, and the plan's estimate of 100,000
 cells was low by a factor of four to five. The following table gives the
 units of one run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
 ========== ======== ========== ================================================
-tnx_demod  174,459  21,737     five channels of eight 12 x 18 multipliers and
+tnx_demod  174,416  21,734     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    69,093   33,049     seven calibration macros (23,500 um2), complex
-                               multiply-accumulate (20,500), grid position
-tnx_ctx    61,378   10,059     registers and staging (22,400), sweep state,
+tnx_vec    69,003   33,037     seven calibration macros (23,500 um2), complex
+                               multiply-accumulate (20,400), grid position
+tnx_ctx    63,080   10,254     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
 tnx_dds    53,806   6,457      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     43,759   9,483      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    37,725   5,303      record buffer of 32 x 128 bits in flip-flops
-                               (21,400), credits
-tnx_sched  34,838   4,751      per-context deficits and head information,
+tnx_db     43,737   9,483      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    40,387   5,680      record writer (31,600) with its buffer of
+                               32 x 128 bits in flip-flops, credits
+tnx_sched  34,798   4,745      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
