@@ -80,7 +80,10 @@ export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION       = 40
+# The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
+# core at 40 %, so that unit gets a lower utilization
+CORE_UTILIZATION_db           = 30
+export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*

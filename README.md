@@ -60,31 +60,37 @@ through `sw/tnx_regs.h`.
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, file lists (`tnx_top.f` and one per unit), shared definitions, constant-table generators in `rtl/gen/` |
-| `dv/` | testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), mutation flow (`dv/mutants/`) |
+| `dv/` | testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), coverage (`dv/coverage/`), proofs (`dv/formal/`), mutation flow (`dv/mutants/`), gate-level benches (`dv/gate/`) |
 | `doc/` | specification, design description, testbench, verification plan, design review |
-| `syn/` | OpenROAD flow configuration, constraints and timing script |
+| `syn/` | OpenROAD flow configuration, constraints, timing, area and layout report scripts |
 | `sw/` | register header |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-NumPy, and for synthesis the OpenROAD flow scripts with ASAP7. The test
-command, which CI runs through `.ci/run`, is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+and eqy, Python 3 with NumPy, Icarus Verilog 13 for the gate-level reset
+test, and for synthesis and layout the OpenROAD flow scripts with ASAP7. The
+test command, which CI runs through `.ci/run`, is
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the shipped build. `make elab`
-reads the design into Yosys and fails on a latch, a combinational loop, an
-undriven or a multiply driven net. `make test` runs every unit bench and
-top-level case and ends with one line `N passed, N failed`. A failing test
-that is listed under known issues does not fail the run. `make coverage`
-measures line and branch coverage of the RTL over every top-level case and
-fails below 90 % or on an unreached cover point. `make formal` runs the
-SymbiYosys proofs of the scheduler's claims and credits. `make mutants` runs
-the 30 deliberate faults of `dv/mutants/mutants.tsv` against their tests. `make
-synth` runs synthesis and pre-placement timing (outside CI).
+`make lint` runs Verilator `-Wall` and slang on the shipped build and on the
+synthesis build with the SRAM macros. `make elab` reads the design into
+Yosys and fails on a latch, a combinational loop, an undriven or a multiply
+driven net. `make test` runs every unit bench and top-level case and ends
+with one line `N passed, N failed`. A failing test that is listed under
+known issues does not fail the run. `make coverage` measures line and branch
+coverage of the RTL over every top-level case and fails below 90 %, on an
+unreached cover point, or on an exclusion whose line text has moved. `make
+formal` runs the SymbiYosys proofs of the scheduler, the record writer, the
+demodulator queues and the descriptor queues. `make mutants` runs the
+deliberate faults of `dv/mutants/mutants.tsv` against their tests.
+
+Outside CI, `make synth` synthesizes the full instance and times it before
+placement, `make pnr` lays the units out, and `make gate-reset` and `make
+gate-case` simulate the synthesized netlist.
 
 ## Measured results
 
@@ -106,12 +112,14 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
-| Fairness, all contexts backlogged, 20 random weight sets | 2 points | 1.31 points | `test-sched-fairness` |
-| Deferral bound, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
+| Fairness in the scheduler bench, all contexts backlogged, 20 random weight sets | 2 points | 1.31 points | `test-sched-fairness` |
+| Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
+| Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
+| Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all 56 top-level cases | 90 % | 100.00 % lines, 99.79 % branches, 22 of 22 cover points | `make coverage` |
-| Formal proofs of the scheduler's claims and credits | pass | 6 of 6 (five unbounded, one bounded at 40 cycles) | `make formal` |
-| Deliberate one-line faults | 30, at most two waived | 27 killed, 2 waived, 1 known issue | `make mutants` |
+| RTL line and branch coverage over all top-level cases | 90 % | @COVERAGE@ | `make coverage` |
+| Formal proofs | pass | @FORMAL@ | `make formal` |
+| Deliberate one-line faults | 30, at most two waived | @MUTANTS@ | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -122,16 +130,63 @@ same stream alone moves the result by more than the target.
 
 `make synth` runs the OpenROAD flow's Yosys synthesis with the slang front
 end on the full instance, with every RAM array above 4,096 bits mapped to an
-ASAP7 SRAM macro, then OpenSTA at 450 MHz on the slow-corner libraries with
-data pins only. The figures below come from one such run of the design as
-committed before its last scheduler and context changes.
+ASAP7 SRAM macro and the unit hierarchy kept, then OpenSTA at 450 MHz on the
+slow-corner libraries with data pins only, and a breakdown of cells and area
+by unit and submodule. The figures below come from one such run of the RTL as committed before the calibration bank came to be bound at the sweep start: 479,442 cells, of which 52,591 are flip-flops, with eight `fakeram7_2048x39` and one `fakeram7_64x256`, and 91,423 um2 of area, of which 28,301 um2 are macros. The worst setup slack before placement is +578.5 ps, from the demodulator's result FIFO into the vector unit's grid position, and no path fails. The hierarchy keeps logic behind an unused output of a kept module, such as the synthesizer's cosine path, so the unit figures are somewhat above those of a flat synthesis.
 
-| Quantity | Figure |
-|---|---|
-| Cells | 415,798, including eight `fakeram7_2048x39` and one `fakeram7_64x256` |
-| Area | 84,305 um2, of which 28,320 um2 macros |
-| Worst setup slack before placement | +382.7 ps (tnx_sched), no failing path |
-| Worst slack per unit (ps) | ctx 413.4, sched 382.7, dds 500.0, demod 397.4, vec 466.6, db 555.7, dma 900.7 |
+| Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
+|---|---|---|---|
+| tnx_demod | 174,416 | 21,734 | 602.5 |
+| tnx_vec | 69,003 | 33,037 | 578.5 |
+| tnx_ctx | 63,080 | 10,254 | 1,093.0 |
+| tnx_dds | 53,806 | 6,457 | 1,003.6 |
+| tnx_db | 43,737 | 9,483 | 989.5 |
+| tnx_dma | 40,387 | 5,680 | 877.4 |
+| tnx_sched | 34,798 | 4,745 | 1,012.3 |
+| ports | | | 1,224.4 |
+
+The five largest submodules are listed below. Per-lane and per-channel
+copies in the demodulator and synthesizer are needed for throughput, because
+every lane evaluates its own sample in every cycle (`doc/design.rst`,
+section Area).
+
+| Submodule | Cells | Area (um2) | Content |
+|---|---|---|---|
+| `u_dma.u_writer` | 31,615 | 4,492 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
+| `u_ctx.u_regs` | 22,849 | 3,014 | registers, staging areas and checks of the eight contexts |
+| `u_vec.u_cmac` | 20,436 | 2,763 | complex multiply-accumulate of the correction |
+| `u_db.u_cordic` | 19,104 | 2,527 | pipelined CORDIC, 18 steps |
+| `u_demod.gen_lane[0]` to `[3]` | 16,229 each | 1,908 each | LO phase, sine generator, window table and LO-window products of one lane |
+
+## Layout
+
+`make pnr` runs the stock OpenROAD flow unit by unit from one `syn/config.mk`
+and one `syn/constraint.sdc`, at 450 MHz with corners WC and BC and
+separate minimum and maximum delays on every port, and `syn/pnr_report.py`
+prints per unit the cells, area, worst setup and hold slack per corner, DRC
+count and unrouted nets. The units are laid out whole except the
+demodulator, which is set to one channel (`CHANNELS=1`) and leaves out the
+four reflected channels.
+
+@PNRTABLE@
+
+## Gate-level tests
+
+`make gate-reset` starts the synthesized netlist from X in Icarus and fails
+on any unknown control output after reset. `make gate-case` runs the
+top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
+functions taken from the ASAP7 Liberty files, and judges it with the same
+record checker as the RTL. Both pass on the netlist of `make synth` (`doc/testbench.rst`,
+section Gate-Level Simulation): the reset test with no unknown control output
+after 297 cycles, and the case with 67 records, byte-identical to the RTL
+run.
+
+## Release status
+
+The block is not yet a release. It has every feature, and lint, elab, test,
+coverage, formal and mutants pass in CI, and `make synth`, `make gate-reset`
+and `make gate-case` pass outside it. `make pnr` has not passed for every
+unit (section Layout), so no release is tagged.
 
 ## Known issues
 
@@ -139,16 +194,4 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-- Mutant m02 of `dv/mutants/mutants.tsv` survives: it removes the bank mark
-  of a point in its take cycle, which covers only the cycles before the
-  scheduler reports the point in flight. A swap followed by a load cannot
-  reach those cycles, so no test sees the change, and no equivalence proof
-  was made.
-- The isolation target could not be measured at D = 4,096 (section
-  Measured results) and was measured at D = 65,536.
-- With R = 16 the guard minimum that keeps a ramping neighbour below the
-  isolation target is 470 MHz, so at short ramps two instances can hardly
-  ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
-- `make pnr` (layout to routed, DRC-clean, timed at both corners) and the
-  gate-level test from X have not been run, so the design is not yet a
-  release. The timing figures are pre-placement only.
+@KNOWN@
