@@ -340,6 +340,11 @@ Target              Result                       Cycles  Time
                                                          simulation 135 s
 =================== ============================ ======= ======================
 
+``make gate-reset`` also passed on the netlist of a later run (479,442
+cells, 52,591 flip-flops), whose RTL includes the ring-credit, ramp-check
+and deferral fixes, in 297 cycles with no unknown control output. The case
+was not run on that netlist.
+
 The records and register reads of the case, with their cycle numbers, were
 identical to those of ``make test-sig_rl_sweep`` on the RTL. The Verilator
 build uses the flags of the testbench with two C++ jobs (``GATE_JOBS``). It
