@@ -405,28 +405,37 @@ either a lane parameter through ``tnx_demod_ctrl``, ``tnx_demod_lane`` and
 6.3 Layout Results
 ------------------
 
-No unit layout has finished yet, so no figure is given and ``make pnr`` has
-not passed. The following table gives the state of each unit.
+No unit layout has been completed, so ``make pnr`` has not passed. The
+following table gives the state of each unit.
 
 ======== ==================================================================
 Unit     State
 ======== ==================================================================
 ctx      not started
-sched    first run failed in clock tree synthesis, second run started
+sched    second run met hold after clock tree synthesis, -3.77 ps setup at
+         WC after global routing, detailed routing not completed
 dds      not started
 demod    not started, too large at its reduced size (section 6.2)
 vec      not started
-db       not started
-dma      started with ideal port references, must be run again
+db       first run failed at floorplan, second run stopped in placement
+dma      both runs stopped in routing
 ======== ==================================================================
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
 Its hold repair after clock tree synthesis stopped at the buffer limit with
 -27 ps worst slack left, from -198 ps at the start. The failing endpoints
 were the first tone stages of ``tnx_sched_claim``, loaded straight from the
-sideband ports. The ``tnx_dma`` run started with the same reference and
-needed 6,173 hold buffers, so its figures will not be those of the
-constraints as they stand.
+sideband ports. With the delays taken from a register's clock, the second
+run had no hold violation after clock tree synthesis. After global routing
+one setup path fails at WC by 3.77 ps: ``i_head_point`` into a product
+register of ``tnx_sched_info``, a multiply fed straight from the port with
+30 % of the period as input delay.
+
+The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
+macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
+that unit now uses 30 %. The ``tnx_dma`` runs and the second ``tnx_db`` run
+were stopped to free memory. Each detailed route of a unit of this size
+holds about 10 GB.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
