@@ -131,4 +131,11 @@ IR-6  LATENCY, GUARD_MIN or GUARD_BINS is     medium   The write is also refused
       flight. The write is accepted, and
       the point plays with the old guard of
       its claim beside the new settings
+IR-7  A sweep ends while others run on. The   low      The specification clamps to twice    ``test-sched-sweep-end``,
+      specification clamped deficits to                the weights of the sweeps still      ``test-fair_defer_weights``
+      twice the sum of all weights, which a            running after the selection, as the
+      checker read as the weights of every             scheduler does; a guard write while
+      context and the scheduler as those of            a claim is up applies to the next
+      running sweeps, so the two disagreed             claim
+      on the order after the end
 ===== ======================================= ======== ==================================== ================================
