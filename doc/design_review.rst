@@ -126,16 +126,16 @@ IR-5  At R = 1,024 a queued sweep's first     high     A sweep binds to the acti
       reloaded and the rest of the sweep on
       the other bank
 IR-6  LATENCY, GUARD_MIN or GUARD_BINS is     medium   The write is also refused in a       ``test-ctx-regs``
-      written in the cycle of a take, one              cycle with a take
-      cycle before the point is reported in
-      flight. The write is accepted, and
+      written in the cycle of a take, one              cycle with a take; a guard write
+      cycle before the point is reported in            while a claim is up applies to the
+      flight. The write is accepted, and               next claim
       the point plays with the old guard of
       its claim beside the new settings
 IR-7  A sweep ends while others run on. The   low      The specification clamps to twice    ``test-sched-sweep-end``,
       specification clamped deficits to                the weights of the sweeps still      ``test-fair_defer_weights``
       twice the sum of all weights, which a            running after the selection, as the
-      checker read as the weights of every             scheduler does; a guard write while
-      context and the scheduler as those of            a claim is up applies to the next
-      running sweeps, so the two disagreed             claim
+      checker read as the weights of every             scheduler does
+      context and the scheduler as those of
+      running sweeps, so the two disagreed
       on the order after the end
 ===== ======================================= ======== ==================================== ================================

@@ -117,8 +117,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | @COVERAGE@ | `make coverage` |
-| Formal proofs | pass | @FORMAL@ | `make formal` |
+| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines, 100.00 % branches (one branch excluded as unreachable, see known issues), 22 of 22 cover points, over 66 cases | `make coverage` |
+| Formal proofs | pass | 13 of 13: scheduler slots and claims, record writer credits, order and drain, demodulator start queue, capture control and result FIFO, descriptor queues. Twelve unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
 | Deliberate one-line faults | 30, at most two waived | @MUTANTS@ | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
@@ -132,7 +132,15 @@ same stream alone moves the result by more than the target.
 end on the full instance, with every RAM array above 4,096 bits mapped to an
 ASAP7 SRAM macro and the unit hierarchy kept, then OpenSTA at 450 MHz on the
 slow-corner libraries with data pins only, and a breakdown of cells and area
-by unit and submodule. The figures below come from one such run of the RTL as committed before the calibration bank came to be bound at the sweep start: 479,442 cells, of which 52,591 are flip-flops, with eight `fakeram7_2048x39` and one `fakeram7_64x256`, and 91,423 um2 of area, of which 28,301 um2 are macros. The worst setup slack before placement is +578.5 ps, from the demodulator's result FIFO into the vector unit's grid position, and no path fails. The hierarchy keeps logic behind an unused output of a kept module, such as the synthesizer's cosine path, so the unit figures are somewhat above those of a flat synthesis.
+by unit and submodule. The figures below come from one such run of the RTL
+as committed before the calibration bank came to be bound at the sweep
+start: 479,442 cells, of which 52,591 are flip-flops, with eight
+`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,423 um2 of area, of
+which 28,301 um2 are macros. The worst setup slack before placement is
++578.5 ps, from the demodulator's result FIFO into the vector unit's grid
+position, and no path fails. The hierarchy keeps logic behind an unused
+output of a kept module, such as the synthesizer's cosine path, so the unit
+figures are somewhat above those of a flat synthesis.
 
 | Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
 |---|---|---|---|
@@ -168,7 +176,18 @@ count and unrouted nets. The units are laid out whole except the
 demodulator, which is set to one channel (`CHANNELS=1`) and leaves out the
 four reflected channels.
 
-@PNRTABLE@
+No unit layout has been completed, so `make pnr` has not passed. The state
+of each unit after this round is given below.
+
+| Unit | Size | Cells (flat) | State |
+|---|---|---|---|
+| tnx_sched | full | 30,371 | first run with ideal port references failed hold repair after clock tree synthesis (-27 ps left); second run with the current constraints met hold after clock tree synthesis, was -3.77 ps in setup after global routing (`i_head_point` into `u_info` product register) and was in detailed routing when the round ended |
+| tnx_dma | full | 32,868 | first run with ideal port references and second run both stopped in routing, the second to free memory for CI |
+| tnx_db | full | 38,002 | first run failed at floorplan because the 166.6 um limit macro did not fit the core at 40 % utilization (now 30 % for this unit); second run stopped in placement to free memory |
+| tnx_ctx | full | 62,101 | not started |
+| tnx_dds | full | 50,322 | not started |
+| tnx_vec | full | 67,139 | not started |
+| tnx_demod | `CHANNELS=1` | 100,678 | not started, too large for 24 GB |
 
 ## Gate-level tests
 
@@ -176,10 +195,14 @@ four reflected channels.
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. Both pass on the netlist of `make synth` (`doc/testbench.rst`,
-section Gate-Level Simulation): the reset test with no unknown control output
-after 297 cycles, and the case with 67 records, byte-identical to the RTL
-run.
+record checker as the RTL. `make gate-case` passed with 67 records,
+byte-identical to the RTL run, on the netlist of the first synthesis run,
+whose RTL predates the ring-credit, ramp-check, deferral and bank-binding
+fixes. `make gate-reset` passed on that netlist and again on the netlist of
+section Synthesis, with no unknown control output after 297 cycles. The case
+was not rerun on the later netlist, because its build needs about 7 GB and
+the layouts held the memory (`doc/testbench.rst`, section Gate-Level
+Simulation).
 
 ## Release status
 
@@ -194,4 +217,47 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-@KNOWN@
+- `make pnr` has not passed for every unit, so the block is not a release
+  (section Layout). No unit layout has been completed. The best figure is
+  the scheduler's, at -3.77 ps worst setup slack after global routing at WC,
+  on a path from `i_head_point` straight into a product register of
+  `tnx_sched_info`. A register stage on that input is the likely fix. It was
+  not added in this round, because it moves the timing of the scheduler.
+- The demodulator is 163,844 cells flat and still 100,678 cells at one
+  channel, because its four lanes are fixed by the shared definitions and not
+  by a parameter. About 60,000 cells need 18 GB in layout, so it does not fit
+  this 24 GB machine, and it has no layout. A lane parameter through
+  `tnx_demod_ctrl`, `tnx_demod_lane` and `tnx_demod_chan`, or separate
+  layouts of those modules, is needed.
+- `tnx_ctx`, `tnx_dds` and `tnx_vec` are above 40,000 cells and have no size
+  parameter, so they are to be laid out whole, which needs close to 20 GB
+  each.
+- The isolation target could not be measured at D = 4,096 (section
+  Measured results) and was measured at D = 65,536.
+- With R = 16 the guard minimum that keeps a ramping neighbour below the
+  isolation target is 470 MHz, so at short ramps two instances can hardly
+  ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
+- The deferral bound is measured as the specification counts a deferral: the
+  points that passed a point over for its conflict. Counted from a point's
+  first pass-over to its start, a point waits up to 10 points
+  (`test-fair_defer_weights`), because contexts with larger deficits are still
+  served first.
+- The scheduler branch that counts a deferral when the count is already three
+  is excluded from coverage as unreachable, by a reading of the RTL and
+  without a proof.
+- A RING_TAIL write that lands on head + 1 in the cycle the record at the
+  head receives its OKAY withholds that ring's credit for one cycle more than
+  the specification allows. Such a write takes back the slot of a record
+  being answered, which firmware that follows the ring rules never does, and
+  no record is lost.
+- `test-cal_bind_rampdown` reaches the window between a claim and its take by
+  a fixed wait. A change of scheduler or register-port timing can move the
+  window, and the case would then pass without reaching it.
+- The specification gives no bound on the delay from a submit to the start of
+  the sweep on an idle context. The record checker assumes it is shorter than
+  any command that waits on the design.
+- Mutants m05 and m08 are waived: each changes only the reset value of a
+  register that is never read before it is loaded, and no proof was made.
+- Coverage, formal and the mutants were measured on the committed RTL. The
+  synthesis figures and the gate-level runs come from the netlists named in
+  their sections, which predate the last change of `tnx_ctx`.
