@@ -177,11 +177,11 @@ demodulator, which is set to one channel (`CHANNELS=1`) and leaves out the
 four reflected channels.
 
 No unit layout has been completed, so `make pnr` has not passed. The state
-of each unit after this round is given below.
+of each unit is given below.
 
 | Unit | Size | Cells (flat) | State |
 |---|---|---|---|
-| tnx_sched | full | 30,371 | first run with ideal port references failed hold repair after clock tree synthesis (-27 ps left); second run with the current constraints met hold after clock tree synthesis, was -3.77 ps in setup after global routing (`i_head_point` into `u_info` product register) and was in detailed routing when the round ended |
+| tnx_sched | full | 30,371 | first run with ideal port references failed hold repair after clock tree synthesis (-27 ps left); second run with the current constraints met hold after clock tree synthesis, was -3.77 ps in setup after global routing (`i_head_point` into `u_info` product register) and was still in detailed routing, with about 4,700 violations left after the first pass, when it was stopped |
 | tnx_dma | full | 32,868 | first run with ideal port references and second run both stopped in routing, the second to free memory for CI |
 | tnx_db | full | 38,002 | first run failed at floorplan because the 166.6 um limit macro did not fit the core at 40 % utilization (now 30 % for this unit); second run stopped in placement to free memory |
 | tnx_ctx | full | 62,101 | not started |
@@ -222,7 +222,7 @@ reports it as a known issue.
   the scheduler's, at -3.77 ps worst setup slack after global routing at WC,
   on a path from `i_head_point` straight into a product register of
   `tnx_sched_info`. A register stage on that input is the likely fix. It was
-  not added in this round, because it moves the timing of the scheduler.
+  not added yet, because it moves the timing of the scheduler.
 - The demodulator is 163,844 cells flat and still 100,678 cells at one
   channel, because its four lanes are fixed by the shared definitions and not
   by a parameter. About 60,000 cells need 18 GB in layout, so it does not fit
