@@ -88,6 +88,12 @@ export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*
 
+# Repair margins
+# Setup and hold are repaired to a small positive slack before routing, because
+# detailed routing and extraction move the slack by a few picoseconds.
+export SETUP_SLACK_MARGIN     = 20
+export HOLD_SLACK_MARGIN      = 10
+
 # Per-corner slack and unrouted nets for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL  = $(SYN_ROOT)/pnr_corners.tcl
 
