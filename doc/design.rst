@@ -394,6 +394,11 @@ the same ``tnx_demod_chan`` fed by the same registers, so the layout holds
 the paths of every channel. What it cannot show is the load of the shared
 LO coefficients, which drive five channels in the instance and one here.
 
+The synthesizer's parameter ``LANES`` (default ``TNX_LANES``, four) sets how
+many lanes are built, counting from lane 0. A lane that is not built drives
+zero on its slice of ``m_dac_data``, and synthesis removes its phase
+accumulator and dither draw as well.
+
 ``tnx_ctx``, ``tnx_dds`` and ``tnx_vec`` stay above 40,000 cells and have no
 size parameter, so they are laid out whole. The demodulator's lanes are set by
 the shared definitions rather than by a parameter, so even at one channel it

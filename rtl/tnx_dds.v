@@ -5,7 +5,10 @@
 
 `include "tnx_defs.vh"
 
-module tnx_dds (
+module tnx_dds #(
+    // Lanes built, fewer than four only in a reduced layout
+    parameter LANES = `TNX_LANES
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire [`TNX_RAMP_W-1:0] i_ramp_log2,
@@ -45,7 +48,7 @@ module tnx_dds (
     // g+1 phase, g+6 cosine and gain, g+7 amplitude, g+8 dithered sum,
     // g+9 DAC word
     // verilog_format: off
-    localparam LANES        = `TNX_LANES;
+    localparam BUS_LANES    = `TNX_LANES;
     localparam SC_PHASE_W   = `TNX_SC_PHASE_W;
     localparam SC_AMP_W     = `TNX_SC_AMP_W;
     localparam DAC_W        = `TNX_DAC_W;
@@ -57,7 +60,7 @@ module tnx_dds (
     // Control
     // ------------------------------------------------------------------------
     wire                            acc_load;
-    wire        [     LANES*24-1:0] acc_init_low;
+    wire        [ BUS_LANES*24-1:0] acc_init_low;
     wire                            gen_first;
     wire        [   `TNX_FCW_W-1:0] play_fcw;
     wire        [ `TNX_FCW_W/2-1:0] play_fcw3_high;
@@ -111,7 +114,7 @@ module tnx_dds (
     // ------------------------------------------------------------------------
     // Phase accumulators
     // ------------------------------------------------------------------------
-    wire [LANES*SC_PHASE_W-1:0] lane_phase;
+    wire [BUS_LANES*SC_PHASE_W-1:0] lane_phase;
 
     tnx_dds_phase u_phase (
         .clk        (clk),
@@ -127,7 +130,7 @@ module tnx_dds (
     // ------------------------------------------------------------------------
     // Dither
     // ------------------------------------------------------------------------
-    wire [LANES*12-1:0] dither;
+    wire [BUS_LANES*12-1:0] dither;
 
     tnx_dds_dither u_dither (
         .clk      (clk),
@@ -181,6 +184,11 @@ module tnx_dds (
                 .i_dither(dither[lane*12+:12]),
                 .o_dac   (m_dac_data[lane*DAC_W+:DAC_W])
             );
+        end
+
+        // Lanes not built drive zero, and their phase and dither go unread
+        for (lane = LANES; lane < BUS_LANES; lane = lane + 1) begin : g_idle
+            assign m_dac_data[lane*DAC_W+:DAC_W] = {DAC_W{1'b0}};
         end
     endgenerate
 

@@ -60,6 +60,9 @@ export SYNTH_HIERARCHICAL     = 0
 # channel 0 alone. Its channels are identical, so the one left holds every
 # channel path, but its LO coefficient nets drive one channel instead of five.
 UNIT_PARAMETERS_demod         = CHANNELS=1
+# The synthesizer builds lanes 0 and 1 and leaves out lanes 2 and 3 with their
+# phase accumulators, dither draws and the three-step phase offset of lane 3.
+UNIT_PARAMETERS_dds           = LANES=2
 UNIT_PARAMETERS               = $(UNIT_PARAMETERS_$(UNIT))
 ifneq ($(strip $(UNIT_PARAMETERS)),)
 export VERILOG_TOP_PARAMS     = $(subst =, ,$(UNIT_PARAMETERS))
