@@ -194,7 +194,8 @@ ends on its beat count rather than on ``s_rd_last``, its done or error pulse
 follows the last beat by one cycle, and a load start while a load runs is
 ignored. The grid inputs of a bank must stay stable while points bound to it
 are in flight, which ``tnx_ctx`` guarantees by refusing loads into a bank in
-use.
+use. The number of point slots is the parameter ``SLOTS`` of ``tnx_vec``
+(3 by default). A reduced layout with ``SLOTS=1`` holds one point at a time.
 
 3.5 Records and Credits
 -----------------------

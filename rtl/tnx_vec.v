@@ -6,7 +6,13 @@
 `include "tnx_defs.vh"
 
 module tnx_vec #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+
+    // Three slots hold points from acceptance until tnx_db takes them. The
+    // longest point, a return-loss correction, stays about 60 cycles, so
+    // three slots keep one point every 32 cycles with margin. Fewer slots
+    // are built only for a reduced layout.
+    parameter SLOTS = 3
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -74,11 +80,7 @@ module tnx_vec #(
     localparam REF_W = DWELL_W + KFS_LOW_W + KFS_HIGH_W;
     localparam BFP_LAT = 4;
 
-    // Three slots hold points from acceptance until tnx_db takes them. The
-    // longest point, a return-loss correction, stays about 60 cycles, so
-    // three slots keep one point every 32 cycles with margin.
-    localparam SLOTS = 3;
-    localparam SLOT_W = 2;
+    localparam SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
     localparam SLOT_SPACE = 1 << SLOT_W;
     localparam ENTRIES = 16;
     localparam ENTRY_W = 4;

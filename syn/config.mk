@@ -63,6 +63,9 @@ UNIT_PARAMETERS_demod         = CHANNELS=1
 # The synthesizer builds lanes 0 and 1 and leaves out lanes 2 and 3 with their
 # phase accumulators, dither draws and the three-step phase offset of lane 3.
 UNIT_PARAMETERS_dds           = LANES=2
+# The vector unit keeps one of its three point slots, so it holds one point
+# at a time and its slot entries and their selection are a third as large.
+UNIT_PARAMETERS_vec           = SLOTS=1
 UNIT_PARAMETERS               = $(UNIT_PARAMETERS_$(UNIT))
 ifneq ($(strip $(UNIT_PARAMETERS)),)
 export VERILOG_TOP_PARAMS     = $(subst =, ,$(UNIT_PARAMETERS))
