@@ -108,6 +108,11 @@ registers their union once. A descriptor enters the queue summary in the
 cycle after its submit and moves to the running summary in the cycle in
 which it leaves the queue, so no RAMP write can miss it.
 
+The ``CONTEXTS`` parameter of ``tnx_ctx`` (default eight) sets the number of
+contexts built, for layout at a reduced size, while the ports keep their
+eight-context widths. The outputs of a context at or above ``CONTEXTS`` are
+held at zero, and its registers decode as absent (SLVERR, read as zero).
+
 3.2 Issue and Start
 -------------------
 

@@ -6,7 +6,9 @@
 `include "tnx_defs.vh"
 
 module tnx_ctx #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    // Contexts built, from 1 to TNX_CTX_N. The others read as absent.
+    parameter CONTEXTS   = `TNX_CTX_N
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -235,7 +237,8 @@ module tnx_ctx #(
     // Register file
     // ------------------------------------------------------------------------
     tnx_ctx_regs #(
-        .AXI_ADDR_W(AXI_ADDR_W)
+        .AXI_ADDR_W(AXI_ADDR_W),
+        .CONTEXTS  (CONTEXTS)
     ) u_regs (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -322,7 +325,9 @@ module tnx_ctx #(
     // ------------------------------------------------------------------------
     // Queues, sweep start and divider
     // ------------------------------------------------------------------------
-    tnx_ctx_engine u_engine (
+    tnx_ctx_engine #(
+        .CONTEXTS(CONTEXTS)
+    ) u_engine (
         .clk              (clk),
         .rst_n            (rst_n),
         .i_submit_valid   (submit_valid),
@@ -355,7 +360,9 @@ module tnx_ctx #(
     // ------------------------------------------------------------------------
     // Running sweeps and head points
     // ------------------------------------------------------------------------
-    tnx_ctx_sweep u_sweep (
+    tnx_ctx_sweep #(
+        .CONTEXTS(CONTEXTS)
+    ) u_sweep (
         .clk              (clk),
         .rst_n            (rst_n),
         .i_load_valid     (load_valid),
@@ -396,7 +403,8 @@ module tnx_ctx #(
     assign list_flush = err_flush | ({{CN - 1{1'b0}}, abort_valid} << abort_ctx);
 
     tnx_ctx_list #(
-        .AXI_ADDR_W(AXI_ADDR_W)
+        .AXI_ADDR_W(AXI_ADDR_W),
+        .CONTEXTS  (CONTEXTS)
     ) u_list (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -421,7 +429,9 @@ module tnx_ctx #(
     // ------------------------------------------------------------------------
     // Status counters
     // ------------------------------------------------------------------------
-    tnx_ctx_counters u_counters (
+    tnx_ctx_counters #(
+        .CONTEXTS(CONTEXTS)
+    ) u_counters (
         .clk             (clk),
         .rst_n           (rst_n),
         .i_rec_done_valid(i_rec_done_valid),

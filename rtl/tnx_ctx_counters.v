@@ -5,7 +5,9 @@
 
 `include "tnx_defs.vh"
 
-module tnx_ctx_counters (
+module tnx_ctx_counters #(
+    parameter CONTEXTS = `TNX_CTX_N
+) (
     input wire clk,
     input wire rst_n,
 
@@ -35,7 +37,7 @@ module tnx_ctx_counters (
     localparam CN = `TNX_CTX_N;
     localparam CW = `TNX_CTX_W;
     localparam MW = `TNX_MARGIN_W;
-    localparam EVN = 2 * CN;
+    localparam EVN = 2 * CONTEXTS;
     localparam EVW = CW + 1;
     localparam PEND_W = 3;
 
@@ -45,10 +47,10 @@ module tnx_ctx_counters (
     localparam [1:0] SEL_OVERFLOW = 2'd2;
     localparam [1:0] SEL_MARGIN = 2'd3;
 
-    reg [      31:0] points_reg       [ 0:CN-1];
-    reg [      31:0] event_reg        [0:EVN-1];
-    reg [    MW-1:0] margin_reg       [ 0:CN-1];
-    reg [PEND_W-1:0] pend_reg         [0:EVN-1];
+    reg [      31:0] points_reg       [0:CONTEXTS-1];
+    reg [      31:0] event_reg        [     0:EVN-1];
+    reg [    MW-1:0] margin_reg       [0:CONTEXTS-1];
+    reg [PEND_W-1:0] pend_reg         [     0:EVN-1];
 
 
     // ------------------------------------------------------------------------
@@ -90,12 +92,12 @@ module tnx_ctx_counters (
     always @(posedge clk) begin : p_points
         integer c;
         if (!rst_n) begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 points_reg[c] <= 32'd0;
                 margin_reg[c] <= `TNX_MARGIN_MAX;
             end
         end else begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 if (clear_hit(c[CW-1:0], SEL_POINTS)) begin
                     points_reg[c] <= 32'd0;
                 end else if (done_valid_reg && done_ctx_reg == c[CW-1:0]) begin
@@ -114,8 +116,9 @@ module tnx_ctx_counters (
     // ------------------------------------------------------------------------
     // Deferrals and overflows through one shared incrementer
     // ------------------------------------------------------------------------
-    // Event e < CN counts deferrals of context e, event CN + e overflows.
-    wire [EVN-1:0] ev_pulse = {i_ovf_inc, i_defer_inc};
+    // Event e < CONTEXTS counts deferrals of context e, event CONTEXTS + e
+    // overflows.
+    wire [EVN-1:0] ev_pulse = {i_ovf_inc[CONTEXTS-1:0], i_defer_inc[CONTEXTS-1:0]};
 
     reg  [EVN-1:0] ev_clear;
     reg  [EVN-1:0] ev_pending;
@@ -123,9 +126,13 @@ module tnx_ctx_counters (
     reg  [EVW-1:0] pick;
 
     always @(*) begin : p_pick
+        integer c;
         integer e;
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
+            ev_clear[c]          = clear_hit(c[CW-1:0], SEL_DEFER);
+            ev_clear[CONTEXTS+c] = clear_hit(c[CW-1:0], SEL_OVERFLOW);
+        end
         for (e = 0; e < EVN; e = e + 1) begin
-            ev_clear[e]   = clear_hit(e[CW-1:0], (e < CN) ? SEL_DEFER : SEL_OVERFLOW);
             ev_pending[e] = pend_reg[e] != {PEND_W{1'b0}};
         end
         pick_found = 1'b0;
@@ -184,11 +191,18 @@ module tnx_ctx_counters (
 
     genvar g;
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_out
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_out
             assign o_points_done[g*32+:32]  = points_reg[g];
             assign o_deferrals[g*32+:32]    = event_reg[g];
-            assign o_overflows[g*32+:32]    = event_reg[CN+g];
+            assign o_overflows[g*32+:32]    = event_reg[CONTEXTS+g];
             assign o_worst_margin[g*MW+:MW] = margin_reg[g];
+        end
+
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_out_absent
+            assign o_points_done[g*32+:32]  = 32'd0;
+            assign o_deferrals[g*32+:32]    = 32'd0;
+            assign o_overflows[g*32+:32]    = 32'd0;
+            assign o_worst_margin[g*MW+:MW] = {MW{1'b0}};
         end
     endgenerate
 

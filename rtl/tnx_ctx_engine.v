@@ -5,7 +5,9 @@
 
 `include "tnx_defs.vh"
 
-module tnx_ctx_engine (
+module tnx_ctx_engine #(
+    parameter CONTEXTS = `TNX_CTX_N
+) (
     input wire clk,
     input wire rst_n,
 
@@ -71,12 +73,12 @@ module tnx_ctx_engine (
     // ------------------------------------------------------------------------
     // Queue pointers and line metadata
     // ------------------------------------------------------------------------
-    reg [1:0] rd_ptr_reg[0:CN-1];
-    reg [2:0] count_reg[0:CN-1];
-    reg slot_lim_reg[0:CN*QD-1];
-    reg [3:0] slot_line_reg[0:CN*QD-1];
+    reg [1:0] rd_ptr_reg[0:CONTEXTS-1];
+    reg [2:0] count_reg[0:CONTEXTS-1];
+    reg slot_lim_reg[0:CONTEXTS*QD-1];
+    reg [3:0] slot_line_reg[0:CONTEXTS*QD-1];
     reg [LN-1:0] line_used_reg;
-    reg [`TNX_RAMP_W-1:0] slot_settle_reg[0:CN*QD-1];
+    reg [`TNX_RAMP_W-1:0] slot_settle_reg[0:CONTEXTS*QD-1];
 
     reg [3:0] state_reg;
     reg [CW-1:0] ctx_reg;
@@ -94,6 +96,8 @@ module tnx_ctx_engine (
     wire [31:0] ram_word1 = ram_rdata[63:32];
     // verilator lint_on UNUSEDSIGNAL
 
+    // The queue RAM keeps every context's slots at any CONTEXTS, because it
+    // maps to the smallest macro that holds them.
     tnx_ram_sp #(
         .DEPTH(CN * QD),
         .WIDTH(256)
@@ -110,12 +114,12 @@ module tnx_ctx_engine (
     always @(posedge clk) begin : p_queue
         integer c;
         if (!rst_n) begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 rd_ptr_reg[c] <= 2'd0;
                 count_reg[c]  <= 3'd0;
             end
         end else begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 if (i_discard_valid && i_discard_ctx == c[CW-1:0]) begin
                     count_reg[c] <= 3'd0;
                 end else begin
@@ -160,7 +164,7 @@ module tnx_ctx_engine (
         integer k;
         line_used_next = {LN{1'b0}};
         settle_below   = {RN{1'b0}};
-        for (c = 0; c < CN; c = c + 1) begin
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             for (s = 0; s < QD; s = s + 1) begin
                 slot_age = s[1:0] - rd_ptr_reg[c];
                 if ({1'b0, slot_age} < count_reg[c]) begin
@@ -185,7 +189,8 @@ module tnx_ctx_engine (
 
     always @(*) begin : p_start_want
         integer c;
-        for (c = 0; c < CN; c = c + 1) begin
+        start_want = {CN{1'b0}};
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             start_want[c] = !i_running[c] && (count_reg[c] != 3'd0)
                 && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
         end
@@ -449,8 +454,12 @@ module tnx_ctx_engine (
 
     genvar g;
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_count
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_count
             assign o_queue_count[g*3+:3] = count_reg[g];
+        end
+
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_count_absent
+            assign o_queue_count[g*3+:3] = 3'd0;
         end
     endgenerate
 

@@ -6,7 +6,8 @@
 `include "tnx_defs.vh"
 
 module tnx_ctx_list #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter CONTEXTS   = `TNX_CTX_N
 ) (
     input wire clk,
     input wire rst_n,
@@ -52,17 +53,17 @@ module tnx_ctx_list #(
     // ------------------------------------------------------------------------
     // Per-context prefetch state
     // ------------------------------------------------------------------------
-    reg  [BEAT_W-1:0] beat_reg                                            [      0:CN-1];
-    reg  [    PW-1:0] left_reg                                            [      0:CN-1];
-    reg  [       1:0] live_reg                                            [      0:CN-1];
-    reg  [       1:0] drop_reg                                            [      0:CN-1];
-    reg               single_reg                                          [      0:CN-1];
+    reg  [BEAT_W-1:0] beat_reg         [      0:CONTEXTS-1];
+    reg  [    PW-1:0] left_reg         [      0:CONTEXTS-1];
+    reg  [       1:0] live_reg         [      0:CONTEXTS-1];
+    reg  [       1:0] drop_reg         [      0:CONTEXTS-1];
+    reg               single_reg       [      0:CONTEXTS-1];
 
-    reg  [    FW-1:0] entry_reg                                           [0:CN*DEPTH-1];
-    reg  [       1:0] code_reg                                            [0:CN*DEPTH-1];
-    reg  [       1:0] wr_ptr_reg                                          [      0:CN-1];
-    reg  [       1:0] rd_ptr_reg                                          [      0:CN-1];
-    reg  [       2:0] count_reg                                           [      0:CN-1];
+    reg  [    FW-1:0] entry_reg        [0:CONTEXTS*DEPTH-1];
+    reg  [       1:0] code_reg         [0:CONTEXTS*DEPTH-1];
+    reg  [       1:0] wr_ptr_reg       [      0:CONTEXTS-1];
+    reg  [       1:0] rd_ptr_reg       [      0:CONTEXTS-1];
+    reg  [       2:0] count_reg        [      0:CONTEXTS-1];
 
 
     // verilator lint_off UNUSEDSIGNAL
@@ -91,7 +92,8 @@ module tnx_ctx_list #(
     // Room for a whole beat, counting beats still on their way
     always @(*) begin : p_req_want
         integer c;
-        for (c = 0; c < CN; c = c + 1) begin
+        req_want = {CN{1'b0}};
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             req_want[c] = left_reg[c] != {PW{1'b0}}
                 && ({1'b0, count_reg[c]} + {1'b0, live_reg[c], 1'b0}) <= 4'd2
                 && ({1'b0, live_reg[c]} + {1'b0, drop_reg[c]}) < 3'd2
@@ -163,15 +165,15 @@ module tnx_ctx_list #(
     // ------------------------------------------------------------------------
     // Context update
     // ------------------------------------------------------------------------
-    wire [CN-1:0] hit_rsp;
-    wire [CN-1:0] hit_req;
-    wire [CN-1:0] push_live;
+    wire [CONTEXTS-1:0] hit_rsp;
+    wire [CONTEXTS-1:0] hit_req;
+    wire [CONTEXTS-1:0] push_live;
     wire [1:0] push_n = rsp_one ? 2'd1 : 2'd2;
     wire [1:0] slot = wr_ptr_reg[rsp_ctx_reg];
 
     genvar g;
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_hit
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_hit
             assign hit_rsp[g]   = rsp_valid_reg && rsp_ctx_reg == g[CW-1:0];
             assign hit_req[g]   = req_fire && req_ctx_reg == g[CW-1:0];
             assign push_live[g] = hit_rsp[g] && !rsp_to_drop;
@@ -181,7 +183,7 @@ module tnx_ctx_list #(
     always @(posedge clk) begin : p_context
         integer c;
         if (!rst_n) begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 left_reg[c]   <= {PW{1'b0}};
                 live_reg[c]   <= 2'd0;
                 drop_reg[c]   <= 2'd0;
@@ -191,7 +193,7 @@ module tnx_ctx_list #(
                 count_reg[c]  <= 3'd0;
             end
         end else begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 if (i_flush[c]) begin
                     // Beats still on their way are dropped when they arrive
                     drop_reg[c]   <= drop_reg[c] - {1'b0, hit_rsp[c] && rsp_to_drop}
@@ -246,10 +248,16 @@ module tnx_ctx_list #(
     // Outputs
     // ------------------------------------------------------------------------
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_out
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_out
             assign o_count[g*3+:3]   = count_reg[g];
             assign o_entry[g*FW+:FW] = entry_reg[g*DEPTH+rd_ptr_reg[g]];
             assign o_code[g*2+:2]    = code_reg[g*DEPTH+rd_ptr_reg[g]];
+        end
+
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_out_absent
+            assign o_count[g*3+:3]   = 3'd0;
+            assign o_entry[g*FW+:FW] = {FW{1'b0}};
+            assign o_code[g*2+:2]    = 2'd0;
         end
     endgenerate
 

@@ -6,7 +6,8 @@
 `include "tnx_defs.vh"
 
 module tnx_ctx_regs #(
-    parameter AXI_ADDR_W = 40
+    parameter AXI_ADDR_W = 40,
+    parameter CONTEXTS   = `TNX_CTX_N
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -113,6 +114,7 @@ module tnx_ctx_regs #(
 
     localparam CN = `TNX_CTX_N;
     localparam CW = `TNX_CTX_W;
+    localparam [CW:0] CTX_LIMIT = CONTEXTS;
     localparam FW = `TNX_FCW_W;
     localparam HW = `TNX_HEAD_W;
     localparam LN = `TNX_LIM_LINES;
@@ -208,7 +210,7 @@ module tnx_ctx_regs #(
                     `TNX_REG_LIM_INUSE:   id = R_LIM_INUSE;
                     default:              id = R_NONE;
                 endcase
-            end else if (word_addr[15:11] == 5'b00010) begin
+            end else if (word_addr[15:11] == 5'b00010 && {1'b0, word_addr[10:8]} < CTX_LIMIT) begin
                 if (offset <= `TNX_CR_DESC7) begin
                     id = C_DESC;
                 end else begin
@@ -290,13 +292,13 @@ module tnx_ctx_regs #(
     reg lim_start_reg;
     reg [AXI_ADDR_W-1:0] lim_load_addr_reg;
 
-    reg [31:0] staging_reg[0:CN*8-1];
-    reg [31:6] ring_lo_reg[0:CN-1];
-    reg [HI_W-1:0] ring_hi_reg[0:CN-1];
-    reg [`TNX_RSIZE_W-1:0] ring_size_reg[0:CN-1];
-    reg [HW-1:0] ring_tail_reg[0:CN-1];
-    reg [CN-1:0] ring_reset_reg;
-    reg [`TNX_ERR_W-1:0] err_code_reg[0:CN-1];
+    reg [31:0] staging_reg[0:CONTEXTS*8-1];
+    reg [31:6] ring_lo_reg[0:CONTEXTS-1];
+    reg [HI_W-1:0] ring_hi_reg[0:CONTEXTS-1];
+    reg [`TNX_RSIZE_W-1:0] ring_size_reg[0:CONTEXTS-1];
+    reg [HW-1:0] ring_tail_reg[0:CONTEXTS-1];
+    reg [CONTEXTS-1:0] ring_reset_reg;
+    reg [`TNX_ERR_W-1:0] err_code_reg[0:CONTEXTS-1];
 
     // ------------------------------------------------------------------------
     // Write command
@@ -313,7 +315,7 @@ module tnx_ctx_regs #(
     reg clear_valid_reg;
     reg [1:0] clear_sel_reg;
 
-    reg [CN-1:0] abort_pend_reg;
+    reg [CONTEXTS-1:0] abort_pend_reg;
     reg abort_valid_reg;
     reg [CW-1:0] abort_ctx_reg;
 
@@ -329,7 +331,7 @@ module tnx_ctx_regs #(
     wire wramp_short = settle_below_all[wramp];
     wire [`TNX_RSIZE_W-1:0] wsize = wdata_reg[`TNX_RSIZE_W-1:0];
     wire [CPW-1:0] cal_points_min = {{CPW - 2{1'b0}}, 2'd2};
-    wire exec = ws_reg == WS_EXEC && abort_pend_reg == {CN{1'b0}};
+    wire exec = ws_reg == WS_EXEC && abort_pend_reg == {CONTEXTS{1'b0}};
     reg wresp_ok;
 
     tnx_ctx_check u_check (
@@ -414,7 +416,7 @@ module tnx_ctx_regs #(
                 end
 
                 WS_ABORT: begin
-                    if (abort_valid_reg && abort_ctx_reg == wctx_reg && abort_pend_reg == {CN{1'b0}}) begin
+                    if (abort_valid_reg && abort_ctx_reg == wctx_reg && abort_pend_reg == {CONTEXTS{1'b0}}) begin
                         ws_reg    <= WS_IDLE;
                         wdone_reg <= 1'b1;
                         wresp_reg <= `TNX_RESP_OKAY;
@@ -591,8 +593,8 @@ module tnx_ctx_regs #(
         integer c;
         integer w;
         if (!rst_n) begin
-            ring_reset_reg <= {CN{1'b0}};
-            for (c = 0; c < CN; c = c + 1) begin
+            ring_reset_reg <= {CONTEXTS{1'b0}};
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 ring_lo_reg[c]   <= 26'd0;
                 ring_hi_reg[c]   <= {HI_W{1'b0}};
                 ring_size_reg[c] <= `TNX_RSIZE_MIN;
@@ -603,7 +605,7 @@ module tnx_ctx_regs #(
                 end
             end
         end else begin
-            ring_reset_reg <= {CN{1'b0}};
+            ring_reset_reg <= {CONTEXTS{1'b0}};
 
             if (wctx_write) begin
                 case (wid_reg)
@@ -651,7 +653,7 @@ module tnx_ctx_regs #(
         integer c;
         pend_found = 1'b0;
         pend_ctx   = {CW{1'b0}};
-        for (c = CN - 1; c >= 0; c = c - 1) begin
+        for (c = CONTEXTS - 1; c >= 0; c = c - 1) begin
             if (abort_pend_reg[c]) begin
                 pend_found = 1'b1;
                 pend_ctx   = c[CW-1:0];
@@ -661,7 +663,7 @@ module tnx_ctx_regs #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            abort_pend_reg  <= {CN{1'b0}};
+            abort_pend_reg  <= {CONTEXTS{1'b0}};
             abort_valid_reg <= 1'b0;
             abort_ctx_reg   <= {CW{1'b0}};
         end else begin
@@ -808,7 +810,7 @@ module tnx_ctx_regs #(
     assign o_guard_min = guard_min_reg;
     assign o_guard_bins = guard_bins_reg;
 
-    assign o_submit_valid = ws_reg == WS_SUBMIT && abort_pend_reg == {CN{1'b0}} && !abort_valid_reg;
+    assign o_submit_valid = ws_reg == WS_SUBMIT && abort_pend_reg == {CONTEXTS{1'b0}} && !abort_valid_reg;
     assign o_submit_ctx = wctx_reg;
     assign o_submit_desc = check_desc_reg;
 
@@ -817,10 +819,19 @@ module tnx_ctx_regs #(
 
     genvar g;
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_ring
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_ring
             assign o_ring_base[g*AXI_ADDR_W+:AXI_ADDR_W] = {ring_hi_reg[g], ring_lo_reg[g], 6'd0};
             assign o_ring_size_log2[g*`TNX_RSIZE_W+:`TNX_RSIZE_W] = ring_size_reg[g];
             assign o_ring_tail[g*HW+:HW] = ring_tail_reg[g];
+            assign o_ring_reset[g] = ring_reset_reg[g];
+        end
+
+        // Contexts not built
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_ring_absent
+            assign o_ring_base[g*AXI_ADDR_W+:AXI_ADDR_W] = {AXI_ADDR_W{1'b0}};
+            assign o_ring_size_log2[g*`TNX_RSIZE_W+:`TNX_RSIZE_W] = {`TNX_RSIZE_W{1'b0}};
+            assign o_ring_tail[g*HW+:HW] = {HW{1'b0}};
+            assign o_ring_reset[g] = 1'b0;
         end
 
         for (g = 0; g < 2; g = g + 1) begin : g_bank
@@ -830,8 +841,6 @@ module tnx_ctx_regs #(
             assign o_cal_points[g*CPW+:CPW]   = bank_points_reg[g];
         end
     endgenerate
-
-    assign o_ring_reset      = ring_reset_reg;
 
     assign o_cal_job_valid   = cal_job_reg;
     assign o_cal_step        = cal_step_reg;

@@ -5,7 +5,9 @@
 
 `include "tnx_defs.vh"
 
-module tnx_ctx_sweep (
+module tnx_ctx_sweep #(
+    parameter CONTEXTS = `TNX_CTX_N
+) (
     input wire clk,
     input wire rst_n,
 
@@ -73,37 +75,37 @@ module tnx_ctx_sweep (
     // ------------------------------------------------------------------------
     // Per-context state
     // ------------------------------------------------------------------------
-    reg                      running_reg                     [0:CN-1];
-    reg                      head_valid_reg                  [0:CN-1];
-    reg                      gen_pending_reg                 [0:CN-1];
-    reg                      gen_busy_reg                    [0:CN-1];
-    reg                      first_reg                       [0:CN-1];
+    reg                      running_reg                     [0:CONTEXTS-1];
+    reg                      head_valid_reg                  [0:CONTEXTS-1];
+    reg                      gen_pending_reg                 [0:CONTEXTS-1];
+    reg                      gen_busy_reg                    [0:CONTEXTS-1];
+    reg                      first_reg                       [0:CONTEXTS-1];
 
-    reg  [              1:0] kind_reg                        [0:CN-1];
-    reg  [              2:0] std_reg                         [0:CN-1];
-    reg  [              3:0] mask_reg                        [0:CN-1];
-    reg                      list_reg                        [0:CN-1];
-    reg                      irq_reg                         [0:CN-1];
-    reg                      lim_en_reg                      [0:CN-1];
-    reg  [              3:0] line_reg                        [0:CN-1];
-    reg  [`TNX_WEIGHT_W-1:0] weight_reg                      [0:CN-1];
-    reg  [`TNX_PHASE0_W-1:0] phase_reg                       [0:CN-1];
-    reg  [ `TNX_DWELL_W-1:0] dwell_reg                       [0:CN-1];
-    reg  [`TNX_SETTLE_W-1:0] settle_reg                      [0:CN-1];
+    reg  [              1:0] kind_reg                        [0:CONTEXTS-1];
+    reg  [              2:0] std_reg                         [0:CONTEXTS-1];
+    reg  [              3:0] mask_reg                        [0:CONTEXTS-1];
+    reg                      list_reg                        [0:CONTEXTS-1];
+    reg                      irq_reg                         [0:CONTEXTS-1];
+    reg                      lim_en_reg                      [0:CONTEXTS-1];
+    reg  [              3:0] line_reg                        [0:CONTEXTS-1];
+    reg  [`TNX_WEIGHT_W-1:0] weight_reg                      [0:CONTEXTS-1];
+    reg  [`TNX_PHASE0_W-1:0] phase_reg                       [0:CONTEXTS-1];
+    reg  [ `TNX_DWELL_W-1:0] dwell_reg                       [0:CONTEXTS-1];
+    reg  [`TNX_SETTLE_W-1:0] settle_reg                      [0:CONTEXTS-1];
 
-    reg  [   `TNX_INC_W-1:0] inc_reg                         [0:CN-1];
-    reg  [           FW-1:0] quot_reg                        [0:CN-1];
-    reg  [           PW-1:0] step_rem_reg                    [0:CN-1];
-    reg  [           PW-1:0] last_index_reg                  [0:CN-1];
-    reg                      down_reg                        [0:CN-1];
+    reg  [   `TNX_INC_W-1:0] inc_reg                         [0:CONTEXTS-1];
+    reg  [           FW-1:0] quot_reg                        [0:CONTEXTS-1];
+    reg  [           PW-1:0] step_rem_reg                    [0:CONTEXTS-1];
+    reg  [           PW-1:0] last_index_reg                  [0:CONTEXTS-1];
+    reg                      down_reg                        [0:CONTEXTS-1];
 
-    reg  [           FW-1:0] fcw_reg                         [0:CN-1];
-    reg  [           PW-1:0] index_reg                       [0:CN-1];
-    reg  [           PW-1:0] acc_reg                         [0:CN-1];
-    reg                      last_reg                        [0:CN-1];
+    reg  [           FW-1:0] fcw_reg                         [0:CONTEXTS-1];
+    reg  [           PW-1:0] index_reg                       [0:CONTEXTS-1];
+    reg  [           PW-1:0] acc_reg                         [0:CONTEXTS-1];
+    reg                      last_reg                        [0:CONTEXTS-1];
 
-    reg                      bank_reg                        [0:CN-1];
-    reg                      bank_valid_reg                  [0:CN-1];
+    reg                      bank_reg                        [0:CONTEXTS-1];
+    reg                      bank_valid_reg                  [0:CONTEXTS-1];
 
 
     // verilator lint_off UNUSEDSIGNAL
@@ -121,7 +123,8 @@ module tnx_ctx_sweep (
 
     always @(*) begin : p_gen_want
         integer c;
-        for (c = 0; c < CN; c = c + 1) begin
+        gen_want = {CN{1'b0}};
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             gen_want[c] = gen_pending_reg[c] && !gen_busy_reg[c]
                 && (!list_reg[c] || i_list_count[c*3+:3] != 3'd0)
                 && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
@@ -298,11 +301,11 @@ module tnx_ctx_sweep (
     // ------------------------------------------------------------------------
     // Context state update
     // ------------------------------------------------------------------------
-    wire [CN-1:0] take_hit;
+    wire [CONTEXTS-1:0] take_hit;
 
     genvar g;
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_head
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_head
             assign take_hit[g] = i_take[g] && head_valid_reg[g];
         end
     endgenerate
@@ -310,7 +313,7 @@ module tnx_ctx_sweep (
     always @(posedge clk) begin : p_context
         integer c;
         if (!rst_n) begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 running_reg[c]     <= 1'b0;
                 head_valid_reg[c]  <= 1'b0;
                 gen_pending_reg[c] <= 1'b0;
@@ -321,7 +324,7 @@ module tnx_ctx_sweep (
                 weight_reg[c]      <= {`TNX_WEIGHT_W{1'b0}};
             end
         end else begin
-            for (c = 0; c < CN; c = c + 1) begin
+            for (c = 0; c < CONTEXTS; c = c + 1) begin
                 if (i_discard_valid && i_discard_ctx == c[CW-1:0]) begin
                     running_reg[c]     <= 1'b0;
                     head_valid_reg[c]  <= 1'b0;
@@ -409,7 +412,7 @@ module tnx_ctx_sweep (
         integer c;
         bank_used_next = 2'b00;
         line_used_next = {LN{1'b0}};
-        for (c = 0; c < CN; c = c + 1) begin
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             if (running_reg[c]) bank_used_next[bank_reg[c]] = 1'b1;
             if (running_reg[c] && lim_en_reg[c]) line_used_next[line_reg[c]] = 1'b1;
         end
@@ -434,7 +437,7 @@ module tnx_ctx_sweep (
         integer c;
         integer k;
         settle_below = {RN{1'b0}};
-        for (c = 0; c < CN; c = c + 1) begin
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
             for (k = 0; k < RN; k = k + 1) begin
                 if (running_reg[c] && settle_reg[c] < (SETTLE_ONE << k)) settle_below[k] = 1'b1;
             end
@@ -462,7 +465,7 @@ module tnx_ctx_sweep (
     // Outputs
     // ------------------------------------------------------------------------
     generate
-        for (g = 0; g < CN; g = g + 1) begin : g_out
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_out
             wire [`TNX_PT_W-1:0] point;
 
             assign point[`TNX_PT_CTX] = g[CW-1:0];
@@ -493,6 +496,15 @@ module tnx_ctx_sweep (
             assign o_running[g] = running_reg[g];
             assign o_list_pop[g] = s0_valid_reg && s0_ctx_reg == g[CW-1:0] && list_reg[g];
             assign o_err_flush[g] = write_valid && write_error && s4_ctx_reg == g[CW-1:0];
+        end
+
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_out_absent
+            assign o_head_valid[g] = 1'b0;
+            assign o_head_point[g*`TNX_PT_W+:`TNX_PT_W] = {`TNX_PT_W{1'b0}};
+            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = {`TNX_WEIGHT_W{1'b0}};
+            assign o_running[g] = 1'b0;
+            assign o_list_pop[g] = 1'b0;
+            assign o_err_flush[g] = 1'b0;
         end
     endgenerate
 

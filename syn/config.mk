@@ -66,6 +66,10 @@ UNIT_PARAMETERS_dds           = LANES=2
 # The vector unit keeps one of its three point slots, so it holds one point
 # at a time and its slot entries and their selection are a third as large.
 UNIT_PARAMETERS_vec           = SLOTS=1
+# The context unit keeps contexts 0 and 1 and leaves out the state of
+# contexts 2 to 7, which repeats theirs, so its context muxes and round
+# robins select among two contexts instead of eight.
+UNIT_PARAMETERS_ctx           = CONTEXTS=2
 UNIT_PARAMETERS               = $(UNIT_PARAMETERS_$(UNIT))
 ifneq ($(strip $(UNIT_PARAMETERS)),)
 export VERILOG_TOP_PARAMS     = $(subst =, ,$(UNIT_PARAMETERS))
