@@ -384,7 +384,7 @@ demodulator comes from ``make pnr-synth-demod UNIT_PARAMETERS_demod=``.
 Unit     Cells     SRAM macros            Layout size
 ======== ========= ====================== ==================================
 ctx      62,101    one fakeram7_64x256    full
-sched    30,371    none                   full
+sched    30,746    none                   full
 dds      50,322    none                   full
 demod    163,844   none                   ``CHANNELS=1``, 100,678 cells
 vec      67,139    seven fakeram7_2048x39 full
@@ -440,7 +440,10 @@ sideband ports. With the delays taken from a register's clock, the second
 run had no hold violation after clock tree synthesis. After global routing
 one setup path fails at WC by 3.77 ps: ``i_head_point`` into a product
 register of ``tnx_sched_info``, a multiply fed straight from the port with
-30 % of the period as input delay.
+30 % of the period as input delay. The increment and the guard settings have
+since been registered ahead of that multiply, so a head is ready after four
+valid cycles instead of three. The layout has not been rerun with this
+change.
 
 The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so

@@ -30,25 +30,55 @@ module tnx_sched_info (
     genvar c;
 
     // ------------------------------------------------------------------------
-    // Head presence history
+    // Settings stage
     // ------------------------------------------------------------------------
-    // The head is low for at least one cycle between two points, so three
-    // valid cycles in a row mean the registered word and guard belong to the
-    // head that is presented now.
-    reg [CN-1:0] valid_d1_reg;
-    reg [CN-1:0] valid_d2_reg;
+    // The guard settings are registered beside the increments, so that no
+    // port feeds the multiply or the guard compare. A settings change is
+    // flagged for one cycle and restarts the head history below.
+    reg [GW-1:0] guard_min_s1_reg;
+    reg [   7:0] guard_bins_s1_reg;
+    reg [GW-1:0] guard_min_s2_reg;
+    reg          settings_changed_reg;
+
+    always @(posedge clk) begin
+        guard_min_s1_reg  <= i_guard_min;
+        guard_bins_s1_reg <= i_guard_bins;
+        guard_min_s2_reg  <= guard_min_s1_reg;
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            valid_d1_reg <= {CN{1'b0}};
-            valid_d2_reg <= {CN{1'b0}};
+            settings_changed_reg <= 1'b1;
         end else begin
-            valid_d1_reg <= i_head_valid;
-            valid_d2_reg <= valid_d1_reg;
+            settings_changed_reg <= (i_guard_min != guard_min_s1_reg) || (i_guard_bins != guard_bins_s1_reg);
         end
     end
 
-    assign o_ready = i_head_valid & valid_d1_reg & valid_d2_reg;
+    // ------------------------------------------------------------------------
+    // Head presence history
+    // ------------------------------------------------------------------------
+    // The head is low for at least one cycle between two points, so four
+    // unchanged cycles in a row mean the registered word and guard belong to
+    // the head that is presented now and to the registered settings.
+    wire [CN-1:0] head_live = i_head_valid & {CN{!settings_changed_reg}};
+
+    reg  [CN-1:0] live_d1_reg;
+    reg  [CN-1:0] live_d2_reg;
+    reg  [CN-1:0] live_d3_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            live_d1_reg <= {CN{1'b0}};
+            live_d2_reg <= {CN{1'b0}};
+            live_d3_reg <= {CN{1'b0}};
+        end else begin
+            live_d1_reg <= head_live;
+            live_d2_reg <= live_d1_reg;
+            live_d3_reg <= live_d2_reg;
+        end
+    end
+
+    assign o_ready = head_live & live_d1_reg & live_d2_reg & live_d3_reg;
 
     // ------------------------------------------------------------------------
     // Word and guard pipeline
@@ -62,22 +92,26 @@ module tnx_sched_info (
             /* verilator lint_on UNUSEDSIGNAL */
             wire [INC_W-1:0] increment = point[`TNX_PT_INC];
 
+            reg [INC_W-1:0] increment_s1_reg;
             reg [TW-1:0] word_s1_reg;
-            reg [PROD_W-1:0] product_reg;
+            reg [PROD_W-1:0] product_s2_reg;
             reg [TW-1:0] word_s2_reg;
-            reg [GW-1:0] guard_s2_reg;
+            reg [GW-1:0] guard_s3_reg;
+            reg [TW-1:0] word_s3_reg;
 
-            wire [GW-1:0] bins_guard = product_reg[PROD_W-1:GW] != 0 ? {GW{1'b1}} : product_reg[GW-1:0];
+            wire [GW-1:0] bins_guard = product_s2_reg[PROD_W-1:GW] != 0 ? {GW{1'b1}} : product_s2_reg[GW-1:0];
 
             always @(posedge clk) begin
-                word_s1_reg  <= fcw[FCW_W-1-:TW];
-                product_reg  <= increment * i_guard_bins;
-                word_s2_reg  <= word_s1_reg;
-                guard_s2_reg <= (bins_guard > i_guard_min) ? bins_guard : i_guard_min;
+                increment_s1_reg <= increment;
+                word_s1_reg      <= fcw[FCW_W-1-:TW];
+                product_s2_reg   <= increment_s1_reg * guard_bins_s1_reg;
+                word_s2_reg      <= word_s1_reg;
+                guard_s3_reg     <= (bins_guard > guard_min_s2_reg) ? bins_guard : guard_min_s2_reg;
+                word_s3_reg      <= word_s2_reg;
             end
 
-            assign o_word[c*TW+:TW]  = word_s2_reg;
-            assign o_guard[c*GW+:GW] = guard_s2_reg;
+            assign o_word[c*TW+:TW]  = word_s3_reg;
+            assign o_guard[c*GW+:GW] = guard_s3_reg;
         end
     endgenerate
 
