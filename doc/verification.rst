@@ -1273,21 +1273,13 @@ test-fair_weights_c        PASS   1,073 points backlogged, 818 windows, worst
 test-fair_defer_equal      PASS   instance 0 of 576 points, 117 passed over,
                                   worst deferral 3 points, longest wait 5
                                   points, 153 passed on a tie
-test-fair_defer_weights    FAIL   instance 0 of 579 points, 149 passed over,
+test-fair_defer_weights    PASS   instance 0 of 579 points, 148 passed over,
                                   worst deferral 3 points, longest wait 10
-                                  points, a candidate passed over without
-                                  the deferred flag
+                                  points, 6 passed on a tie
 test-fair_defer_high       PASS   instance 3 of 578 points, 139 passed over,
                                   worst deferral 3 points, longest wait 9
                                   points, 32 passed on a tie
 ========================== ====== ===========================================
-
-In test-fair_defer_weights, selection 570 of instance 0 went to context 4
-(weight 2) while the replayed deficits rank context 7 (weight 4) first, and
-point 45 of context 7 carries no deferred flag. Contexts 5, 1, 2, 3, 6 and 0
-had written their last points by then and no other instance was playing, so
-no conflict explains the choice. Every earlier candidate that was passed over
-carries the deferred flag. The case stays in the suite with its check.
 
 ``python3 dv/model/fair_faults.py build/tb <scratch>`` copies the output
 folders of fair_weights_a, fair_defer_equal and fair_defer_high, plants one
