@@ -392,13 +392,20 @@ db       38,002    one fakeram7_2048x39   full
 dma      32,868    none                   full
 ======== ========= ====================== ==================================
 
-At its reduced size the demodulator keeps its incident channel (channel 0)
-alone.
-The four reflected channels are left out, together with their share of the
-result FIFO and the selection of the reflected streams. Every channel is
-the same ``tnx_demod_chan`` fed by the same registers, so the layout holds
-the paths of every channel. What it cannot show is the load of the shared
-LO coefficients, which drive five channels in the instance and one here.
+The demodulator is reduced by three top-level parameters, whose defaults
+build the instance: ``CHANNELS`` (channels), ``BUILT_LANES`` (LO lanes) and
+``QUEUE_ENTRIES`` (start queue entries, a power of two). At its layout size
+(``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2``) it keeps the incident channel
+(channel 0), lane 0, two queue entries, the four-entry result FIFO at the
+width of one channel and the sequencer of the capture controller, 33,210
+cells in ``make pnr-synth-demod``. A lane that is not built gives zero
+coefficients, so synthesis also removes its products and adder tree inputs
+in the channel and its start values in the controller, and the reduced unit
+does not measure correctly. Every channel and lane is the same module fed by
+the same registers, so the layout holds the paths of every channel and lane
+except the adders of the channel adder tree. It cannot show the load of the
+shared LO coefficients either, which drive five channels in the instance and
+one here.
 
 The synthesizer's parameter ``LANES`` (default ``TNX_LANES``, four) sets how
 many lanes are built, counting from lane 0. A lane that is not built drives

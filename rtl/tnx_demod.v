@@ -6,8 +6,11 @@
 `include "tnx_defs.vh"
 
 module tnx_demod #(
-    // Layout at reduced size only; the instance uses every channel
-    parameter CHANNELS = `TNX_CHAN_N
+    // Reduced sizes for layout only. The instance builds every channel,
+    // lane and queue entry.
+    parameter CHANNELS      = `TNX_CHAN_N,
+    parameter BUILT_LANES   = `TNX_LANES,
+    parameter QUEUE_ENTRIES = `TNX_SLOT_N
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -111,7 +114,8 @@ module tnx_demod #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     tnx_demod_queue #(
-        .TIME_W(TIME_W)
+        .TIME_W(TIME_W),
+        .DEPTH (QUEUE_ENTRIES)
     ) u_queue (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -216,7 +220,7 @@ module tnx_demod #(
 
     genvar l;
     generate
-        for (l = 0; l < LANES; l = l + 1) begin : gen_lane
+        for (l = 0; l < BUILT_LANES; l = l + 1) begin : gen_lane
             tnx_demod_lane u_lane (
                 .clk                (clk),
                 .i_lo_load          (lo_load),
@@ -233,6 +237,14 @@ module tnx_demod #(
                 .o_cos_coef         (cos_coef[l*COEF_W+:COEF_W]),
                 .o_sin_coef         (sin_coef[l*COEF_W+:COEF_W])
             );
+        end
+
+        // A lane that is not built gives zero coefficients, so its samples
+        // add nothing. Synthesis then removes the channel products and the
+        // controller start values of that lane.
+        for (l = BUILT_LANES; l < LANES; l = l + 1) begin : gen_lane_absent
+            assign cos_coef[l*COEF_W+:COEF_W] = {COEF_W{1'b0}};
+            assign sin_coef[l*COEF_W+:COEF_W] = {COEF_W{1'b0}};
         end
     endgenerate
 

@@ -7,7 +7,10 @@
 
 module tnx_demod_queue #(
     parameter TIME_W  = 12,
-    parameter POINT_W = `TNX_PT_W
+    parameter POINT_W = `TNX_PT_W,
+    // Fewer entries than slots is for layout at reduced size only. The depth
+    // must be a power of two, because the pointers wrap by overflow.
+    parameter DEPTH   = `TNX_SLOT_N
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,9 +41,10 @@ module tnx_demod_queue #(
 
     // verilog_format: off
     localparam PTW     = POINT_W;
-    localparam DEPTH   = `TNX_SLOT_N;
-    localparam PTR_W   = `TNX_SLOT_W;
-    localparam COUNT_W = PTR_W + 1;
+    localparam SLOT_N  = `TNX_SLOT_N;
+    localparam SLOT_W  = `TNX_SLOT_W;
+    localparam PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam COUNT_W = SLOT_W + 1;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -67,20 +71,20 @@ module tnx_demod_queue #(
     // ------------------------------------------------------------------------
     // Slots are unique among points holding a pipeline credit, so a cut is
     // recorded against its slot and read when the point is armed or retired.
-    reg  [  DEPTH-1:0] aborted_slot_reg;
+    reg  [ SLOT_N-1:0] aborted_slot_reg;
 
     // Slots between start and retirement, read by the bound checker only
     /* verilator lint_off UNUSEDSIGNAL */
-    reg  [  DEPTH-1:0] live_slot_reg;
+    reg  [ SLOT_N-1:0] live_slot_reg;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    wire [  PTR_W-1:0] push_slot = i_push_point[`TNX_PT_SLOT];
-    wire [  PTR_W-1:0] arm_slot = point_reg[arm_ptr_reg][`TNX_PT_SLOT];
-    wire [  PTR_W-1:0] retire_slot = point_reg[retire_ptr_reg][`TNX_PT_SLOT];
+    wire [ SLOT_W-1:0] push_slot = i_push_point[`TNX_PT_SLOT];
+    wire [ SLOT_W-1:0] arm_slot = point_reg[arm_ptr_reg][`TNX_PT_SLOT];
+    wire [ SLOT_W-1:0] retire_slot = point_reg[retire_ptr_reg][`TNX_PT_SLOT];
 
-    wire [  DEPTH-1:0] push_mask = {{(DEPTH - 1) {1'b0}}, i_push_valid} << push_slot;
-    wire [  DEPTH-1:0] cut_mask = {{(DEPTH - 1) {1'b0}}, i_cut_valid} << i_cut_slot;
-    wire [  DEPTH-1:0] retire_mask = {{(DEPTH - 1) {1'b0}}, i_retire_take} << retire_slot;
+    wire [ SLOT_N-1:0] push_mask = {{(SLOT_N - 1) {1'b0}}, i_push_valid} << push_slot;
+    wire [ SLOT_N-1:0] cut_mask = {{(SLOT_N - 1) {1'b0}}, i_cut_valid} << i_cut_slot;
+    wire [ SLOT_N-1:0] retire_mask = {{(SLOT_N - 1) {1'b0}}, i_retire_take} << retire_slot;
 
     // ------------------------------------------------------------------------
     // Pointers and counts
@@ -96,8 +100,8 @@ module tnx_demod_queue #(
             retire_ptr_reg   <= {PTR_W{1'b0}};
             pending_reg      <= {COUNT_W{1'b0}};
             count_reg        <= {COUNT_W{1'b0}};
-            aborted_slot_reg <= {DEPTH{1'b0}};
-            live_slot_reg    <= {DEPTH{1'b0}};
+            aborted_slot_reg <= {SLOT_N{1'b0}};
+            live_slot_reg    <= {SLOT_N{1'b0}};
         end else begin
             if (i_push_valid) begin
                 write_ptr_reg <= write_ptr_reg + 1'b1;

@@ -57,9 +57,10 @@ export SYNTH_HIERARCHICAL     = 0
 # Reduced sizes
 # A unit above about 40,000 cells is laid out with the top-level parameters
 # in UNIT_PARAMETERS_<unit>, each given as NAME=value. The demodulator keeps
-# channel 0 alone. Its channels are identical, so the one left holds every
-# channel path, but its LO coefficient nets drive one channel instead of five.
-UNIT_PARAMETERS_demod         = CHANNELS=1
+# channel 0, lane 0 and two start queue entries, and so leaves out four
+# channels, three lanes with their channel products, the lane-sum adders and
+# start values, and six queue entries.
+UNIT_PARAMETERS_demod         = CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2
 # The synthesizer builds lanes 0 and 1 and leaves out lanes 2 and 3 with their
 # phase accumulators, dither draws and the three-step phase offset of lane 3.
 UNIT_PARAMETERS_dds           = LANES=2
