@@ -375,50 +375,52 @@ unit makes the script exit non-zero.
 6.2 Unit Sizes
 --------------
 
-The following table gives the cells of every unit after flat synthesis at
-full size and the size at which each is laid out. ``make pnr-synth-<unit>``
-synthesizes a unit at its layout size, so the full-size figure of the
-demodulator comes from ``make pnr-synth-demod UNIT_PARAMETERS_demod=``.
+A unit above about 40,000 cells is laid out at a reduced size, set by
+parameters of its top module whose defaults build the instance. The
+following table gives the cells of every unit after flat synthesis at full
+size and at its layout size, both from ``make pnr-synth-<unit>``. A full-size
+figure is obtained with an empty parameter list, for example
+``make pnr-synth-ctx UNIT_PARAMETERS_ctx=``.
 
-======== ========= ====================== ==================================
-Unit     Cells     SRAM macros            Layout size
-======== ========= ====================== ==================================
-ctx      62,101    one fakeram7_64x256    full
-sched    30,746    none                   full
-dds      50,322    none                   full
-demod    163,844   none                   ``CHANNELS=1``, 100,678 cells
-vec      67,139    seven fakeram7_2048x39 full
-db       38,002    one fakeram7_2048x39   full
-dma      32,868    none                   full
-======== ========= ====================== ==================================
+===== ========= ============================================ ====== ======================
+Unit  Full size Layout size                                  Cells  SRAM macros
+===== ========= ============================================ ====== ======================
+ctx   62,101    ``CONTEXTS=2``                               24,608 one fakeram7_64x256
+sched 30,746    full                                         30,746 none
+dds   50,322    ``LANES=2``                                  26,193 none
+demod 163,844   ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,210 none
+vec   67,139    ``SLOTS=1``                                  53,115 seven fakeram7_2048x39
+db    38,002    full                                         38,002 one fakeram7_2048x39
+dma   32,868    full                                         32,868 none
+===== ========= ============================================ ====== ======================
 
-The demodulator is reduced by three top-level parameters, whose defaults
-build the instance: ``CHANNELS`` (channels), ``BUILT_LANES`` (LO lanes) and
-``QUEUE_ENTRIES`` (start queue entries, a power of two). At its layout size
-(``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2``) it keeps the incident channel
-(channel 0), lane 0, two queue entries, the four-entry result FIFO at the
-width of one channel and the sequencer of the capture controller, 33,210
-cells in ``make pnr-synth-demod``. A lane that is not built gives zero
-coefficients, so synthesis also removes its products and adder tree inputs
-in the channel and its start values in the controller, and the reduced unit
-does not measure correctly. Every channel and lane is the same module fed by
-the same registers, so the layout holds the paths of every channel and lane
-except the adders of the channel adder tree. It cannot show the load of the
-shared LO coefficients either, which drive five channels in the instance and
-one here.
+The full-size figures of ``tnx_ctx``, ``tnx_demod``, ``tnx_db`` and
+``tnx_dma`` were taken before the size parameters were added.
 
-The synthesizer's parameter ``LANES`` (default ``TNX_LANES``, four) sets how
-many lanes are built, counting from lane 0. A lane that is not built drives
-zero on its slice of ``m_dac_data``, and synthesis removes its phase
-accumulator and dither draw as well.
+What each reduced size leaves out is given below.
 
-``tnx_ctx``, ``tnx_dds`` and ``tnx_vec`` stay above 40,000 cells and have no
-size parameter, so they are laid out whole. The demodulator's lanes are set by
-the shared definitions rather than by a parameter, so even at one channel it
-has 100,678 cells. About 60,000 cells need 18 GB in layout, so that size does
-not fit a 24 GB machine, and the demodulator has no layout yet. It needs
-either a lane parameter through ``tnx_demod_ctrl``, ``tnx_demod_lane`` and
-``tnx_demod_chan`` or separate layouts of those modules.
+- ``tnx_ctx`` builds contexts 0 and 1 (``CONTEXTS``, default eight). The
+  state of contexts 2 to 7 repeats theirs. The layout does not show the full
+  width of the context read mux and of the round robins, which select among
+  two contexts here and eight in the instance. The descriptor queue macro
+  keeps the slots of all eight contexts.
+- ``tnx_dds`` builds lanes 0 and 1 (``LANES``, default four). Lanes 2 and 3
+  and their phase offsets are left out, and the control outputs drive two
+  lanes instead of four.
+- ``tnx_demod`` keeps the incident channel, lane 0 and two start queue
+  entries (``CHANNELS``, ``BUILT_LANES`` and ``QUEUE_ENTRIES``, a power of
+  two). A lane that is not built gives zero coefficients, so synthesis also
+  removes its products and the channel's lane-sum adders, and the reduced
+  unit does not measure correctly. The layout shows every channel and lane
+  path except those adders, and the shared LO coefficients drive one
+  channel instead of five.
+- ``tnx_vec`` keeps one of its three point slots (``SLOTS``). It is still
+  above 40,000 cells, because the complex multiply-accumulate, the grid
+  position and the interpolation are built once and cannot be reduced
+  without changing the arithmetic. The slot operand selection chooses among
+  16 entries instead of 48, so its timing looks better than at full size.
+
+A reduced unit is built for layout only and is not simulated.
 
 6.3 Layout Results
 ------------------
