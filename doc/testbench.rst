@@ -169,9 +169,10 @@ Command                                         Action
 ``end``                                         optional end of the commands
 =============================================== ==============================================
 
-Values in parentheses are the defaults. ``waitrec`` counts the OKAY records
-seen since the ring was last written or reset. ``poll``, ``waitrec`` and
-``waitirq`` fail when TIMEOUT cycles pass. The whole file is parsed before
+Values in parentheses are the defaults. A new ``axierr`` window replaces the
+earlier one of its kind. ``waitrec`` counts the OKAY records seen since the
+ring was last written or reset. ``poll``, ``waitrec`` and ``waitirq`` fail
+when TIMEOUT cycles pass. The whole file is parsed before
 the first cycle, and an unknown command, a wrong number of arguments or an
 unparsable value fails the case at once. A case ends 1,000 cycles after its
 last command.
@@ -226,7 +227,88 @@ once, so the case result then quotes the first assertion message instead.
 The watchdog fails the case when the cycle count reaches the ``timeout``
 value.
 
-7 Gate-Level Simulation
+7 Random Soak
+=============
+
+``make soak SOAK_SEEDS="1 2 3"`` writes one random case per seed with
+``dv/tests/soak.py`` into ``build/soak/cases`` and runs each as
+``make test-<case>`` runs a committed case, on the same builds and with the
+same verdict, two at a time (``JOBS``). It prints one line per seed with its
+verdict, instance count, cycles and first failure, then the totals, and it
+fails when any seed fails. A seed without a result (a generator or build
+failure, a crash or a wall-clock time-out) counts as failed. The target is
+not part of ``make test``.
+
+A seed picks one instance (65 %) or four, and every choice below is drawn
+from it. The plant is that of the random mix cases, with noise of 0.5 LSB,
+and four instances have only their own pair's paths. The DAC trace is on for
+every four-instance case and for 40 % of the others. The case is cut into
+rounds until the points of the busiest instance add up to about 1,400,000
+cycles (one instance) or 280,000 cycles (four), at most twelve rounds. The
+random content of a case is listed in the following table.
+
+==================== =========================================================
+Item                 Choice
+==================== =========================================================
+settings             R from 16 to 1024, LAT from 8 to 1023 with the plant
+                     delay equal to it, any GUARD_BINS, GUARD_MIN of 0, of
+                     the specification's table for R or up to 30 MHz (four
+                     instances) or any value (one), any IRQ_ENABLE
+loads                limit lines 2 and 9, a calibration table of 2 to 200
+                     grid points with an optional swap, between rounds a new
+                     setting, table or line
+descriptors          0 to 4 per context and round, RL or NEXT with a legal
+                     mask, any standard, dwell from 256 to 65,536 including
+                     values that are not multiples of four, settle from
+                     max(64, R), any weight and phase, a limit line in 35 %
+sweeps               linear of 1 to 59 points up or down, including 0 and
+                     800 MHz, or a list of 1 to 16 entries, some with an
+                     entry above 800 MHz or a read error (one read error
+                     window per round)
+rejected submits     one of the checks of codes 2 to 10, with SLVERR
+events in a round    aborts, enable cleared for up to 3,000 cycles, a bank
+                     swap while sweeps run, counter and STATUS reads
+rings                2^10 to 2^12 records, some rewritten between rounds. One
+                     context per instance has 16 or 32 records and is
+                     drained by RING_TAIL writes after ``waitrec``
+record write error   in 25 % of the rounds, every record of one context's
+                     ring answered with SLVERR. The context must halt and
+                     refuse a submit with code 14, and its ring is written
+                     again after the round
+memory port          any ``axilat`` range within 1 to 80 cycles, and 0 to
+                     90 % backpressure on each channel
+==================== =========================================================
+
+Every round ends with a poll of every context until idle and of STATUS[0]
+until no point is in flight, so a hang fails the poll. A wait of 2,000
+cycles follows before any ring or setting is written, because STATUS[0]
+falls before the write response of the last record and a ring write is
+refused until that response (``soak_ring_write_status``). Waits on the
+design take the case's watchdog limit, which is four times the estimated
+busy cycles plus 400,000.
+
+A failing seed is reduced by hand to a short case and kept as
+``dv/tests/cases/soak_<what>.cmd``.
+
+The run of ``make soak JOBS=2 SOAK_SEEDS="1 2 ... 24"`` is summarized in the
+following table. It took 55 minutes on a shared machine with a load of about
+25 on eight cores.
+
+============ =========== ================ ====== ====== =====================
+Seeds        Instances   Cycles per seed  Passed Failed Failure
+============ =========== ================ ====== ====== =====================
+1 to 24      one (15),   461,048 to       23     1      seed 3, a record
+             four (9)    1,616,544                      checker fault
+============ =========== ================ ====== ====== =====================
+
+Seed 3 failed because the record checker placed a weak constant tone
+(F = 0, about 130 LSB) two cycles early in the DAC trace, which the
+checker's best-fit search now avoids. Its logs then passed the checker again,
+but the seed was not simulated again. An earlier run of the same seeds found
+the refused ring write of ``soak_ring_write_status``, which the 2,000-cycle
+wait now steps around.
+
+8 Gate-Level Simulation
 =======================
 
 The synthesized netlist of the instance, as ``make synth`` writes it, is
@@ -356,7 +438,7 @@ outputs that go with a valid bit, 64 of the 128 bits of the tone words and
 guards, 34 bits of ``m_axi_awaddr`` and every bit of ``m_axi_araddr`` and
 ``m_axi_wdata`` stay unknown while that valid bit is low.
 
-8 Limitations
+9 Limitations
 =============
 
 The memory model answers every port in order, so the engine's handling of

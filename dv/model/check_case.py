@@ -613,7 +613,15 @@ class Checker:
                 good &= present[:len(good)]
                 hits = np.flatnonzero(good)
                 if hits.size:
-                    return cycle + int(hits[0])
+                    # A weak or constant tone (F = 0) also matches a few
+                    # cycles early within the tolerance, so the run of
+                    # matching cycles is searched for the best fit
+                    first = int(hits[0])
+                    end = first
+                    while end + 1 < len(good) and good[end + 1]:
+                        end += 1
+                    errors = np.sum((windows[first:end + 1] - template) ** 2, axis=1)
+                    return cycle + first + int(np.argmin(errors))
                 cycle = stop
         return None
 

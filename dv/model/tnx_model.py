@@ -873,12 +873,13 @@ class CaseModel:
                     active_write_errors.clear()
                     active_read_errors.clear()
                 else:
+                    # A window replaces the earlier one of its kind, as in the memory model
                     span = (parse_number(args[1]), parse_number(args[2]))
                     if args[0].lower() == "wr":
-                        active_write_errors.append(span)
+                        active_write_errors[:] = [span]
                         self.write_errors.append(span)
                     else:
-                        active_read_errors.append(span)
+                        active_read_errors[:] = [span]
                         self.read_errors.append(span)
             elif op == "trace":
                 self.traces[args[0].lower()] = args[1].lower() == "on"
@@ -1102,7 +1103,12 @@ class CaseModel:
             # The model loads a limit line at once, so a line the case loaded
             # last may still be loading in the design and refuse the submit.
             loading = descriptor.limit_enable and descriptor.limit_line in state.lines_loading
-            if code == 0 and context.accepted_since_abort < QUEUE_DEPTH and not loading:
+
+            # A record write error halts the ring, and a halted ring refuses
+            # every submit (code 14) until it is written again
+            ring = context.ring
+            halted = any(ranges_overlap(ring.base, ring.base + 64 * ring.size, a, b) for a, b in self.write_errors)
+            if code == 0 and context.accepted_since_abort < QUEUE_DEPTH and not loading and not halted:
                 self.error(command, "submit expected to fail but passes every check and the queue cannot be full")
             return
         if descriptor.limit_enable:

@@ -1,0 +1,552 @@
+#!/usr/bin/env python3
+# =============================================================================
+# soak.py
+# Random soak case for the engine at the top level
+# =============================================================================
+
+import argparse
+import os
+import random
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+import gen_cases  # noqa: E402
+import tnx_model as tm  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Memory layout
+# -----------------------------------------------------------------------------
+RING_REGION  = 0x1000_0000
+RING_INST    = 0x0200_0000
+RING_CTX     = 0x0040_0000
+RING_EPOCH   = 0x0008_0000
+LIST_REGION  = 0x0800_0000
+LIST_INST    = 0x0010_0000
+LIMIT_TABLE  = 0x0700_0000
+CAL_TABLE    = 0x0600_0000
+CAL_STRIDE   = 0x0002_0000
+
+# -----------------------------------------------------------------------------
+# Budget and limits
+# -----------------------------------------------------------------------------
+BUDGET_ONE   = 1_400_000
+BUDGET_FOUR  = 280_000
+POINT_FLOOR  = 64
+POINT_EXTRA  = 12
+RING_SIZES   = (10, 11, 12)
+FILL_SIZES   = (4, 5)
+LIMIT_LINES  = (2, 9)
+MAX_ROUNDS   = 12
+LOAD_POLL    = 40_000
+SETTLE_WAIT  = 2_000
+
+# Waits on the design take the watchdog limit, which is known only at the end
+POLL_MARK    = "@LIMIT@"
+
+# Guard minimum by ramp length, one neighbour edge per capture
+GUARD_MIN_TABLE = {16: 0x42D10000, 32: 0x29760000, 64: 0x18F20000, 128: 0x105E0000,
+                   256: 0x0A320000, 512: 0x068E0000, 1024: 0x03C40000}
+
+
+def mhz(value):
+    return tm.hz_to_fcw(value * 1e6)
+
+
+# =============================================================================
+# Case writer
+# =============================================================================
+class SoakCase(gen_cases.Case):
+    def __init__(self, name, title, ninst):
+        super().__init__(name, title)
+        if ninst > 1:
+            self.lines.insert(0, f"ninst {ninst}")
+        self.current = 0
+
+    def inst(self, index):
+        if index != self.current:
+            self.add(f"inst {index}")
+            self.current = index
+
+    def save(self, path):
+        self.add("end")
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+
+
+# =============================================================================
+# Per-instance and per-context state of the generator
+# =============================================================================
+class Ring:
+    def __init__(self, inst, ctx, size_log2, epoch):
+        self.base = RING_REGION + RING_INST * inst + RING_CTX * ctx + RING_EPOCH * epoch
+        self.size_log2 = size_log2
+        self.points = 0
+
+    @property
+    def size(self):
+        return 1 << self.size_log2
+
+
+class Context:
+    def __init__(self, inst, ctx, size_log2, fill):
+        self.inst = inst
+        self.ctx = ctx
+        self.epoch = 0
+        self.fill = fill
+        self.ring = Ring(inst, ctx, size_log2, 0)
+        self.halted = False
+        self.consumed = 0
+
+
+class Instance:
+    def __init__(self, index, rng):
+        self.index = index
+        self.ramp_log2 = 4
+        self.latency = 64
+        self.lines = set()
+        self.active_bank = 0
+        self.valid_banks = set()
+        fill_ctx = rng.randrange(tm.CONTEXTS)
+        self.contexts = [Context(index, c, rng.choice(FILL_SIZES) if c == fill_ctx else rng.choice(RING_SIZES),
+                                 c == fill_ctx) for c in range(tm.CONTEXTS)]
+        self.list_cursor = LIST_REGION + LIST_INST * index
+        self.cycles = 0
+
+    @property
+    def ramp(self):
+        return 1 << self.ramp_log2
+
+
+# =============================================================================
+# Generator
+# =============================================================================
+class Soak:
+    def __init__(self, seed, ninst):
+        self.seed = seed
+        self.rng = random.Random(seed)
+        rng = self.rng
+        self.ninst = ninst if ninst else (4 if rng.random() < 0.35 else 1)
+        self.budget = BUDGET_FOUR if self.ninst > 1 else BUDGET_ONE
+        self.instances = [Instance(i, rng) for i in range(self.ninst)]
+        self.case = SoakCase(f"soak_seed{seed}", f"random soak, seed {seed}, {self.ninst} instance"
+                             + ("s" if self.ninst > 1 else ""), self.ninst)
+        self.trace_dac = self.ninst > 1 or rng.random() < 0.4
+        self.limit_memory = set()
+        self.poll_limit = POLL_MARK
+        self.read_error_set = False
+
+    # -------------------------------------------------------------------------
+    # Settings
+    # -------------------------------------------------------------------------
+    def plant(self, inst):
+        case, state = self.case, self.instances[inst]
+        delay = max(8, state.latency)
+        if self.ninst == 1:
+            gen_cases.standard_plant(case, delay, reflection=0.25)
+        else:
+            case.fir(inst, 2 * inst, delay, [0.8, 0.04, -0.02])
+            case.fir(inst, 2 * inst + 1, delay, [0.3, -0.06, 0.03])
+
+    def globals(self, inst):
+        case, rng, state = self.case, self.rng, self.instances[inst]
+        case.inst(inst)
+        state.ramp_log2 = rng.choice((4, 4, 4, 5, 6, 7, 8, 9, 10))
+        state.latency = rng.choice((64, rng.randrange(8, 1024)))
+        case.wr(tm.REG_RAMP, state.ramp_log2, comment=f"R = {state.ramp}")
+        case.wr(tm.REG_LATENCY, state.latency, comment=f"LAT = {state.latency}")
+        if self.ninst > 1:
+            guard = rng.choice((0, GUARD_MIN_TABLE[state.ramp], tm.tone_word(mhz(rng.uniform(0.5, 30)))))
+        else:
+            guard = rng.choice((0, rng.randrange(1 << 32)))
+        case.wr(tm.REG_GUARD_MIN, guard, comment="guard minimum")
+        case.wr(tm.REG_GUARD_BINS, rng.randrange(256), comment="guard bins")
+        self.plant(inst)
+
+    def limit_line(self, inst, line):
+        case, rng = self.case, self.rng
+        case.inst(inst)
+        address = LIMIT_TABLE + 0x200 * line + 0x2000 * rng.randrange(4)
+        if address not in self.limit_memory:
+            case.blank(f"limit line at 0x{address:x}")
+            for beat in range(32):
+                words = [rng.randrange(-30 * 1024, 10 * 1024) & 0xFFFFF for _ in range(4)]
+                value = sum(w << (32 * i) for i, w in enumerate(words))
+                case.add(f"mem 0x{address + 16 * beat:x} {value:032x}")
+            self.limit_memory.add(address)
+        case.wr(tm.REG_LIM_ADDR_LO, address & 0xFFFFFFFF)
+        case.wr(tm.REG_LIM_ADDR_HI, address >> 32)
+        case.wr(tm.REG_LIM_CTRL, 0x100 | line, comment=f"load line {line}")
+        case.add(f"poll 0x{tm.REG_LIM_STATUS:04x} 0x{1 << line:x} 0x{(1 << line) | 0x10000:x} {LOAD_POLL}",
+                 f"line {line} valid")
+        self.instances[inst].lines.add(line)
+
+    def calibration(self, inst):
+        case, rng, state = self.case, self.rng, self.instances[inst]
+        case.inst(inst)
+        points = rng.choice((2, 3, 16, 64, 200))
+        f0 = rng.choice((0, mhz(rng.uniform(0, 100))))
+        top = mhz(rng.uniform(500, 900))
+        step = max(1, (top - f0) // (points - 1))
+        address = CAL_TABLE + CAL_STRIDE * rng.randrange(8)
+        exponent = -14
+
+        def term(value):
+            re, im = int(round(value.real * 2 ** 14)), int(round(value.imag * 2 ** 14))
+            return (re & 0xFFFF) | ((im & 0xFFFF) << 16) | ((exponent & 0x3F) << 32)
+
+        case.blank(f"calibration table of {points} points at 0x{address:x}")
+        for k in range(points):
+            values = [complex(rng.uniform(-0.02, 0.02), rng.uniform(-0.02, 0.02)),
+                      complex(rng.uniform(-0.05, 0.05), rng.uniform(-0.05, 0.05)),
+                      complex(rng.uniform(0.9, 1.1), rng.uniform(-0.1, 0.1))]
+            values += [complex(rng.uniform(0.8, 1.2), rng.uniform(-0.2, 0.2)) for _ in range(4)]
+            block = sum(term(v) << (64 * t) for t, v in enumerate(values))
+            for beat in range(4):
+                case.add(f"mem 0x{address + 64 * k + 16 * beat:x} "
+                         f"{(block >> (128 * beat)) & ((1 << 128) - 1):032x}")
+        target = 1 - state.active_bank
+        case.wr(tm.REG_CAL_ADDR_LO, address & 0xFFFFFFFF)
+        case.wr(tm.REG_CAL_ADDR_HI, address >> 32)
+        case.wr(tm.REG_CAL_F0_LO, f0 & 0xFFFFFFFF)
+        case.wr(tm.REG_CAL_F0_HI, f0 >> 32)
+        case.wr(tm.REG_CAL_STEP_LO, step & 0xFFFFFFFF)
+        case.wr(tm.REG_CAL_STEP_HI, step >> 32)
+        case.wr(tm.REG_CAL_POINTS, points)
+        case.wr(tm.REG_CAL_CTRL, 1, comment=f"load bank {target}")
+        valid = 1 << (1 + target)
+        case.add(f"poll 0x{tm.REG_CAL_STATUS:04x} 0x{valid:x} 0x{valid | 8:x} {LOAD_POLL}", f"bank {target} valid")
+        state.valid_banks.add(target)
+
+    def swap(self, inst):
+        state = self.instances[inst]
+        self.case.inst(inst)
+        self.case.wr(tm.REG_CAL_CTRL, 2, comment="swap banks")
+        state.active_bank = 1 - state.active_bank
+
+    def program_ring(self, context):
+        case = self.case
+        case.inst(context.inst)
+        ring = context.ring
+        case.wr(tm.context_register(context.ctx, tm.CR_RING_BASE_LO), ring.base & 0xFFFFFFFF)
+        case.wr(tm.context_register(context.ctx, tm.CR_RING_BASE_HI), ring.base >> 32)
+        case.wr(tm.context_register(context.ctx, tm.CR_RING_SIZE), ring.size_log2,
+                comment=f"ctx {context.ctx}, {ring.size} records")
+        context.consumed = 0
+
+    def restart_ring(self, context, size_log2=None):
+        context.epoch += 1
+        size_log2 = size_log2 if size_log2 else context.ring.size_log2
+        context.ring = Ring(context.inst, context.ctx, size_log2, context.epoch)
+        context.halted = False
+        self.program_ring(context)
+
+    # -------------------------------------------------------------------------
+    # Descriptors
+    # -------------------------------------------------------------------------
+    def timing(self, state):
+        rng = self.rng
+        dwell = rng.choice((256, 256, 257, 300, 512, 1024, 1024, 2049, 4096, 4099, 8192,
+                            rng.randrange(256, 20000)))
+        if rng.random() < 0.03:
+            dwell = rng.choice((32768, 65536))
+        floor = max(tm.SETTLE_MIN, state.ramp)
+        settle = rng.choice((floor, floor + rng.randrange(1, 64), floor + rng.randrange(64, 2048)))
+        return dwell, settle
+
+    def point_cycles(self, state, dwell, settle):
+        return max(POINT_FLOOR, (settle + dwell + state.ramp + 3) // 4) + POINT_EXTRA
+
+    def sweep(self, context, allow_errors):
+        """One accepted submit; returns the number of records it can write."""
+        rng, case = self.rng, self.case
+        state = self.instances[context.inst]
+        inst = context.inst
+        kind = rng.choice((tm.KIND_RL, tm.KIND_NEXT))
+        own = 1 << inst
+        if kind == tm.KIND_RL:
+            mask = own
+        else:
+            mask = rng.choice([m for m in range(1, 16) if not m & own])
+        standard = rng.choice((0, 0, 0, 0, 1, 2, 3, 4))
+        dwell, settle = self.timing(state)
+        limit = rng.choice(sorted(state.lines)) if state.lines and rng.random() < 0.35 else None
+        common = dict(kind=kind, mask=mask, standard=standard, dwell=dwell, settle=settle,
+                      weight=rng.randrange(1, 16), phase=rng.randrange(65536), limit_line=limit,
+                      irq=rng.randrange(2))
+        per_point = self.point_cycles(state, dwell, settle)
+        case.inst(inst)
+        if rng.random() < 0.25:
+            count = rng.randrange(1, 17)
+            bad_entry = allow_errors and rng.random() < 0.15
+            read_error = allow_errors and not bad_entry and rng.random() < 0.1
+
+            # The memory model holds one read error window, so a second
+            # one in a round would lift the first before its list is read
+            read_error = read_error and not self.read_error_set
+            address = state.list_cursor
+            for i in range(count):
+                fcw = rng.choice((mhz(rng.uniform(0.1, 799.9)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
+                if bad_entry and i == count - 1:
+                    fcw = rng.randrange(tm.FCW_MAX + 1, tm.FCW_MOD)
+                case.add(f"mem64 0x{address + 8 * i:x} {(rng.randrange(65536) << 48) | fcw:016x}")
+            if read_error:
+                low = (address + 8 * rng.randrange(count)) & ~15
+                case.add(f"axierr rd 0x{low:x} 0x{low + 16:x}")
+                self.read_error_set = True
+            state.list_cursor += 16 * ((count + 1) // 2) + 64
+            case.submit(context.ctx, list_address=address, points=count,
+                        comment=f"inst {inst} ctx {context.ctx}: list of {count}", **common)
+            records = count if not (bad_entry or read_error) else None
+        else:
+            points = rng.choice((1, 2, 3, 5, 8, 17, rng.randrange(1, 60)))
+            f_start = rng.choice((mhz(rng.uniform(0.1, 800)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
+            f_stop = rng.choice((mhz(rng.uniform(0.1, 800)), f_start, rng.randrange(tm.FCW_MAX + 1)))
+            case.submit(context.ctx, f_start=f_start, f_stop=f_stop, points=points,
+                        comment=f"inst {inst} ctx {context.ctx}: {points} points", **common)
+            records = points
+        count = records if records is not None else 16
+        state.cycles += count * per_point
+        return records
+
+    def rejected(self, context):
+        """A submit that fails one of the descriptor checks."""
+        rng, case = self.rng, self.case
+        state = self.instances[context.inst]
+        own = 1 << context.inst
+        fields = dict(kind=tm.KIND_RL, mask=own, f_start=mhz(100), f_stop=mhz(200), points=3,
+                      dwell=1024, settle=max(tm.SETTLE_MIN, state.ramp))
+        choice = rng.randrange(9)
+        if choice == 0:
+            fields["kind"] = rng.choice((2, 3))
+            reason = "kind"
+        elif choice == 1:
+            fields["standard"] = rng.randrange(5, 8)
+            reason = "standard"
+        elif choice == 2:
+            fields["points"] = 0
+            reason = "no points"
+        elif choice == 3:
+            fields["dwell"] = rng.choice((0, 255, tm.DWELL_MAX + 1, 0x1FFFFF))
+            reason = "dwell"
+        elif choice == 4:
+            fields["settle"] = rng.choice((0, 63, max(tm.SETTLE_MIN, state.ramp) - 1, tm.SETTLE_MAX + 1))
+            reason = "settle"
+        elif choice == 5:
+            fields["weight"] = 0
+            reason = "weight"
+        elif choice == 6:
+            fields["f_stop"] = rng.randrange(tm.FCW_MAX + 1, tm.FCW_MOD)
+            reason = "frequency"
+        elif choice == 7:
+            fields["list_address"] = LIST_REGION + 8
+            reason = "list alignment"
+        else:
+            fields["kind"] = rng.choice((tm.KIND_RL, tm.KIND_NEXT))
+            fields["mask"] = rng.choice([m for m in range(16) if m != own]) if fields["kind"] == tm.KIND_RL \
+                else rng.choice([m for m in range(16) if m == 0 or m & own])
+            reason = "mask"
+        fields.setdefault("weight", rng.randrange(1, 16))
+        if fields["weight"] == 0 and choice != 5:
+            fields["weight"] = 1
+        self.case.inst(context.inst)
+        case.submit(context.ctx, response="slverr", comment=f"rejected: {reason}", **fields)
+
+    # -------------------------------------------------------------------------
+    # Round
+    # -------------------------------------------------------------------------
+    def round(self, number):
+        rng, case = self.rng, self.case
+        case.blank(f"round {number}")
+        self.read_error_set = False
+        write_error = False
+        victim = None
+
+        # Record write error on one context's ring
+        if rng.random() < 0.25:
+            state = rng.choice(self.instances)
+            choices = [c for c in state.contexts if not c.fill]
+            victim = rng.choice(choices)
+            ring = victim.ring
+            case.add(f"axierr wr 0x{ring.base:x} 0x{ring.base + 64 * ring.size:x}",
+                     f"ring of inst {victim.inst} ctx {victim.ctx}")
+            write_error = True
+
+        # Submits
+        fills = []
+        for state in self.instances:
+            for context in state.contexts:
+                count = rng.choice((0, 0, 1, 1, 2, 3, 4))
+                if context is victim:
+                    count = max(1, count)
+                total = 0
+                for _ in range(count):
+                    records = self.sweep(context, allow_errors=not (context.fill or context is victim))
+                    if context.fill:
+                        total += records
+                    else:
+                        context.ring.points += records if records is not None else 16
+                if context.fill and total:
+                    fills.append((context, total))
+                if rng.random() < 0.06:
+                    self.rejected(context)
+
+        # Events while the sweeps run
+        events = rng.randrange(1, 6)
+        for _ in range(events):
+            state = rng.choice(self.instances)
+            draw = rng.random()
+            case.add(f"wait {rng.randrange(50, 6000)}")
+            if draw < 0.6:
+                context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
+                case.inst(state.index)
+                case.abort(context.ctx, bracket=rng.random() < 0.3)
+            elif draw < 0.7:
+                case.inst(state.index)
+                case.enable(False)
+                case.add(f"wait {rng.randrange(10, 3000)}")
+                case.enable(True)
+            elif draw < 0.8 and len(state.valid_banks) == 2:
+                self.swap(state.index)
+            elif draw < 0.9:
+                case.inst(state.index)
+                context = rng.choice(state.contexts)
+                for offset in (tm.CR_POINTS_DONE, tm.CR_OVERFLOWS, tm.CR_RING_HEAD, tm.CR_WORST_MARGIN):
+                    case.add(f"rdlog 0x{tm.context_register(context.ctx, offset):04x}")
+            else:
+                case.inst(state.index)
+                context = rng.choice(state.contexts)
+                case.add(f"rdlog 0x{tm.context_register(context.ctx, tm.CR_STATUS):04x}")
+
+        # Drain of the small rings by tail writes
+        for context, total in fills:
+            target = context.consumed + total
+            while context.consumed < target:
+                reach = min(target, context.consumed + context.ring.size - 1)
+                case.add(f"waitrec {context.inst} {context.ctx} {reach} {self.poll_limit}")
+                if rng.random() < 0.3:
+                    case.add(f"wait {rng.randrange(100, 3000)}", "ring full")
+                case.inst(context.inst)
+                case.wr(tm.context_register(context.ctx, tm.CR_RING_TAIL), reach % context.ring.size)
+                context.consumed = reach
+
+        # Halt of the victim
+        if victim is not None:
+            case.inst(victim.inst)
+            status = tm.context_register(victim.ctx, tm.CR_STATUS)
+            case.add(f"poll 0x{status:04x} 0x10 0x1f {self.poll_limit}", f"ctx {victim.ctx} halted")
+            victim.halted = True
+            state = self.instances[victim.inst]
+            case.submit(victim.ctx, kind=tm.KIND_RL, mask=1 << victim.inst, f_start=mhz(100), points=1,
+                        dwell=1024, settle=max(tm.SETTLE_MIN, state.ramp), weight=1, response="slverr",
+                        comment="rejected: ring halted")
+            case.add(f"rd 0x{status:04x} 0x{tm.ERR_REC_WRITE << 8 | 0x10:08x} 0x0000ff1f", "code 14, halted")
+
+        self.settle_all()
+        if write_error or self.read_error_set:
+            case.add("axierr off")
+
+        # Rings that are written again
+        for state in self.instances:
+            for context in state.contexts:
+                if context.halted:
+                    self.restart_ring(context)
+                elif not context.fill and (context.ring.points > context.ring.size // 2 or rng.random() < 0.05):
+                    self.restart_ring(context, rng.choice(RING_SIZES))
+
+    def settle_all(self):
+        case = self.case
+        for state in self.instances:
+            case.inst(state.index)
+            for context in state.contexts:
+                case.idle(context.ctx, self.poll_limit)
+            case.add(f"poll 0x{tm.REG_STATUS:04x} 0x0 0x1 {self.poll_limit}", "no point in flight")
+
+            # STATUS[0] falls before the last record's write response, and
+            # a ring write is refused until that response, so wait it out
+            # (soak_ring_write_status keeps the case).
+            case.add(f"wait {SETTLE_WAIT}")
+
+    def between_rounds(self):
+        rng, case = self.rng, self.case
+        for state in self.instances:
+            draw = rng.random()
+            if draw < 0.2:
+                case.blank(f"new settings for instance {state.index}")
+                self.globals(state.index)
+            elif draw < 0.3:
+                self.calibration(state.index)
+                if rng.random() < 0.7:
+                    self.swap(state.index)
+            elif draw < 0.4:
+                self.limit_line(state.index, rng.choice(LIMIT_LINES))
+
+    # -------------------------------------------------------------------------
+    # Whole case
+    # -------------------------------------------------------------------------
+    def generate(self):
+        rng, case = self.rng, self.case
+        case.add(f"seed {self.seed}")
+        timeout_line = len(case.lines)
+        case.add("timeout 0")
+        case.add("reset")
+        case.add("noise 0.5")
+        case.add("axilat " + " ".join(str(v) for v in sorted((rng.randrange(1, 20), rng.randrange(1, 80)))))
+        for channel in ("aw", "w", "b", "ar", "r"):
+            case.add(f"axibp {channel} {rng.choice((0, rng.randrange(5, 50), rng.randrange(50, 90)))}")
+
+        case.blank("settings and rings")
+        for state in self.instances:
+            self.globals(state.index)
+            case.wr(tm.REG_IRQ_ENABLE, rng.randrange(1 << 20))
+            for context in state.contexts:
+                self.program_ring(context)
+            for line in LIMIT_LINES:
+                if rng.random() < 0.7:
+                    self.limit_line(state.index, line)
+            if rng.random() < 0.5:
+                self.calibration(state.index)
+                if rng.random() < 0.8:
+                    self.swap(state.index)
+        if self.trace_dac:
+            case.add("trace dac on")
+        for state in self.instances:
+            case.inst(state.index)
+            case.enable()
+
+        rounds = 0
+        while rounds < MAX_ROUNDS and max(s.cycles for s in self.instances) < self.budget:
+            if rounds:
+                self.between_rounds()
+            self.round(rounds)
+            rounds += 1
+        if self.trace_dac:
+            case.add("trace dac off")
+        case.blank("counters")
+        for state in self.instances:
+            case.inst(state.index)
+            for context in state.contexts:
+                case.counters(context.ctx)
+
+        longest = max(s.cycles for s in self.instances)
+        timeout = 4 * longest + 400_000
+        case.lines[timeout_line] = f"timeout {timeout}"
+        case.lines = [line.replace(POLL_MARK, str(timeout)) for line in case.lines]
+        return rounds, longest
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write one random soak case")
+    parser.add_argument("seed", type=int)
+    parser.add_argument("output")
+    parser.add_argument("--ninst", type=int, choices=(1, 4))
+    args = parser.parse_args()
+    soak = Soak(args.seed, args.ninst)
+    rounds, cycles = soak.generate()
+    soak.case.save(args.output)
+    print(f"{args.output}: {soak.ninst} instance(s), {rounds} rounds, about {cycles} busy cycles")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
