@@ -428,16 +428,21 @@ module tnx_ctx_regs #(
         end
     end
 
+    // Points in flight
+    // A point stays in flight until its record's write response, which can
+    // come well after the scheduler has its credit back at the last W beat.
+    wire point_in_flight = i_busy || (|i_ctx_inflight);
+
     // Accepted writes of plain register fields
     wire accept = exec && wresp_ok;
 
     always @(*) begin
         wresp_ok = 1'b1;
         case (wid_reg)
-            R_RAMP: wresp_ok = !i_busy && wramp_range && !wramp_short;
             // The scheduler reports a point in flight from the cycle after its
             // take, so a take in the write cycle refuses the write as well.
-            R_LATENCY, R_GUARD_MIN, R_GUARD_BINS: wresp_ok = !i_busy && !i_take_any;
+            R_RAMP: wresp_ok = !point_in_flight && !i_take_any && wramp_range && !wramp_short;
+            R_LATENCY, R_GUARD_MIN, R_GUARD_BINS: wresp_ok = !point_in_flight && !i_take_any;
             R_CAL_CTRL:
             wresp_ok = !(wdata_reg[0] && wdata_reg[1])
                     && !(wdata_reg[0] && (cal_running_reg || bank_used_reg[!active_bank_reg]
@@ -731,7 +736,7 @@ module tnx_ctx_regs #(
             R_ID: rvalue = `TNX_ID_VALUE;
             R_CTRL: rvalue = {31'd0, enable_reg};
             R_STATUS:
-            rvalue = {26'd0, i_instance_id, 1'b0, lim_running_reg, cal_running_reg, i_busy};
+            rvalue = {26'd0, i_instance_id, 1'b0, lim_running_reg, cal_running_reg, point_in_flight};
             R_RAMP: rvalue = {{32 - `TNX_RAMP_W{1'b0}}, ramp_reg};
             R_LATENCY: rvalue = {{32 - `TNX_LAT_W{1'b0}}, lat_reg};
             R_GUARD_MIN: rvalue = guard_min_reg;
