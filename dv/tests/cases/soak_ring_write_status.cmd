@@ -25,7 +25,9 @@ wr 0x101c 0x00000040
 poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
 poll 0x0008 0x0 0x1 20000                    # no point in flight
 
-# With no point in flight the idle context takes a ring write
+# With no point in flight the record has its OKAY already, and the idle
+# context takes a ring write and the instance a RAMP write
+waitrec 0 0 1 1
 wr 0x1020 0x10080000
-waitrec 0 0 1 20000
+wr 0x000c 0x00000004                         # R = 16
 end
