@@ -108,6 +108,19 @@ registers their union once. A descriptor enters the queue summary in the
 cycle after its submit and moves to the running summary in the cycle in
 which it leaves the queue, so no RAMP write can miss it.
 
+GUARD_MIN and GUARD_BINS reach the scheduler on ``o_guard_min`` and
+``o_guard_bins`` from the cycle after the write is accepted. The register
+block raises ``o_guard_write`` in that cycle alone, for each accepted write
+to either register, including one that leaves the value unchanged. The
+scheduler forms the word and guard of each head through three register
+stages, and a head is ready after four consecutive cycles in which it is
+valid and ``i_guard_write`` is low. A claim that rises in the first cycle of
+the new settings or later therefore takes the guard under them (Interface
+Specification, section 6.1). The scheduler does not compare the settings
+with their registered copies, so a settings change outside reset must come
+with ``i_guard_write``. The bound assertion ``a_settings_write`` checks this
+in each build that contains the scheduler.
+
 The ``CONTEXTS`` parameter of ``tnx_ctx`` (default eight) sets the number of
 contexts built, for layout at a reduced size, while the ports keep their
 eight-context widths. The outputs of a context at or above ``CONTEXTS`` are

@@ -1313,3 +1313,106 @@ section 6.3. The one-instance cases have no
 conflicts, so their deferral figure is zero and shows only that the replayed
 round robin matches the observed order.
 
+13 Scheduler Head Information
+=============================
+
+13.1 Check
+----------
+
+Two bound assertions on ``tnx_sched_info`` check each ready head. In every
+cycle in which ``o_ready[c]`` is high, ``a_ready_word`` requires ``o_word[c]``
+to be F[47:16] of the head point presented in that cycle, and
+``a_ready_guard`` requires ``o_guard[c]`` to be the guard of Interface
+Specification, section 6.1, computed from that point's window increment and
+the GUARD_MIN and GUARD_BINS values presented in that cycle. A third
+assertion, ``a_settings_write``, requires that every
+change of either setting outside reset comes with ``i_guard_write`` in the
+first cycle of the new value. The checker is compiled into every build that
+contains ``tnx_sched``, the scheduler bench and both top-level builds. In the
+top-level builds ``a_settings_write`` checks the register block, and in the
+scheduler bench it checks only the bench's own drive.
+
+The scheduler bench case ``settings`` changes GUARD_MIN and GUARD_BINS of
+each instance at random, but only while the instance holds no pipeline credit
+and takes no point, because the register block refuses the write at other
+times. Like the register block, the bench raises ``i_guard_write`` for the
+first cycle of the new value on each write. The four instances share eight
+tones, so claims are often up during a change. The bench checks every claim
+against the word of its head and the guard under the settings of the cycle
+before the claim rose, and every issued point against the guard of its
+claim. The case fails when no change met a claim that was up, or when no
+claim rose after a change.
+
+13.2 Results
+------------
+
+The results are listed in the following table.
+
+======================== ====== ==============================================
+Make target              Result Figures
+======================== ====== ==============================================
+test-sched-settings      PASS   23,224 settings changes, 23,215 of them while
+                                a claim was up, 1,102 claims that rose after
+                                a change, issues per instance 461 421 398 485
+test-quad_guards         PASS   195,102 cycles, four instances
+test-fair_defer_equal    PASS   84,214 cycles, four instances
+test-ctl_regs_access     PASS   one instance, GUARD_MIN and GUARD_BINS
+                                written and read back
+test-sig_rl_sweep        PASS   one instance
+======================== ====== ==============================================
+
+The other scheduler bench cases (``test-sched-fairness`` to
+``test-sched-ring-drop`` and ``test-sched-sblat3``) pass with both
+assertions compiled in, and so do ``formal-sched-pair`` (bounded, depth 40
+cycles), ``test-ctx-regs`` and ``test-ctx-reset``.
+
+A head is ready only after four consecutive cycles in which it is valid and
+``i_guard_write`` is low, and the guard pipeline takes the settings of three
+cycles earlier. A claim raised in the first cycle of new settings or later
+therefore takes the guard under them. The stale guard that the case met
+before the write flag was added, a claim rising two cycles after the accept
+with the old guard, no longer occurs.
+
+13.3 Planted Faults
+-------------------
+
+The check was tried against the following deliberate test bugs. Each was
+applied to a copy of the RTL outside the repository and run with
+``test-sched-settings`` and ``test-sched-random`` of that copy, on the seed
+of ``make`` and at the simulator's default error limit, which ends the run
+at the first failed assertion. They are not part of ``make test``.
+
+================ ============================ =================================
+Fault            Change                       Reported by
+================ ============================ =================================
+ready_early      ``o_ready`` after three      ``a_ready_word`` at 21 ns in
+                 valid cycles                 both cases (instance 0,
+                                              context 0)
+no_restart       ``i_guard_write`` ignored,   ``a_ready_guard`` at 54 ns in
+                 so a settings change does    ``settings`` (instance 0,
+                 not restart the head history context 0)
+================ ============================ =================================
+
+The case ``random`` passes with no_restart, because it never changes the
+settings. Neither fault is reported by ``a_settings_write``, because both
+leave the write flag of the bench in place.
+
+13.4 Limits
+-----------
+
+Almost every settings change in the case falls while a claim is up, so few
+claims rise within a few cycles of a change, and the bench's own claim check
+is weak there. Before the write flag was added, it met the stale guard once
+in 1,082 claims that rose after a change. The assertion checks every ready
+head in every cycle and carries the case. The context bench connects
+``o_guard_write`` but does not check it, so the flag of the register block
+is checked only by ``a_settings_write`` in the top-level builds. Of those,
+only ``quad_guards`` and ``ctl_regs_access`` write the guard settings, and
+they write them with no claim up.
+
+A claim raised in the cycle in which the write is accepted rises one cycle
+later with the guard under the old settings, which were presented when it
+was raised. Both checks take the settings of the cycle in which a claim is
+raised, so they accept this. Interface Specification, section 6.1, takes the
+guard when the claim rises and does not single out a write accepted in the
+raise cycle, so this case has not been settled against it.

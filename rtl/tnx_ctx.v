@@ -44,6 +44,7 @@ module tnx_ctx #(
     output wire [  `TNX_LAT_W-1:0] o_lat,
     output wire [`TNX_GUARD_W-1:0] o_guard_min,
     output wire [             7:0] o_guard_bins,
+    output wire                    o_guard_write,
 
     // Head points and selection
     output wire [              `TNX_CTX_N-1:0] o_head_valid,
@@ -258,6 +259,7 @@ module tnx_ctx #(
         .o_lat            (o_lat),
         .o_guard_min      (o_guard_min),
         .o_guard_bins     (o_guard_bins),
+        .o_guard_write    (o_guard_write),
         .i_busy           (i_busy),
         .i_take_any       (|i_take),
         .i_bank_busy      (i_bank_busy),

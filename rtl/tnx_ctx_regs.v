@@ -31,6 +31,7 @@ module tnx_ctx_regs #(
     output wire [  `TNX_LAT_W-1:0] o_lat,
     output wire [`TNX_GUARD_W-1:0] o_guard_min,
     output wire [             7:0] o_guard_bins,
+    output wire                    o_guard_write,
 
     // Pipeline and context state
     input wire                      i_busy,
@@ -258,6 +259,7 @@ module tnx_ctx_regs #(
     reg [`TNX_LAT_W-1:0] lat_reg;
     reg [`TNX_GUARD_W-1:0] guard_min_reg;
     reg [7:0] guard_bins_reg;
+    reg guard_write_reg;
     reg [IRQ_N-1:0] irq_status_reg;
     reg [IRQ_N-1:0] irq_enable_reg;
     reg irq_reg;
@@ -484,6 +486,7 @@ module tnx_ctx_regs #(
             lat_reg         <= {`TNX_LAT_W{1'b0}};
             guard_min_reg   <= {`TNX_GUARD_W{1'b0}};
             guard_bins_reg  <= 8'd8;
+            guard_write_reg <= 1'b0;
             irq_enable_reg  <= {IRQ_N{1'b0}};
             cal_addr_lo_reg <= 28'd0;
             cal_addr_hi_reg <= {HI_W{1'b0}};
@@ -513,6 +516,10 @@ module tnx_ctx_regs #(
             cal_job_reg   <= accept_cal_load;
             cal_start_reg <= i_cal_job_done;
             lim_start_reg <= accept_lim_load;
+
+            // Raised with the new guard setting, so the scheduler drops the
+            // guards it built from the old one in the same cycle.
+            guard_write_reg <= accept && (wid_reg == R_GUARD_MIN || wid_reg == R_GUARD_BINS);
 
             if (accept) begin
                 case (wid_reg)
@@ -814,6 +821,7 @@ module tnx_ctx_regs #(
     assign o_lat = lat_reg;
     assign o_guard_min = guard_min_reg;
     assign o_guard_bins = guard_bins_reg;
+    assign o_guard_write = guard_write_reg;
 
     assign o_submit_valid = ws_reg == WS_SUBMIT && abort_pend_reg == {CONTEXTS{1'b0}} && !abort_valid_reg;
     assign o_submit_ctx = wctx_reg;

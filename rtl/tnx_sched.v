@@ -16,6 +16,7 @@ module tnx_sched #(
     input wire                    i_enable,
     input wire [`TNX_GUARD_W-1:0] i_guard_min,
     input wire [             7:0] i_guard_bins,
+    input wire                    i_guard_write,
 
     // Head points
     input  wire [              `TNX_CTX_N-1:0] i_head_valid,
@@ -106,15 +107,16 @@ module tnx_sched #(
     wire [   CN-1:0] head_ready;
 
     tnx_sched_info u_info (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .i_guard_min (i_guard_min),
-        .i_guard_bins(i_guard_bins),
-        .i_head_valid(i_head_valid),
-        .i_head_point(i_head_point),
-        .o_word      (head_word),
-        .o_guard     (head_guard),
-        .o_ready     (head_ready)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_guard_min  (i_guard_min),
+        .i_guard_bins (i_guard_bins),
+        .i_guard_write(i_guard_write),
+        .i_head_valid (i_head_valid),
+        .i_head_point (i_head_point),
+        .o_word       (head_word),
+        .o_guard      (head_guard),
+        .o_ready      (head_ready)
     );
 
     // ------------------------------------------------------------------------

@@ -11,6 +11,7 @@ module tnx_sched_info (
 
     input wire [        `TNX_GUARD_W-1:0] i_guard_min,
     input wire [                     7:0] i_guard_bins,
+    input wire                            i_guard_write,
     input wire [          `TNX_CTX_N-1:0] i_head_valid,
     input wire [`TNX_CTX_N*`TNX_PT_W-1:0] i_head_point,
 
@@ -33,12 +34,10 @@ module tnx_sched_info (
     // Settings stage
     // ------------------------------------------------------------------------
     // The guard settings are registered beside the increments, so that no
-    // port feeds the multiply or the guard compare. A settings change is
-    // flagged for one cycle and restarts the head history below.
+    // port feeds the multiply or the guard compare.
     reg [GW-1:0] guard_min_s1_reg;
     reg [   7:0] guard_bins_s1_reg;
     reg [GW-1:0] guard_min_s2_reg;
-    reg          settings_changed_reg;
 
     always @(posedge clk) begin
         guard_min_s1_reg  <= i_guard_min;
@@ -46,21 +45,15 @@ module tnx_sched_info (
         guard_min_s2_reg  <= guard_min_s1_reg;
     end
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            settings_changed_reg <= 1'b1;
-        end else begin
-            settings_changed_reg <= (i_guard_min != guard_min_s1_reg) || (i_guard_bins != guard_bins_s1_reg);
-        end
-    end
-
     // ------------------------------------------------------------------------
     // Head presence history
     // ------------------------------------------------------------------------
     // The head is low for at least one cycle between two points, so four
     // unchanged cycles in a row mean the registered word and guard belong to
-    // the head that is presented now and to the registered settings.
-    wire [CN-1:0] head_live = i_head_valid & {CN{!settings_changed_reg}};
+    // the head and the settings presented now. Every settings change must
+    // come with i_guard_write in its first cycle, which restarts the history
+    // in that cycle.
+    wire [CN-1:0] head_live = i_head_valid & {CN{!i_guard_write}};
 
     reg  [CN-1:0] live_d1_reg;
     reg  [CN-1:0] live_d2_reg;

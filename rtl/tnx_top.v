@@ -106,6 +106,7 @@ module tnx_top #(
     wire [`TNX_LAT_W-1:0]            cfg_lat;
     wire [`TNX_GUARD_W-1:0]          cfg_guard_min;
     wire [7:0]                       cfg_guard_bins;
+    wire                             cfg_guard_write;
 
     // Head points and selection
     wire [CN-1:0]                    head_valid;
@@ -266,6 +267,7 @@ module tnx_top #(
         .o_lat              (cfg_lat),
         .o_guard_min        (cfg_guard_min),
         .o_guard_bins       (cfg_guard_bins),
+        .o_guard_write      (cfg_guard_write),
         .o_head_valid       (head_valid),
         .o_head_point       (head_point),
         .o_head_weight      (head_weight),
@@ -330,6 +332,7 @@ module tnx_top #(
         .i_enable            (cfg_enable),
         .i_guard_min         (cfg_guard_min),
         .i_guard_bins        (cfg_guard_bins),
+        .i_guard_write       (cfg_guard_write),
         .i_head_valid        (head_valid),
         .i_head_point        (head_point),
         .i_head_weight       (head_weight),

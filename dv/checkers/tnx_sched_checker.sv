@@ -356,6 +356,64 @@ module tnx_sched_sideband_checker #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Head tone words and guards
+// ----------------------------------------------------------------------------
+// A ready head must show the word of the point presented now and the guard of
+// its window increment under the settings presented now. The guard follows
+// the tone definition, so it is computed here and not taken from the unit.
+module tnx_sched_info_checker (
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire [`TNX_GUARD_W-1:0]            i_guard_min,
+    input wire [7:0]                         i_guard_bins,
+    input wire                               i_guard_write,
+    input wire [`TNX_CTX_N*`TNX_PT_W-1:0]    i_head_point,
+    input wire [`TNX_CTX_N*`TNX_TONE_W-1:0]  o_word,
+    input wire [`TNX_CTX_N*`TNX_GUARD_W-1:0] o_guard,
+    input wire [`TNX_CTX_N-1:0]              o_ready
+);
+
+    localparam CN  = `TNX_CTX_N;
+    localparam PTW = `TNX_PT_W;
+    localparam TW  = `TNX_TONE_W;
+    localparam GW  = `TNX_GUARD_W;
+
+    function automatic logic [TW-1:0] tone_word(input logic [PTW-1:0] point);
+        logic [`TNX_FCW_W-1:0] fcw;
+        fcw = point[`TNX_PT_FCW];
+        return fcw[`TNX_FCW_W-1-:TW];
+    endfunction
+
+    // Larger of the minimum and the bins guard, saturated to the guard width
+    function automatic logic [GW-1:0] tone_guard(input logic [PTW-1:0] point, input logic [GW-1:0] minimum,
+                                                 input logic [7:0] bin_count);
+        longint unsigned increment;
+        longint unsigned by_bins;
+        longint unsigned largest;
+        increment = longint'(point[`TNX_PT_INC]);
+        by_bins   = increment * longint'(bin_count);
+        largest   = (longint'(minimum) > by_bins) ? longint'(minimum) : by_bins;
+        return (largest > 64'hFFFF_FFFF) ? {GW{1'b1}} : largest[GW-1:0];
+    endfunction
+
+    // Settings change flagged in its first cycle. A change made under reset
+    // is exempt, because the history restarts with the reset.
+    a_settings_write: assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && ($changed(i_guard_min) || $changed(i_guard_bins)) |-> i_guard_write);
+
+    genvar c;
+    generate
+        for (c = 0; c < CN; c = c + 1) begin : g_ctx
+            a_ready_word: assert property (@(posedge clk) disable iff (!rst_n)
+                o_ready[c] |-> o_word[c*TW+:TW] == tone_word(i_head_point[c*PTW+:PTW]));
+            a_ready_guard: assert property (@(posedge clk) disable iff (!rst_n)
+                o_ready[c] |-> o_guard[c*GW+:GW] == tone_guard(i_head_point[c*PTW+:PTW], i_guard_min, i_guard_bins));
+        end
+    endgenerate
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Binding
 // ----------------------------------------------------------------------------
 bind tnx_sched tnx_sched_checker u_tnx_sched_checker (
@@ -425,4 +483,16 @@ bind tnx_sched_slots tnx_sched_slots_checker u_tnx_sched_slots_checker (
     .alloc_ptr_reg   (alloc_ptr_reg),
     .free_ptr_reg    (free_ptr_reg),
     .held_reg        (held_reg)
+);
+
+bind tnx_sched_info tnx_sched_info_checker u_tnx_sched_info_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .i_guard_min  (i_guard_min),
+    .i_guard_bins (i_guard_bins),
+    .i_guard_write(i_guard_write),
+    .i_head_point (i_head_point),
+    .o_word       (o_word),
+    .o_guard      (o_guard),
+    .o_ready      (o_ready)
 );

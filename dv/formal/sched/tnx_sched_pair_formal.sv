@@ -146,6 +146,7 @@ module tnx_sched_pair_formal #(
                 .i_enable           (1'b1),
                 .i_guard_min        (guard_min_reg),
                 .i_guard_bins       (guard_bins_reg),
+                .i_guard_write      (1'b0),
                 .i_head_valid       (head_valid),
                 .i_head_point       (head_point),
                 .i_head_weight      (head_weight),

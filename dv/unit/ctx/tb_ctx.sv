@@ -43,6 +43,7 @@ module tb_ctx;
     logic [9:0]                 lat;
     logic [31:0]                guard_min;
     logic [7:0]                 guard_bins;
+    logic                       guard_write;
     logic [CN-1:0]              head_valid;
     logic [CN*PTW-1:0]          head_point;
     logic [CN*4-1:0]            head_weight;
@@ -124,6 +125,7 @@ module tb_ctx;
         .o_lat             (lat),
         .o_guard_min       (guard_min),
         .o_guard_bins      (guard_bins),
+        .o_guard_write     (guard_write),
         .o_head_valid      (head_valid),
         .o_head_point      (head_point),
         .o_head_weight     (head_weight),

@@ -48,6 +48,7 @@ module tb_sched;
     logic [NI-1:0]       enable;
     logic [31:0]         guard_min      [NI];
     logic [7:0]          guard_bins     [NI];
+    logic                guard_write    [NI];
     logic [CN-1:0]       head_valid     [NI];
     logic [CN*PTW-1:0]   head_point     [NI];
     logic [CN*4-1:0]     head_weight    [NI];
@@ -127,6 +128,9 @@ module tb_sched;
     longint  start_cycle_log[NI][$];
     longint  end_cycle_log [NI][$];
     int      start_ctx_log [NI][$];
+    int      settings_changes   = 0;
+    int      changes_with_claim = 0;
+    int      claims_after_change = 0;
 
     function automatic string int_list(input int values[$]);
         string text = "";
@@ -154,12 +158,17 @@ module tb_sched;
     // ------------------------------------------------------------------------
     // Reference helpers
     // ------------------------------------------------------------------------
-    function automatic logic [31:0] ref_guard(input int inst, input logic [24:0] inc);
+    function automatic logic [31:0] guard_of(input logic [24:0] inc, input logic [31:0] minimum,
+                                             input logic [7:0] bin_count);
         longint unsigned product;
         longint unsigned bins_guard;
-        product    = longint'(inc) * longint'(guard_bins[inst]);
+        product    = longint'(inc) * longint'(bin_count);
         bins_guard = (product > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : product;
-        return (bins_guard > guard_min[inst]) ? bins_guard[31:0] : guard_min[inst];
+        return (bins_guard > minimum) ? bins_guard[31:0] : minimum;
+    endfunction
+
+    function automatic logic [31:0] ref_guard(input int inst, input logic [24:0] inc);
+        return guard_of(inc, guard_min[inst], guard_bins[inst]);
     endfunction
 
     function automatic bit tones_conflict(input logic [31:0] wa, input logic [31:0] ga,
@@ -195,6 +204,7 @@ module tb_sched;
                 .i_enable            (enable[I]),
                 .i_guard_min         (guard_min[I]),
                 .i_guard_bins        (guard_bins[I]),
+                .i_guard_write       (guard_write[I]),
                 .i_head_valid        (head_valid[I]),
                 .i_head_point        (head_point[I]),
                 .i_head_weight       (head_weight[I]),
@@ -438,6 +448,10 @@ module tb_sched;
             logic [CN-1:0] round_conflict;
             logic          claim_prev;
             int          return_ctx;
+            logic [31:0] min_before;
+            logic [7:0]  bins_before;
+            logic [31:0] claim_guard_expect;
+            bit          changed_since_claim;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -446,6 +460,9 @@ module tb_sched;
                     passed_now     = '0;
                     round_conflict = '0;
                     claim_prev     = 1'b0;
+                    min_before     = guard_min[I];
+                    bins_before    = guard_bins[I];
+                    changed_since_claim = 0;
                     slot_ctx.delete();
                     slot_id.delete();
                     slot_bank.delete();
@@ -487,7 +504,36 @@ module tb_sched;
                     if (claim_valid[I] && !claim_prev) begin
                         for (int c = 0; c < CN; c++) if (cycle - last_conflict[c] <= RECENT) round_conflict[c] = 1'b1;
                     end
+
+                    // Claim tone at its rise, under the settings of the cycle before
+                    if (claim_valid[I] && !claim_prev) begin
+                        automatic int r = -1;
+                        for (int c = 0; c < CN; c++) if (u_dut.claim_ctx_reg[c]) r = c;
+                        if (r < 0) begin
+                            fail($sformatf("inst %0d claim rose with no context", I));
+                        end else begin
+                            automatic logic [PTW-1:0] p = head_point[I][r*PTW+:PTW];
+                            automatic logic [47:0] fcw = p[`TNX_PT_FCW];
+                            claim_guard_expect = guard_of(p[`TNX_PT_INC], min_before, bins_before);
+                            if (claim_word[I*TW+:TW] != fcw[47:16])
+                                fail($sformatf("inst %0d ctx %0d claim word %h expected %h", I, r, claim_word[I*TW+:TW], fcw[47:16]));
+                            if (claim_guard[I*TW+:TW] != claim_guard_expect)
+                                fail($sformatf("inst %0d ctx %0d claim guard %h expected %h%s", I, r, claim_guard[I*TW+:TW],
+                                               claim_guard_expect, changed_since_claim ? ", first claim after a settings change" : ""));
+                        end
+                        if (changed_since_claim) claims_after_change++;
+                        changed_since_claim = 0;
+                    end
                     claim_prev = claim_valid[I];
+
+                    // Settings changes
+                    if (guard_min[I] != min_before || guard_bins[I] != bins_before) begin
+                        settings_changes++;
+                        if (claim_valid[I]) changes_with_claim++;
+                        changed_since_claim = 1;
+                    end
+                    min_before  = guard_min[I];
+                    bins_before = guard_bins[I];
 
                     // Deferral pulses
                     if (debug && passed_now != defer_inc[I])
@@ -541,7 +587,7 @@ module tb_sched;
                         if (!ring_take_valid[I] || ring_take_ctx[I] != r) fail($sformatf("inst %0d ring take missing", I));
                         if (!backlog[r]) fail($sformatf("inst %0d issued ctx %0d that is not backlogged", I, r));
                         if (p[`TNX_PT_FCW] != head_fcw(r)) fail($sformatf("inst %0d ctx %0d issued a stale head", I, r));
-                        if (p[`TNX_PT_GUARD] != ref_guard(I, p[`TNX_PT_INC])) fail($sformatf("inst %0d guard %h expected %h", I, p[`TNX_PT_GUARD], ref_guard(I, p[`TNX_PT_INC])));
+                        if (p[`TNX_PT_GUARD] != claim_guard_expect) fail($sformatf("inst %0d guard %h expected %h", I, p[`TNX_PT_GUARD], claim_guard_expect));
                         if (int'(p[`TNX_PT_SLOT]) != slot_next) fail($sformatf("inst %0d slot %0d expected %0d", I, p[`TNX_PT_SLOT], slot_next));
                         if (p[`TNX_PT_DEFERRED] != (defer_seen[r] > 0)) fail($sformatf("inst %0d ctx %0d deferred flag %0d after %0d pulses", I, r, p[`TNX_PT_DEFERRED], defer_seen[r]));
                         if (slot_ctx.size() >= 8) fail($sformatf("inst %0d issued with every slot held", I));
@@ -717,6 +763,7 @@ module tb_sched;
             enable[i]      = 1'b0;
             guard_min[i]   = 32'h0001_0000;
             guard_bins[i]  = 8'd1;
+            guard_write[i] = 1'b0;
             abort_valid[i] = 1'b0;
             abort_ctx[i]   = 3'd0;
             for (int c = 0; c < CN; c++) begin
@@ -1232,6 +1279,58 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Guard settings changed while heads wait and claims are up
+    // ------------------------------------------------------------------------
+    // The register block takes a settings write only while no point is in
+    // flight, so the settings of an instance change only while it holds no
+    // credit and takes no point. Like the register block, every write raises
+    // the write flag for the first cycle of the new value. The neighbours
+    // share eight tones, so claims wait on each other and the instances
+    // often hold no credit.
+    task automatic test_settings(input int cycles);
+        logic [31:0] gmin_set [4] = '{32'h0010_0000, 32'h0080_0000, 32'h0200_0000, 32'h0800_0000};
+        logic [7:0]  bins_set [4] = '{8'd1, 8'd3, 8'd8, 8'd40};
+        clear_config();
+        ret_lat_min = 4;
+        ret_lat_max = 40;
+        for (int i = 0; i < NI; i++) begin
+            guard_min[i]  = gmin_set[i];
+            guard_bins[i] = bins_set[3 - i];
+            for (int c = 0; c < CN; c++) begin
+                cfg_weight[i][c]      = 1 + $urandom_range(14);
+                cfg_remaining[i][c]   = -1;
+                cfg_dwell[i][c]       = 256 << $urandom_range(3);
+                cfg_random_freq[i][c] = 1;
+                cfg_rand_base[i][c]   = 32'h2000_0000;
+                cfg_rand_step[i][c]   = 32'h0200_0000;
+                cfg_rand_span[i][c]   = 8;
+            end
+            enable[i] = 1'b1;
+        end
+        reset_all(4);
+        for (int t = 0; t < cycles; t++) begin
+            @(negedge clk);
+            for (int i = 0; i < NI; i++) begin
+                guard_write[i] = 1'b0;
+                if (!busy[i] && take[i] == 0 && head_valid[i] != 0 && $urandom_range(15) == 0) begin
+                    guard_min[i]   = gmin_set[$urandom_range(3)];
+                    guard_bins[i]  = bins_set[$urandom_range(3)];
+                    guard_write[i] = 1'b1;
+                end
+            end
+        end
+        @(negedge clk);
+        for (int i = 0; i < NI; i++) guard_write[i] = 1'b0;
+        wait_cycles(1000);
+        figures.push_back($sformatf("issues per instance %s", issue_list()));
+        figures.push_back($sformatf("settings changes %0d, %0d of them while a claim was up", settings_changes, changes_with_claim));
+        figures.push_back($sformatf("claims that rose after a settings change %0d", claims_after_change));
+        if (changes_with_claim == 0) fail("no settings change met a claim that was up");
+        if (claims_after_change == 0) fail("no claim rose after a settings change");
+        for (int i = 0; i < NI; i++) if (issue_count[i] < 100) fail($sformatf("instance %0d made little progress", i));
+    endtask
+
+    // ------------------------------------------------------------------------
     // Conflicts of one instance that end at different times
     // ------------------------------------------------------------------------
     // Six contexts of instance 0 sit on six tones. The neighbours play those
@@ -1407,6 +1506,7 @@ module tb_sched;
                     "random":     test_random(200000);
                     "staggered":  test_staggered(300000);
                     "ring_drop":  test_ring_drop();
+                    "settings":   test_settings(200000);
                     default:      fail({"unknown test ", test_name});
                 endcase
             end
