@@ -541,15 +541,15 @@ module tb_ctx;
     bit          settings_race = 1'b0;
     int          settings_hits = 0;
     bit          settings_check = 1'b0;
-    logic [49:0] settings_taken;
+    logic [53:0] settings_taken;
 
     always @(posedge clk) begin
         if (settings_check) begin
-            check({lat, guard_min, guard_bins} == settings_taken,
+            check({lat, guard_min, guard_bins, ramp_log2} == settings_taken,
                   "a setting changed at the edge of a take");
         end
         settings_check = rst_n && take != '0;
-        settings_taken = {lat, guard_min, guard_bins};
+        settings_taken = {lat, guard_min, guard_bins, ramp_log2};
         if (settings_race && take != '0 && dut.u_regs.exec) settings_hits++;
     end
 

@@ -10,9 +10,9 @@ task automatic test_regs();
     desc_t       d;
     logic [1:0]  resp;
     logic [31:0] value;
-    logic [15:0] setting[3];
-    logic [31:0] field[3];
-    logic [31:0] want[3];
+    logic [15:0] setting[4];
+    logic [31:0] field[4];
+    logic [31:0] want[4];
     logic [31:0] data;
     logic [31:0] staging_mask[8];
 
@@ -127,31 +127,33 @@ task automatic test_regs();
     check(aborts[6] == 1, "no pulse without abort bit");
 
     // Global settings written around a take, busy from the next cycle
-    setting   = '{`TNX_REG_LATENCY, `TNX_REG_GUARD_MIN, `TNX_REG_GUARD_BINS};
-    field     = '{32'h0000_03FF, 32'hFFFF_FFFF, 32'h0000_00FF};
-    want      = '{32'd1023, 32'hCAFE_F00D, 32'd17};
+    setting   = '{`TNX_REG_LATENCY, `TNX_REG_GUARD_MIN, `TNX_REG_GUARD_BINS, `TNX_REG_RAMP};
+    field     = '{32'h0000_03FF, 32'hFFFF_FFFF, 32'h0000_00FF, 32'h0000_000F};
+    want      = '{32'd1023, 32'hCAFE_F00D, 32'd17, {28'd0, ramp_log2}};
     take_enable = 1'b0;
     busy_follow = 1'b1;
     busy_cycles = 8;
     d = linear_desc(0, 0, 48'd5000, 48'd9000, 200, 256, 2048);
     submit_linear(0, d);
     settings_race = 1'b1;
-    for (int k = 0; k < 126; k++) begin
+    for (int k = 0; k < 168; k++) begin
         int n;
-        n = k % 3;
+        n = k % 4;
         while (!head_valid[0] || busy_left > 0 || busy) @(negedge clk);
-        value = $urandom & field[n];
+        // R from 16 to 1,024, all below the queued settle of 2,048
+        value = (n == 3) ? 32'(4 + $urandom_range(6)) : $urandom & field[n];
         fork
             axi_write(setting[n], value, resp);
             begin
-                repeat ((k / 3) % 14) @(negedge clk);
+                repeat ((k / 4) % 14) @(negedge clk);
                 take_once = 0;
             end
         join
         check(resp == `TNX_RESP_OKAY || resp == `TNX_RESP_SLVERR, "setting write response");
         if (resp == `TNX_RESP_OKAY) want[n] = value;
-        check(lat == want[0][9:0] && guard_min == want[1] && guard_bins == want[2][7:0],
-              $sformatf("settings %h %h %h after write %0d", lat, guard_min, guard_bins, k));
+        check(lat == want[0][9:0] && guard_min == want[1] && guard_bins == want[2][7:0]
+              && ramp_log2 == want[3][3:0],
+              $sformatf("settings %h %h %h %h after write %0d", lat, guard_min, guard_bins, ramp_log2, k));
     end
     settings_race = 1'b0;
     check(settings_hits > 0, "no take met a setting write in its cycle");
@@ -785,9 +787,12 @@ task automatic test_reset();
                 submit_list(c, 30, -1, -1);
             end
         end
-        // Every queued settle is 64, so 64 is the longest ramp accepted
+        // Every queued settle is 64, so 64 is the longest ramp accepted. Takes
+        // pause, because a RAMP write in a take cycle is refused.
+        take_enable = 1'b0;
         wr(`TNX_REG_RAMP, 32'd7, `TNX_RESP_SLVERR, "ramp above the settles before reset");
         wr(`TNX_REG_RAMP, 32'd6, `TNX_RESP_OKAY, "ramp before reset");
+        take_enable = 1'b1;
         wr(`TNX_REG_IRQ_ENABLE, 32'hF_FFFF, `TNX_RESP_OKAY, "irq enable before reset");
         repeat ($urandom_range(50, 400)) @(negedge clk);
         do_reset($urandom_range(1, 10));
