@@ -138,4 +138,18 @@ IR-7  A sweep ends while others run on. The   low      The specification clamps 
       context and the scheduler as those of
       running sweeps, so the two disagreed
       on the order after the end
+IR-8  A record waits for its write response   medium   A point stays in flight until its    ``test-soak_ring_write_status``
+      after its last W beat has returned the           record's write response, so
+      scheduler's credit. STATUS[0] read low           STATUS[0] and the global settings
+      in that gap while a ring register write          also follow the DMA unit's points in
+      was still refused, and a RAMP write was          flight per context
+      accepted before the record was written
+IR-9  A RAMP write in the cycle of a take was medium   RAMP is refused in a take cycle as   ``test-ctx-regs``
+      accepted, unlike LATENCY and the guards          well
+      (IR-6)
+IR-10 A guard settings write reached the      medium   The register block flags a guard     ``test-sched-settings``
+      scheduler one cycle before the change            write in the cycle the new value
+      was noticed, so a claim raised in that           appears, and the head history
+      cycle took the guard of the old                  restarts in that cycle
+      settings
 ===== ======================================= ======== ==================================== ================================
