@@ -377,8 +377,9 @@ The layouts carry no timing exception. ``make synth`` alone declares
 unbuffered.
 
 ``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
-the three units below 40,000 cells two at a time, then the others one at a
-time because each needs close to 20 GB, and then ``syn/pnr_report.py``. The
+the units two at a time, each on half the cores, because a detailed route
+holds up to about 9.5 GB whatever its thread count, and then
+``syn/pnr_report.py``. The
 script reads the flow's reports of every unit and prints cells, area, the
 worst setup and hold slack at each corner, the router's DRC count and the
 number of unrouted nets. A unit passes with every net routed, no DRC violation and no

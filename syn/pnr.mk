@@ -3,9 +3,7 @@
 # Unit layouts with the OpenROAD flow (outside CI)
 # ============================================================================
 
-PNR_SMALL := sched dma db
-PNR_LARGE := dds ctx vec demod
-PNR_UNITS := $(PNR_SMALL) $(PNR_LARGE)
+PNR_UNITS := sched dma db dds ctx demod vec
 PNR_WORK  := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
@@ -13,10 +11,12 @@ PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 # Full flow, then the summary of every unit
-# Units above 40,000 cells take close to 20 GB each, so they run one at a time.
+# A detailed route holds up to about 9.5 GB whatever its thread count, so two
+# units run at a time, each on half the cores.
+PNR_CORES ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+
 pnr:
-	-@$(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_SMALL))
-	-@$(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(PNR_LARGE))
+	-@NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
 
 pnr-report:
