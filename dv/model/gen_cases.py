@@ -478,12 +478,7 @@ def random_mix(name, seed, calibrate):
     return case.write()
 
 
-def calibration_table(case, rng):
-    case.blank("calibration bank from 1 to 800 MHz, 64 grid points")
-    points = 64
-    f0, step = mhz(1), (mhz(800) - mhz(1)) // (points - 1)
-    exponent = -14
-
+def calibration_entries(case, rng, address, points, exponent=-14):
     def term(value):
         re, im = int(round(value.real * 2 ** 14)), int(round(value.imag * 2 ** 14))
         return (re & 0xFFFF) | ((im & 0xFFFF) << 16) | ((exponent & 0x3F) << 32)
@@ -495,7 +490,14 @@ def calibration_table(case, rng):
         values += [complex(rng.uniform(0.8, 1.2), rng.uniform(-0.2, 0.2)) for _ in range(4)]
         block = sum(term(v) << (64 * t) for t, v in enumerate(values))
         for beat in range(4):
-            case.add(f"mem 0x{CAL_TABLE + 64 * k + 16 * beat:x} {(block >> (128 * beat)) & ((1 << 128) - 1):032x}")
+            case.add(f"mem 0x{address + 64 * k + 16 * beat:x} {(block >> (128 * beat)) & ((1 << 128) - 1):032x}")
+
+
+def calibration_table(case, rng):
+    case.blank("calibration bank from 1 to 800 MHz, 64 grid points")
+    points = 64
+    f0, step = mhz(1), (mhz(800) - mhz(1)) // (points - 1)
+    calibration_entries(case, rng, CAL_TABLE, points)
     case.wr(tm.REG_CAL_ADDR_LO, CAL_TABLE)
     case.wr(tm.REG_CAL_F0_LO, f0 & 0xFFFFFFFF)
     case.wr(tm.REG_CAL_F0_HI, f0 >> 32)

@@ -11,6 +11,7 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
+import gen_cal_cases  # noqa: E402
 import gen_cases  # noqa: E402
 import tnx_model as tm  # noqa: E402
 
@@ -189,30 +190,11 @@ class Soak:
         top = mhz(rng.uniform(500, 900))
         step = max(1, (top - f0) // (points - 1))
         address = CAL_TABLE + CAL_STRIDE * rng.randrange(8)
-        exponent = -14
-
-        def term(value):
-            re, im = int(round(value.real * 2 ** 14)), int(round(value.imag * 2 ** 14))
-            return (re & 0xFFFF) | ((im & 0xFFFF) << 16) | ((exponent & 0x3F) << 32)
 
         case.blank(f"calibration table of {points} points at 0x{address:x}")
-        for k in range(points):
-            values = [complex(rng.uniform(-0.02, 0.02), rng.uniform(-0.02, 0.02)),
-                      complex(rng.uniform(-0.05, 0.05), rng.uniform(-0.05, 0.05)),
-                      complex(rng.uniform(0.9, 1.1), rng.uniform(-0.1, 0.1))]
-            values += [complex(rng.uniform(0.8, 1.2), rng.uniform(-0.2, 0.2)) for _ in range(4)]
-            block = sum(term(v) << (64 * t) for t, v in enumerate(values))
-            for beat in range(4):
-                case.add(f"mem 0x{address + 64 * k + 16 * beat:x} "
-                         f"{(block >> (128 * beat)) & ((1 << 128) - 1):032x}")
+        gen_cases.calibration_entries(case, rng, address, points)
         target = 1 - state.active_bank
-        case.wr(tm.REG_CAL_ADDR_LO, address & 0xFFFFFFFF)
-        case.wr(tm.REG_CAL_ADDR_HI, address >> 32)
-        case.wr(tm.REG_CAL_F0_LO, f0 & 0xFFFFFFFF)
-        case.wr(tm.REG_CAL_F0_HI, f0 >> 32)
-        case.wr(tm.REG_CAL_STEP_LO, step & 0xFFFFFFFF)
-        case.wr(tm.REG_CAL_STEP_HI, step >> 32)
-        case.wr(tm.REG_CAL_POINTS, points)
+        gen_cal_cases.calibration_grid(case, address, f0, step, points)
         case.wr(tm.REG_CAL_CTRL, 1, comment=f"load bank {target}")
         valid = 1 << (1 + target)
         case.add(f"poll 0x{tm.REG_CAL_STATUS:04x} 0x{valid:x} 0x{valid | 8:x} {LOAD_POLL}", f"bank {target} valid")
