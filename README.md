@@ -107,8 +107,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
 | Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.029 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.027 dB | `test-quad_iso_steady` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.019 dB | `test-quad_iso_ramp` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues) | `test-quad_iso_steady` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues) | `test-quad_iso_ramp` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -217,26 +217,36 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-- `make pnr` has not passed for every unit, so the block is not a release
-  (section Layout). No unit layout has been completed. The best figure is
-  the scheduler's, at -3.77 ps worst setup slack after global routing at WC,
-  on a path from `i_head_point` straight into a product register of
-  `tnx_sched_info`. A register stage on that input is the likely fix. It was
-  not added yet, because it moves the timing of the scheduler.
-- The demodulator is 163,844 cells flat and still 100,678 cells at one
-  channel, because its four lanes are fixed by the shared definitions and not
-  by a parameter. About 60,000 cells need 18 GB in layout, so it does not fit
-  this 24 GB machine, and it has no layout. A lane parameter through
-  `tnx_demod_ctrl`, `tnx_demod_lane` and `tnx_demod_chan`, or separate
-  layouts of those modules, is needed.
-- `tnx_ctx`, `tnx_dds` and `tnx_vec` are above 40,000 cells and have no size
-  parameter, so they are to be laid out whole, which needs close to 20 GB
-  each.
-- The isolation target could not be measured at D = 4,096 (section
-  Measured results) and was measured at D = 65,536.
+- ``test-quad_iso_steady`` and ``test-quad_iso_ramp`` fail. One of the four
+  -60 dB results moves by -0.0508 dB against the target of 0.05 dB, where it
+  moved by 0.027 and 0.019 dB before a head was made ready one cycle later
+  (section Layout). The neighbour's own contribution, computed from the
+  unquantized plant, is 0.016 dB in both runs. The one-cycle shift moved the
+  neighbour's samples against the ADC quantization steps, and the
+  quantization of a full-scale neighbour on the same stream dominates the
+  measured shift. The isolation target is therefore not shown with margin at
+  D = 65,536 either.
+- `make pnr` has not passed for any unit (section Layout). After global
+  routing all six units that reached it meet setup at WC and hold at BC, but
+  no detailed route has finished. A detailed route holds up to about 9.5 GB
+  whatever its thread count, so two fit beside each other on a 24 GB
+  machine, and each takes one to two hours. The scheduler, the record writer
+  and the dB unit have had three runs each.
+- The reduced unit layouts leave out parts of their units (section Layout).
+  The vector unit is still 53,115 cells at one slot, because its multiply
+  and interpolation pipelines are built once.
+- The synthesis figures and the gate-level reset test come from the netlist
+  of the RTL before the last three fixes of the implementation table
+  (IR-8 to IR-10 in `doc/design_review.rst`). `make gate-case` was last run
+  on the netlist of the first synthesis, because its build needs about 7 GB
+  and the layouts held the memory.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 470 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
+- A claim raised in the very cycle in which a GUARD_MIN or GUARD_BINS write is
+  accepted rises one cycle later with the guard of the old settings. The
+  specification does not settle this cycle, and closing it would need a path
+  from the write acceptance straight to the scheduler's ready logic.
 - The deferral bound is measured as the specification counts a deferral: the
   points that passed a point over for its conflict. Counted from a point's
   first pass-over to its start, a point waits up to 10 points
@@ -252,12 +262,15 @@ reports it as a known issue.
   no record is lost.
 - `test-cal_bind_rampdown` reaches the window between a claim and its take by
   a fixed wait. A change of scheduler or register-port timing can move the
-  window, and the case would then pass without reaching it.
+  window, and the case would then pass without reaching it. The scheduler's
+  head became ready one cycle later after the wait was set, and whether the
+  case still reaches the window was not checked.
 - The specification gives no bound on the delay from a submit to the start of
   the sweep on an idle context. The record checker assumes it is shorter than
   any command that waits on the design.
+- The random soak (`make soak`) aborts few points in flight (0 to 5 aborted
+  records a seed), does not check the ADC trace against NumPy, and leaves out
+  resets in mid-traffic, table loads in mid-round, counter clears and
+  crosstalk between instances.
 - Mutants m05 and m08 are waived: each changes only the reset value of a
   register that is never read before it is loaded, and no proof was made.
-- Coverage, formal and the mutants were measured on the committed RTL. The
-  synthesis figures and the gate-level runs come from the netlists named in
-  their sections, which predate the last change of `tnx_ctx`.
