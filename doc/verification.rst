@@ -397,12 +397,19 @@ D = 65,536 capture needs, and about twenty edges fall into each capture.
 The measured shifts are listed in the following table. They were taken by
 the record checker from runs of the cases that the make targets named run.
 
-==================== =============== ============= ====================
-Make target          Record shift    Mean shift    Without the ADC
-==================== =============== ============= ====================
-test-quad_iso_steady -0.0273 dB      -0.0137 dB    -0.0113 dB
-test-quad_iso_ramp   -0.0186 dB      -0.0059 dB    +0.0165 dB
-==================== =============== ============= ====================
+==================== =============== ============= ==================== ======
+Make target          Record shift    Mean shift    Without the ADC      Result
+==================== =============== ============= ==================== ======
+test-quad_iso_steady -0.0508 dB      -0.0017 dB    +0.0115 dB           FAIL
+test-quad_iso_ramp   -0.0508 dB      -0.0085 dB    -0.0159 dB           FAIL
+==================== =============== ============= ==================== ======
+
+Before the scheduler's head was made ready one cycle later, the same cases
+gave record shifts of -0.0273 and -0.0186 dB, with 0.0113 and 0.0165 dB
+without the ADC. The shift of the neighbour's samples against the converter
+steps moved one result past the target, while the shift without the ADC
+stayed at a third of it. Both cases stay in the suite with their check and
+are listed as known issues in the README.
 
 6 Checker Self-Test
 ===================
