@@ -89,8 +89,10 @@ demodulator queues and the descriptor queues. `make mutants` runs the
 deliberate faults of `dv/mutants/mutants.tsv` against their tests.
 
 Outside CI, `make synth` synthesizes the full instance and times it before
-placement, `make pnr` lays the units out, and `make gate-reset` and `make
-gate-case` simulate the synthesized netlist.
+placement, `make pnr` lays the units out, `make gate-reset` and `make
+gate-case` simulate the synthesized netlist, and `make soak SOAK_SEEDS="1 2
+3"` runs random cases of the whole instance, one a seed, against the model
+and the checkers.
 
 ## Measured results
 
@@ -133,11 +135,11 @@ end on the full instance, with every RAM array above 4,096 bits mapped to an
 ASAP7 SRAM macro and the unit hierarchy kept, then OpenSTA at 450 MHz on the
 slow-corner libraries with data pins only, and a breakdown of cells and area
 by unit and submodule. The figures below come from one such run of the RTL
-as committed before the calibration bank came to be bound at the sweep
-start: 479,442 cells, of which 52,591 are flip-flops, with eight
-`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,423 um2 of area, of
-which 28,301 um2 are macros. The worst setup slack before placement is
-+578.5 ps, from the demodulator's result FIFO into the vector unit's grid
+as committed before the last three fixes of the implementation table (see
+known issues): 480,415 cells, of which 53,102 are flip-flops, with eight
+`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,660 um2 of area, of
+which 28,320 um2 are macros. The worst setup slack before placement is
++545.4 ps, from the demodulator's result FIFO into the vector unit's grid
 position, and no path fails. The hierarchy keeps logic behind an unused
 output of a kept module, such as the synthesizer's cosine path, so the unit
 figures are somewhat above those of a flat synthesis.
@@ -145,12 +147,12 @@ figures are somewhat above those of a flat synthesis.
 | Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
 |---|---|---|---|
 | tnx_demod | 174,416 | 21,734 | 602.5 |
-| tnx_vec | 69,003 | 33,037 | 578.5 |
-| tnx_ctx | 63,080 | 10,254 | 1,093.0 |
-| tnx_dds | 53,806 | 6,457 | 1,003.6 |
-| tnx_db | 43,737 | 9,483 | 989.5 |
-| tnx_dma | 40,387 | 5,680 | 877.4 |
-| tnx_sched | 34,798 | 4,745 | 1,012.3 |
+| tnx_vec | 69,109 | 33,050 | 545.4 |
+| tnx_ctx | 62,665 | 10,207 | 937.6 |
+| tnx_dds | 53,801 | 6,456 | 1,003.6 |
+| tnx_db | 43,737 | 9,482 | 989.5 |
+| tnx_dma | 40,914 | 5,740 | 894.1 |
+| tnx_sched | 35,556 | 4,958 | 1,002.1 |
 | ports | | | 1,224.4 |
 
 The five largest submodules are listed below. Per-lane and per-channel
@@ -160,9 +162,9 @@ section Area).
 
 | Submodule | Cells | Area (um2) | Content |
 |---|---|---|---|
-| `u_dma.u_writer` | 31,615 | 4,492 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
-| `u_ctx.u_regs` | 22,849 | 3,014 | registers, staging areas and checks of the eight contexts |
-| `u_vec.u_cmac` | 20,436 | 2,763 | complex multiply-accumulate of the correction |
+| `u_dma.u_writer` | 32,179 | 4,555 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
+| `u_ctx.u_regs` | 22,682 | 2,998 | registers, staging areas and checks of the eight contexts |
+| `u_vec.u_cmac` | 20,442 | 2,765 | complex multiply-accumulate of the correction |
 | `u_db.u_cordic` | 19,104 | 2,527 | pipelined CORDIC, 18 steps |
 | `u_demod.gen_lane[0]` to `[3]` | 16,229 each | 1,908 each | LO phase, sine generator, window table and LO-window products of one lane |
 
@@ -172,22 +174,41 @@ section Area).
 and one `syn/constraint.sdc`, at 450 MHz with corners WC and BC and
 separate minimum and maximum delays on every port, and `syn/pnr_report.py`
 prints per unit the cells, area, worst setup and hold slack per corner, DRC
-count and unrouted nets. The units are laid out whole except the
-demodulator, which is set to one channel (`CHANNELS=1`) and leaves out the
-four reflected channels.
+count and unrouted nets. Setup and hold are repaired to a margin of 20 and
+10 ps before routing. A unit above about 40,000 cells is laid out at a
+reduced size set by parameters of its top module, whose defaults build the
+instance.
+
+| Unit | Layout size | Cells (flat) | What the reduced size leaves out |
+|---|---|---|---|
+| tnx_sched | full | 30,746 | |
+| tnx_dma | full | 32,868 | |
+| tnx_db | full | 38,002 | |
+| tnx_ctx | `CONTEXTS=2` | 24,608 | contexts 2 to 7, whose state repeats that of 0 and 1, and the width of the context muxes and round robins |
+| tnx_dds | `LANES=2` | 26,193 | lanes 2 and 3 with their phase offsets |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,210 | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
+| tnx_vec | `SLOTS=1` | 53,115 | two of three point slots, so the slot operand selection is a third as wide |
 
 No unit layout has been completed, so `make pnr` has not passed. The state
-of each unit is given below.
+after global routing, the last stage that every run but one reached, is
+given below. Slack figures are the worst over both corners, setup at WC and
+hold at BC, from the flow's global-route report.
 
-| Unit | Size | Cells (flat) | State |
+| Unit | Setup slack (ps) | Hold slack (ps) | State |
 |---|---|---|---|
-| tnx_sched | full | 30,371 | first run with ideal port references failed hold repair after clock tree synthesis (-27 ps left); second run with the current constraints met hold after clock tree synthesis, was -3.77 ps in setup after global routing (`i_head_point` into `u_info` product register) and was still in detailed routing, with about 4,700 violations left after the first pass, when it was stopped |
-| tnx_dma | full | 32,868 | first run with ideal port references and second run both stopped in routing, the second to free memory for CI |
-| tnx_db | full | 38,002 | first run failed at floorplan because the 166.6 um limit macro did not fit the core at 40 % utilization (now 30 % for this unit); second run stopped in placement to free memory |
-| tnx_ctx | full | 62,101 | not started |
-| tnx_dds | full | 50,322 | not started |
-| tnx_vec | full | 67,139 | not started |
-| tnx_demod | `CHANNELS=1` | 100,678 | not started, too large for 24 GB |
+| tnx_sched | +267.9 | +27.7 | third run, stopped in detailed routing to free memory for CI |
+| tnx_dma | +400.2 | +42.7 | third run, detailed route ended by the kernel at 9.5 GB when four routes ran at once |
+| tnx_db | +415.7 | +16.1 | third run, stopped in detailed routing to free memory |
+| tnx_dds | +645.8 | +23.2 | first run, in detailed routing |
+| tnx_ctx | +464.0 | +15.3 | first run, held before detailed routing for memory |
+| tnx_demod | +502.8 | +26.7 | first run, held before detailed routing for memory |
+| tnx_vec | | | first run, held in placement for memory |
+
+The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
+fed straight from `i_head_point`, is gone: the increment and the guard
+settings are registered ahead of the multiply, so a head is ready after four
+valid cycles instead of three (`doc/design.rst`, section Synthesis and
+Layout).
 
 ## Gate-level tests
 
@@ -195,21 +216,22 @@ of each unit is given below.
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. `make gate-case` passed with 67 records,
-byte-identical to the RTL run, on the netlist of the first synthesis run,
-whose RTL predates the ring-credit, ramp-check, deferral and bank-binding
-fixes. `make gate-reset` passed on that netlist and again on the netlist of
-section Synthesis, with no unknown control output after 297 cycles. The case
-was not rerun on the later netlist, because its build needs about 7 GB and
-the layouts held the memory (`doc/testbench.rst`, section Gate-Level
-Simulation).
+record checker as the RTL. `make gate-reset` passed on the netlist of
+section Synthesis, with no unknown control output after 297 cycles. `make
+gate-case` passed with 67 records, byte-identical to the RTL run, on the
+netlist of the first synthesis run, whose RTL predates the ring-credit,
+ramp-check, deferral, bank-binding and later fixes. It was not rerun on a
+later netlist, because its build needs about 7 GB and the layouts held the
+memory (`doc/testbench.rst`, section Gate-Level Simulation).
 
 ## Release status
 
-The block is not yet a release. It has every feature, and lint, elab, test,
-coverage, formal and mutants pass in CI, and `make synth`, `make gate-reset`
-and `make gate-case` pass outside it. `make pnr` has not passed for every
-unit (section Layout), so no release is tagged.
+The block is not yet a release. It has every feature, and lint, elab,
+coverage, formal and mutants pass in CI. `make test` passes except for the
+two isolation cases listed under known issues. `make synth` and `make
+gate-reset` pass outside CI. `make pnr` has not passed for any unit and
+`make gate-case` has not been run on a current netlist (section Layout), so
+no release is tagged.
 
 ## Known issues
 
