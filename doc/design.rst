@@ -291,9 +291,10 @@ seed at every point start.
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
 and per instance one level below it. The instance comes to about 480,000
-cells, of which 52,600 are flip-flops, and the plan's estimate of 100,000
+cells, of which 53,100 are flip-flops, and the plan's estimate of 100,000
 cells was low by a factor of four to five. The following table gives the
-units of one run.
+units of one run, on the RTL before the last three fixes of the
+implementation table (Design Review, section Found in Implementation).
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -302,16 +303,16 @@ tnx_demod  174,416  21,734     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    69,003   33,037     seven calibration macros (23,500 um2), complex
+tnx_vec    69,109   33,050     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    63,080   10,254     registers and staging (22,800), sweep state,
+tnx_ctx    62,665   10,207     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
-tnx_dds    53,806   6,457      four lanes (12,100 each): sine generator, ramp
+tnx_dds    53,801   6,456      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     43,737   9,483      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    40,387   5,680      record writer (31,600) with its buffer of
+tnx_db     43,737   9,482      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    40,914   5,740      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  34,798   4,745      per-context deficits and head information,
+tnx_sched  35,556   4,958      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -440,39 +441,45 @@ A reduced unit is built for layout only and is not simulated.
 ------------------
 
 No unit layout has been completed, so ``make pnr`` has not passed. The
-following table gives the state of each unit.
+following table gives each unit's worst slack after global routing, taken
+from the flow's global-route report (setup at WC, hold at BC, worst over both
+corners), and the state of its last run.
 
-======== ==================================================================
-Unit     State
-======== ==================================================================
-ctx      not started
-sched    second run met hold after clock tree synthesis, -3.77 ps setup at
-         WC after global routing, detailed routing not completed
-dds      not started
-demod    not started, too large at its reduced size (section 6.2)
-vec      not started
-db       first run failed at floorplan, second run stopped in placement
-dma      both runs stopped in routing
-======== ==================================================================
+======== ======== ======== ===================================================
+Unit     Setup ps Hold ps  State
+======== ======== ======== ===================================================
+sched    +267.9   +27.7    third run, stopped in detailed routing
+dma      +400.2   +42.7    third run, detailed route killed at 9.5 GB
+db       +415.7   +16.1    third run, stopped in detailed routing
+dds      +645.8   +23.2    first run, in detailed routing
+ctx      +464.0   +15.3    first run, held before detailed routing
+demod    +502.8   +26.7    first run, held before detailed routing
+vec                        first run, held in placement
+======== ======== ======== ===================================================
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
 Its hold repair after clock tree synthesis stopped at the buffer limit with
 -27 ps worst slack left, from -198 ps at the start. The failing endpoints
 were the first tone stages of ``tnx_sched_claim``, loaded straight from the
 sideband ports. With the delays taken from a register's clock, the second
-run had no hold violation after clock tree synthesis. After global routing
-one setup path fails at WC by 3.77 ps: ``i_head_point`` into a product
-register of ``tnx_sched_info``, a multiply fed straight from the port with
-30 % of the period as input delay. The increment and the guard settings have
-since been registered ahead of that multiply, so a head is ready after four
-valid cycles instead of three. The layout has not been rerun with this
-change.
+run had no hold violation after clock tree synthesis, and after global
+routing one setup path failed at WC by 3.77 ps: ``i_head_point`` into a
+product register of ``tnx_sched_info``, a multiply fed straight from the
+port with 30 % of the period as input delay. The increment and the guard
+settings are now registered ahead of that multiply, so a head is ready
+after four valid cycles instead of three, and the third run met setup by
+267.9 ps after global routing.
 
 The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
-that unit now uses 30 %. The ``tnx_dma`` runs and the second ``tnx_db`` run
-were stopped to free memory. Each detailed route of a unit of this size
-holds about 10 GB.
+that unit now uses 30 %.
+
+A detailed route of a unit of this size holds up to about 9.5 GB whatever
+its thread count and takes one to two hours on this machine, so no more than
+two can run beside each other on 24 GB. In the third round, seven runs were
+started at once with three threads each. When four detailed routes ran
+together the kernel ended the record writer's route, and the others were
+stopped or held so that one route could finish beside CI.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
