@@ -477,9 +477,9 @@ that unit now uses 30 %.
 A detailed route of a unit of this size holds up to about 9.5 GB whatever
 its thread count and takes one to two hours on this machine, so no more than
 two can run beside each other on 24 GB. In the third round, seven runs were
-started at once with three threads each. When four detailed routes ran
-together the kernel ended the record writer's route, and the others were
-stopped or held so that one route could finish beside CI.
+started at once with three threads each. While three detailed routes ran
+beside other jobs the kernel ended the record writer's route, and the
+others were stopped or held so that one route could finish beside CI.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the

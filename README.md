@@ -197,7 +197,7 @@ hold at BC, from the flow's global-route report.
 | Unit | Setup slack (ps) | Hold slack (ps) | State |
 |---|---|---|---|
 | tnx_sched | +267.9 | +27.7 | third run, stopped in detailed routing to free memory for CI |
-| tnx_dma | +400.2 | +42.7 | third run, detailed route ended by the kernel at 9.5 GB when four routes ran at once |
+| tnx_dma | +400.2 | +42.7 | third run, detailed route ended by the kernel at 9.5 GB while three routes and other jobs ran |
 | tnx_db | +415.7 | +16.1 | third run, stopped in detailed routing to free memory |
 | tnx_dds | +645.8 | +23.2 | first run, in detailed routing |
 | tnx_ctx | +464.0 | +15.3 | first run, held before detailed routing for memory |
