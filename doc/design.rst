@@ -293,8 +293,7 @@ seed at every point start.
 and per instance one level below it. The instance comes to about 480,000
 cells, of which 53,100 are flip-flops, and the plan's estimate of 100,000
 cells was low by a factor of four to five. The following table gives the
-units of one run, on the RTL before the last three fixes of the
-implementation table (Design Review, section Found in Implementation).
+units of one run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -305,14 +304,14 @@ tnx_demod  174,416  21,734     five channels of eight 12 x 18 multipliers and
                                queue (12,400)
 tnx_vec    69,109   33,050     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    62,665   10,207     registers and staging (22,800), sweep state,
+tnx_ctx    62,758   10,206     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
 tnx_dds    53,801   6,456      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
 tnx_db     43,737   9,482      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    40,914   5,740      record writer (32,200) with its buffer of
+tnx_dma    41,069   5,760      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  35,556   4,958      per-context deficits and head information,
+tnx_sched  35,325   4,938      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -440,10 +439,13 @@ A reduced unit is built for layout only and is not simulated.
 6.3 Layout Results
 ------------------
 
-No unit layout has been completed, so ``make pnr`` has not passed. The
-following table gives each unit's worst slack after global routing, taken
-from the flow's global-route report (setup at WC, hold at BC, worst over both
-corners), and the state of its last run.
+The synthesizer's layout at ``LANES=2`` passed in ``make pnr-dds``: 26,218
+cells, 3,177 um2, worst setup slack +687.9 ps at WC and +1,179.1 ps at BC,
+worst hold slack +59.7 ps at WC and +27.8 ps at BC, no DRC violation and no
+unrouted net. No other unit has finished, so ``make pnr`` has not passed.
+The following table gives each unit's worst slack after global routing,
+taken from the flow's global-route report (setup at WC, hold at BC, worst
+over both corners), and the state of its last run.
 
 ======== ======== ======== ===================================================
 Unit     Setup ps Hold ps  State
@@ -451,7 +453,7 @@ Unit     Setup ps Hold ps  State
 sched    +267.9   +27.7    third run, stopped in detailed routing
 dma      +400.2   +42.7    third run, detailed route killed at 9.5 GB
 db       +415.7   +16.1    third run, stopped in detailed routing
-dds      +645.8   +23.2    first run, in detailed routing
+dds      +645.8   +23.2    first run, passed
 ctx      +464.0   +15.3    first run, held before detailed routing
 demod    +502.8   +26.7    first run, held before detailed routing
 vec                        first run, held in placement
@@ -479,7 +481,7 @@ its thread count and takes one to two hours on this machine, so no more than
 two can run beside each other on 24 GB. In the third round, seven runs were
 started at once with three threads each. While three detailed routes ran
 beside other jobs the kernel ended the record writer's route, and the
-others were stopped or held so that one route could finish beside CI.
+others were stopped or held so that the synthesizer's route could finish beside CI.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the

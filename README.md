@@ -135,9 +135,8 @@ end on the full instance, with every RAM array above 4,096 bits mapped to an
 ASAP7 SRAM macro and the unit hierarchy kept, then OpenSTA at 450 MHz on the
 slow-corner libraries with data pins only, and a breakdown of cells and area
 by unit and submodule. The figures below come from one such run of the RTL
-as committed before the last three fixes of the implementation table (see
-known issues): 480,415 cells, of which 53,102 are flip-flops, with eight
-`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,660 um2 of area, of
+as committed: 480,432 cells, of which 53,102 are flip-flops, with eight
+`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,659 um2 of area, of
 which 28,320 um2 are macros. The worst setup slack before placement is
 +545.4 ps, from the demodulator's result FIFO into the vector unit's grid
 position, and no path fails. The hierarchy keeps logic behind an unused
@@ -148,11 +147,11 @@ figures are somewhat above those of a flat synthesis.
 |---|---|---|---|
 | tnx_demod | 174,416 | 21,734 | 602.5 |
 | tnx_vec | 69,109 | 33,050 | 545.4 |
-| tnx_ctx | 62,665 | 10,207 | 937.6 |
+| tnx_ctx | 62,758 | 10,206 | 881.3 |
 | tnx_dds | 53,801 | 6,456 | 1,003.6 |
 | tnx_db | 43,737 | 9,482 | 989.5 |
-| tnx_dma | 40,914 | 5,740 | 894.1 |
-| tnx_sched | 35,556 | 4,958 | 1,002.1 |
+| tnx_dma | 41,069 | 5,760 | 873.6 |
+| tnx_sched | 35,325 | 4,938 | 1,008.4 |
 | ports | | | 1,224.4 |
 
 The five largest submodules are listed below. Per-lane and per-channel
@@ -162,8 +161,8 @@ section Area).
 
 | Submodule | Cells | Area (um2) | Content |
 |---|---|---|---|
-| `u_dma.u_writer` | 32,179 | 4,555 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
-| `u_ctx.u_regs` | 22,682 | 2,998 | registers, staging areas and checks of the eight contexts |
+| `u_dma.u_writer` | 32,237 | 4,560 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
+| `u_ctx.u_regs` | 22,547 | 2,985 | registers, staging areas and checks of the eight contexts |
 | `u_vec.u_cmac` | 20,442 | 2,765 | complex multiply-accumulate of the correction |
 | `u_db.u_cordic` | 19,104 | 2,527 | pipelined CORDIC, 18 steps |
 | `u_demod.gen_lane[0]` to `[3]` | 16,229 each | 1,908 each | LO phase, sine generator, window table and LO-window products of one lane |
@@ -189,17 +188,20 @@ instance.
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,210 | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
 | tnx_vec | `SLOTS=1` | 53,115 | two of three point slots, so the slot operand selection is a third as wide |
 
-No unit layout has been completed, so `make pnr` has not passed. The state
-after global routing, the last stage that every run but one reached, is
-given below. Slack figures are the worst over both corners, setup at WC and
-hold at BC, from the flow's global-route report.
+The synthesizer's layout at `LANES=2` passed: 26,218 cells, 3,177 um2,
+worst setup slack +687.9 ps at WC and +1,179.1 ps at BC, worst hold slack
++59.7 ps at WC and +27.8 ps at BC, no DRC violation and no unrouted net,
+in 166 minutes (`make pnr-dds`, printed by `syn/pnr_report.py`). No other
+unit has finished, so `make pnr` has not passed. Their state after global
+routing, the last stage that every run but one reached, is given below.
+Slack figures are the worst over both corners, setup at WC and hold at BC,
+from the flow's global-route report.
 
 | Unit | Setup slack (ps) | Hold slack (ps) | State |
 |---|---|---|---|
 | tnx_sched | +267.9 | +27.7 | third run, stopped in detailed routing to free memory for CI |
 | tnx_dma | +400.2 | +42.7 | third run, detailed route ended by the kernel at 9.5 GB while three routes and other jobs ran |
 | tnx_db | +415.7 | +16.1 | third run, stopped in detailed routing to free memory |
-| tnx_dds | +645.8 | +23.2 | first run, in detailed routing |
 | tnx_ctx | +464.0 | +15.3 | first run, held before detailed routing for memory |
 | tnx_demod | +502.8 | +26.7 | first run, held before detailed routing for memory |
 | tnx_vec | | | first run, held in placement for memory |
@@ -229,7 +231,7 @@ memory (`doc/testbench.rst`, section Gate-Level Simulation).
 The block is not yet a release. It has every feature, and lint, elab,
 coverage, formal and mutants pass in CI. `make test` passes except for the
 two isolation cases listed under known issues. `make synth` and `make
-gate-reset` pass outside CI. `make pnr` has not passed for any unit and
+gate-reset` pass outside CI. `make pnr` has passed for one unit only and
 `make gate-case` has not been run on a current netlist (section Layout), so
 no release is tagged.
 
@@ -248,9 +250,9 @@ reports it as a known issue.
   quantization of a full-scale neighbour on the same stream dominates the
   measured shift. The isolation target is therefore not shown with margin at
   D = 65,536 either.
-- `make pnr` has not passed for any unit (section Layout). After global
-  routing all six units that reached it meet setup at WC and hold at BC, but
-  no detailed route has finished. A detailed route holds up to about 9.5 GB
+- `make pnr` has passed for the synthesizer alone (section Layout). After
+  global routing the five other units that reached it meet setup at WC and
+  hold at BC, but none of their detailed routes has finished. A detailed route holds up to about 9.5 GB
   whatever its thread count, so two fit beside each other on a 24 GB
   machine, and each takes one to two hours. The scheduler, the record writer
   and the dB unit have had three runs each.
