@@ -477,11 +477,12 @@ macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
 that unit now uses 30 %.
 
 A detailed route of a unit of this size holds up to about 9.5 GB whatever
-its thread count and takes one to two hours on this machine, so no more than
-two can run beside each other on 24 GB. In the third round, seven runs were
-started at once with three threads each. While three detailed routes ran
-beside other jobs the kernel ended the record writer's route, and the
-others were stopped or held so that the synthesizer's route could finish beside CI.
+its thread count and takes one to two hours on this machine (113 minutes
+for the synthesizer at three threads), so no more than two can run beside
+each other on 24 GB. In the latest round, seven runs were started at once
+with three threads each. While three detailed routes ran beside other jobs
+the kernel ended the record writer's route, and the others were stopped or
+held so that the synthesizer's route could finish beside CI.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
