@@ -119,7 +119,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines, 100.00 % branches (one branch excluded as unreachable, see known issues), 22 of 22 cover points, over 66 cases | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines, 100.00 % branches (one branch excluded as unreachable, see known issues), 22 of 22 cover points, over 67 cases | `make coverage` |
 | Formal proofs | pass | 13 of 13: scheduler slots and claims, record writer credits, order and drain, demodulator start queue, capture control and result FIFO, descriptor queues. Twelve unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
 | Deliberate one-line faults | 30, at most two waived | 59 rows in two draws: 54 killed, 3 proved equivalent (m34 and m52 by SymbiYosys, m56 by eqy), 2 waived (m05, m08) | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
