@@ -259,11 +259,9 @@ reports it as a known issue.
 - The reduced unit layouts leave out parts of their units (section Layout).
   The vector unit is still 53,115 cells at one slot, because its multiply
   and interpolation pipelines are built once.
-- The synthesis figures and the gate-level reset test come from the netlist
-  of the RTL before the last three fixes of the implementation table
-  (IR-8 to IR-10 in `doc/design_review.rst`). `make gate-case` was last run
-  on the netlist of the first synthesis, because its build needs about 7 GB
-  and the layouts held the memory.
+- `make gate-case` was last run on the netlist of the first synthesis, whose
+  RTL predates several fixes, because its build needs about 7 GB and the
+  layouts held the memory (section Gate-level tests).
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 470 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
