@@ -407,31 +407,27 @@ Sideband            ``m_tone_active_valid``, ``m_tone_claim_valid``
 Interrupt           ``irq``
 =================== ========================================================
 
-The results on the netlist of the full instance from ``make synth``
-(475,264 standard cells, of which 52,016 are ``DFFHQx4`` flip-flops, and nine
-SRAM macros) are listed in the following table. Times are wall-clock times on
-a shared machine with a load of about 20 on eight cores.
+The results on the netlist of the full instance from ``make synth`` on the
+committed RTL (480,432 standard cells, of which 53,102 are ``DFFHQx4``
+flip-flops, and nine SRAM macros) are listed in the following table. Times
+are wall-clock times on a shared machine.
 
 =================== ============================ ======= ======================
 Target              Result                       Cycles  Time
 =================== ============================ ======= ======================
-``make gate-reset`` pass, no unknown control     297     build 59 s,
-                    output, all low in reset             simulation 82 s
-``make gate-case``  ``sig_rl_sweep`` pass, 67    61,104  conversion 106 s,
-                    records, checker pass                build 1,361 s,
-                                                         simulation 135 s
+``make gate-reset`` pass, no unknown control     297     simulation 99 s
+                    output, all low in reset
+``make gate-case``  ``sig_rl_sweep`` pass, 67    61,112  conversion 110 s,
+                    records, checker pass                build 1,405 s,
+                                                         simulation 108 s
 =================== ============================ ======= ======================
 
-``make gate-reset`` also passed on the netlist of a later run (479,442
-cells, 52,591 flip-flops), whose RTL includes the ring-credit, ramp-check
-and deferral fixes, in 297 cycles with no unknown control output. The case
-was not run on that netlist.
-
 The records and register reads of the case, with their cycle numbers, were
-identical to those of ``make test-sig_rl_sweep`` on the RTL. The Verilator
-build uses the flags of the testbench with two C++ jobs (``GATE_JOBS``). It
-took 526 s to translate and 833 s to compile, and Verilator allocated
-6.9 GB. The conversion was run with three Yosys jobs.
+identical to those of ``make test-sig_rl_sweep`` on the RTL in the same
+commit (``records.log`` and ``regs.log`` compared byte for byte). The
+Verilator build uses the flags of the testbench with ``GATE_JOBS`` C++ jobs
+(four in this run) and allocates about 7 GB. The conversion was run with
+three Yosys jobs.
 
 After the reset, the DAC words and ``s_axil_rdata`` are known. Of the data
 outputs that go with a valid bit, 64 of the 128 bits of the tone words and

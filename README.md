@@ -218,22 +218,20 @@ Layout).
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. `make gate-reset` passed on the netlist of
-section Synthesis, with no unknown control output after 297 cycles. `make
-gate-case` passed with 67 records, byte-identical to the RTL run, on the
-netlist of the first synthesis run, whose RTL predates the ring-credit,
-ramp-check, deferral, bank-binding and later fixes. It was not rerun on a
-later netlist, because its build needs about 7 GB and the layouts held the
-memory (`doc/testbench.rst`, section Gate-Level Simulation).
+record checker as the RTL. Both passed on the netlist of section Synthesis:
+`make gate-reset` with no unknown control output after 297 cycles, and
+`make gate-case` with 67 records and no error in 61,112 cycles, its records
+and register reads byte-identical to those of the RTL run (`doc/testbench.rst`,
+section Gate-Level Simulation).
+The case's build takes about 23 minutes and 7 GB.
 
 ## Release status
 
 The block is not yet a release. It has every feature, and lint, elab,
 coverage, formal and mutants pass in CI. `make test` passes except for the
-two isolation cases listed under known issues. `make synth` and `make
-gate-reset` pass outside CI. `make pnr` has passed for one unit only and
-`make gate-case` has not been run on a current netlist (section Layout), so
-no release is tagged.
+two isolation cases listed under known issues. `make synth`, `make
+gate-reset` and `make gate-case` pass outside CI. `make pnr` has passed for
+one unit only (section Layout), so no release is tagged.
 
 ## Known issues
 
@@ -259,9 +257,6 @@ reports it as a known issue.
 - The reduced unit layouts leave out parts of their units (section Layout).
   The vector unit is still 53,115 cells at one slot, because its multiply
   and interpolation pipelines are built once.
-- `make gate-case` was last run on the netlist of the first synthesis, whose
-  RTL predates several fixes, because its build needs about 7 GB and the
-  layouts held the memory (section Gate-level tests).
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 470 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
