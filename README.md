@@ -289,5 +289,12 @@ reports it as a known issue.
   records a seed), does not check the ADC trace against NumPy, and leaves out
   resets in mid-traffic, table loads in mid-round, counter clears and
   crosstalk between instances.
+- The size parameters `CONTEXTS`, `LANES`, `BUILT_LANES`, `QUEUE_ENTRIES`
+  and `SLOTS` do not check their range, and a reduced unit is built for
+  layout only and never simulated.
+- The guard settings write flag of the register block is checked only by
+  the top-level assertion that every settings change carries it. The context
+  bench does not check it, and no top-level case writes the guard settings
+  while a claim is up.
 - Mutants m05 and m08 are waived: each changes only the reset value of a
   register that is never read before it is loaded, and no proof was made.
