@@ -119,6 +119,18 @@ module tnx_ctx #(
     localparam LN = `TNX_LIM_LINES;
 
     // ------------------------------------------------------------------------
+    // Parameter range
+    // ------------------------------------------------------------------------
+    // Verilog-2005 has no $error, so a size out of range instantiates a
+    // module that does not exist. Elaboration then stops in every tool, and
+    // the module name says which size is wrong.
+    generate
+        if (CONTEXTS < 1 || CONTEXTS > CN) begin : g_contexts_out_of_range
+            tnx_ctx_contexts_out_of_range u_error ();
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
     // Interconnect
     // ------------------------------------------------------------------------
     // Register commands

@@ -6,7 +6,7 @@
 `include "tnx_defs.vh"
 
 module tnx_dds #(
-    // Lanes built, fewer than four only in a reduced layout
+    // Lanes built, from 1 to 4. Fewer than four only in a reduced layout.
     parameter LANES = `TNX_LANES
 ) (
     input wire                   clk,
@@ -55,6 +55,18 @@ module tnx_dds #(
     localparam PIPE_LAT     = 1 + `TNX_SC_LAT + 3;
     localparam DITHER_STAGE = 1 + `TNX_SC_LAT - 1;
     // verilog_format: on
+
+    // ------------------------------------------------------------------------
+    // Parameter range
+    // ------------------------------------------------------------------------
+    // Verilog-2005 has no $error, so a size out of range instantiates a
+    // module that does not exist. Elaboration then stops in every tool, and
+    // the module name says which size is wrong.
+    generate
+        if (LANES < 1 || LANES > BUS_LANES) begin : g_lanes_out_of_range
+            tnx_dds_lanes_out_of_range u_error ();
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Control

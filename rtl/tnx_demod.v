@@ -7,7 +7,8 @@
 
 module tnx_demod #(
     // Reduced sizes for layout only. The instance builds every channel,
-    // lane and queue entry.
+    // lane and queue entry. Channels run from 1 to 5, lanes from 1 to 4,
+    // and the queue holds 2, 4 or 8 entries.
     parameter CHANNELS      = `TNX_CHAN_N,
     parameter BUILT_LANES   = `TNX_LANES,
     parameter QUEUE_ENTRIES = `TNX_SLOT_N
@@ -67,6 +68,28 @@ module tnx_demod #(
     localparam CTL_W            = LANES + 3;
     localparam PIPE_N           = RESOLVE_STAGE - 1;
     // verilog_format: on
+
+    // ------------------------------------------------------------------------
+    // Parameter range
+    // ------------------------------------------------------------------------
+    // Verilog-2005 has no $error, so a size out of range instantiates a
+    // module that does not exist. Elaboration then stops in every tool, and
+    // the module name says which size is wrong.
+    // The queue pointers wrap by overflow, so its depth is a power of two.
+    generate
+        if (CHANNELS < 1 || CHANNELS > `TNX_CHAN_N) begin : g_channels_out_of_range
+            tnx_demod_channels_out_of_range u_error ();
+        end
+
+        if (BUILT_LANES < 1 || BUILT_LANES > LANES) begin : g_lanes_out_of_range
+            tnx_demod_built_lanes_out_of_range u_error ();
+        end
+
+        if (QUEUE_ENTRIES < 2 || QUEUE_ENTRIES > `TNX_SLOT_N ||
+            (QUEUE_ENTRIES & (QUEUE_ENTRIES - 1)) != 0) begin : g_queue_out_of_range
+            tnx_demod_queue_entries_out_of_range u_error ();
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Channel selection

@@ -11,7 +11,8 @@ module tnx_vec #(
     // Three slots hold points from acceptance until tnx_db takes them. The
     // longest point, a return-loss correction, stays about 60 cycles, so
     // three slots keep one point every 32 cycles with margin. Fewer slots
-    // are built only for a reduced layout.
+    // are built only for a reduced layout. No more than the eight pipeline
+    // credits of points are ever held, so SLOTS runs from 1 to 8.
     parameter SLOTS = 3
 ) (
     input wire       clk,
@@ -99,6 +100,18 @@ module tnx_vec #(
     localparam [ENTRY_W-1:0] ENTRY_REF = 4'd5;
     localparam [ENTRY_W-1:0] ENTRY_U = 4'd10;
     localparam [ENTRY_W-1:0] ENTRY_DEN = 4'd11;
+
+    // ------------------------------------------------------------------------
+    // Parameter range
+    // ------------------------------------------------------------------------
+    // Verilog-2005 has no $error, so a size out of range instantiates a
+    // module that does not exist. Elaboration then stops in every tool, and
+    // the module name says which size is wrong.
+    generate
+        if (SLOTS < 1 || SLOTS > `TNX_SLOT_N) begin : g_slots_out_of_range
+            tnx_vec_slots_out_of_range u_error ();
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Correction cases and flags
