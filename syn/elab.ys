@@ -4,8 +4,4 @@
 # ============================================================================
 read_slang -f rtl/tnx_top.f --top tnx_top
 hierarchy -check -top tnx_top
-proc
-flatten
-opt_clean
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
-check -assert -initdrv
+script syn/elab_checks.ys
