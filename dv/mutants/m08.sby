@@ -1,0 +1,33 @@
+# ============================================================================
+# m08.sby
+# Equivalence of mutant m08 in tnx_dds_ctrl
+# ============================================================================
+# Run from the top of the repository. The mutant is made here from the
+# product file, and the proof stops unless the edit lands exactly once.
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+exec -expect-return 0 -- sh mutate.sh
+read_slang tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v m08_miter.sv --top tnx_m08_miter
+prep -top tnx_m08_miter
+
+[files]
+rtl/tnx_defs.vh
+rtl/tnx_dds_ctrl.v
+dv/mutants/m08_miter.sv
+
+[file mutate.sh]
+# Reset value of play_end_lane_reg, 0 becomes 1
+sed -e 's/^module tnx_dds_ctrl /module tnx_dds_ctrl_mutant /' \
+    -e "s/play_end_lane_reg <= 2'd0;/play_end_lane_reg <= 2'd1;/" \
+    tnx_dds_ctrl.v > tnx_dds_ctrl_mutant.v
+diff tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v | grep '^>' > mutant.diff
+grep -c . mutant.diff | grep -qx 2 &&
+    grep -q "^> module tnx_dds_ctrl_mutant " mutant.diff &&
+    grep -q "^> *play_end_lane_reg <= 2'd1;$" mutant.diff
