@@ -9,11 +9,14 @@ BUILD ?= build
 # Rows
 # ----------------------------------------------------------------------------
 # A unit joins this list in the landing where its own tests first pass.
+# MUTANT_ROWS, when set, narrows the run to the rows it names.
 MUTANT_UNITS ?= ctx sched dds demod vec db dma
+MUTANT_ROWS  ?=
 MUTANT_JOBS  ?= 2
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WORK  := $(BUILD)/mutants
-MUTANT_PICK  := awk -F'\t' '!/^\#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ")
+MUTANT_PICK  := awk -F'\t' '!/^\#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") \
+                && ("$(strip $(MUTANT_ROWS))" == "" || index(" $(MUTANT_ROWS) ", " " $$1 " "))
 MUTANT_IDS   := $(shell $(MUTANT_PICK) { print $$1 }' $(MUTANT_TABLE))
 MUTANT_TESTS := $(sort $(shell $(MUTANT_PICK) { print $$9 }' $(MUTANT_TABLE)))
 
