@@ -13,7 +13,8 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_SCHED := dv/formal/sched
 
 FORMAL_PROOFS := sched-slots sched-claim-safety sched-claim-progress \
-                 sched-claim-safety3 sched-claim-progress3 sched-pair
+                 sched-claim-safety3 sched-claim-progress3 sched-pair \
+                 sched-defer sched-defer-reach sched-issue sched-issue-reach
 
 FORMAL_sched-slots           := $(FORMAL_SCHED)/slots.sby prove     unbounded (k-induction), 8 slots
 FORMAL_sched-claim-safety    := $(FORMAL_SCHED)/claim.sby safety    unbounded (PDR), SB_LAT 2
@@ -21,6 +22,10 @@ FORMAL_sched-claim-progress  := $(FORMAL_SCHED)/claim.sby progress  unbounded (P
 FORMAL_sched-claim-safety3   := $(FORMAL_SCHED)/claim.sby safety3   unbounded (PDR), SB_LAT 3
 FORMAL_sched-claim-progress3 := $(FORMAL_SCHED)/claim.sby progress3 unbounded (PDR), SB_LAT 3, wait below 9 cycles
 FORMAL_sched-pair            := $(FORMAL_SCHED)/pair.sby  bmc       bounded, depth 40 cycles
+FORMAL_sched-defer           := $(FORMAL_SCHED)/defer.sby prove     unbounded (PDR), 2 contexts, inputs free
+FORMAL_sched-defer-reach     := $(FORMAL_SCHED)/defer.sby reach     cover, third deferral reached within 40 cycles
+FORMAL_sched-issue           := $(FORMAL_SCHED)/issue.sby prove     unbounded (PDR), 2 contexts, synthesizer ready and withdraw rules assumed
+FORMAL_sched-issue-reach     := $(FORMAL_SCHED)/issue.sby reach     cover, issue taken and dropped within 40 cycles
 
 # Proofs of the other units, one proofs.mk per folder adding to FORMAL_PROOFS
 -include $(wildcard dv/formal/*/proofs.mk)
