@@ -24,7 +24,7 @@ FORMAL_sched-claim-progress3 := $(FORMAL_SCHED)/claim.sby progress3 unbounded (P
 FORMAL_sched-pair            := $(FORMAL_SCHED)/pair.sby  bmc       bounded, depth 40 cycles
 FORMAL_sched-defer           := $(FORMAL_SCHED)/defer.sby prove     unbounded (PDR), 2 contexts, inputs free
 FORMAL_sched-defer-reach     := $(FORMAL_SCHED)/defer.sby reach     cover, third deferral reached within 40 cycles
-FORMAL_sched-issue           := $(FORMAL_SCHED)/issue.sby prove     unbounded (PDR), 2 contexts, synthesizer ready and withdraw rules assumed
+FORMAL_sched-issue           := $(FORMAL_SCHED)/issue.sby prove     unbounded (PDR), full size, synthesizer ready and withdraw rules assumed
 FORMAL_sched-issue-reach     := $(FORMAL_SCHED)/issue.sby reach     cover, issue taken and dropped within 40 cycles
 
 # Proofs of the other units, one proofs.mk per folder adding to FORMAL_PROOFS

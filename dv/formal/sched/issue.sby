@@ -12,7 +12,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang --single-unit -D FORMAL tnx_sched_formal.vh tnx_sched_tone_cmp.v tnx_sched_info.v tnx_sched_claim.v tnx_sched_scan.v tnx_sched_select.v tnx_sched_slots.v tnx_sched.v tnx_sched_issue_formal.sv --top tnx_sched_issue_formal
+read_slang --single-unit -D FORMAL tnx_defs.vh tnx_sched_tone_cmp.v tnx_sched_info.v tnx_sched_claim.v tnx_sched_scan.v tnx_sched_select.v tnx_sched_slots.v tnx_sched.v tnx_sched_issue_formal.sv --top tnx_sched_issue_formal
 prep -top tnx_sched_issue_formal
 memory_map
 opt -fast
@@ -26,5 +26,4 @@ rtl/tnx_sched_scan.v
 rtl/tnx_sched_select.v
 rtl/tnx_sched_slots.v
 rtl/tnx_sched.v
-dv/formal/sched/tnx_sched_formal.vh
 dv/formal/sched/tnx_sched_issue_formal.sv
