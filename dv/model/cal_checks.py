@@ -7,6 +7,7 @@ import math
 
 import numpy as np
 
+import fair_checks
 import tnx_calflow as cf
 import tnx_model as tm
 
@@ -389,6 +390,87 @@ def bound_directive(checker, number, args):
     checker.notes.append(f"bound: {checked} records fit the bank active at their submit")
 
 
+# =============================================================================
+# Writes while a point is claimed and not yet taken
+# =============================================================================
+def claim_spans(lines):
+    """Claims (rise, fall, word, guard) and active tone starts (cycle, word, guard) of one instance."""
+    claims, starts = [], []
+    claim, active = None, None
+    for cycle, claim_valid, claim_word, claim_guard, active_valid, active_word, active_guard in lines:
+        if claim_valid and claim is None:
+            claim = (cycle, claim_word, claim_guard)
+        elif not claim_valid and claim is not None:
+            claims.append((claim[0], cycle, claim[1], claim[2]))
+            claim = None
+        tone = (active_word, active_guard) if active_valid else None
+        if tone is not None and tone != active:
+            starts.append((cycle, active_word, active_guard))
+        active = tone
+    if claim is not None:
+        claims.append((claim[0], None, claim[1], claim[2]))
+    return claims, starts
+
+
+def claim_window_directive(checker, number, args):
+    """Every write to ADDR after the sweep's submit falls between the point's claim and its start."""
+    if len(args) != 4:
+        checker.fail(f"line {number}: claimwindow INST CTX INDEX ADDR")
+        return
+    inst, ctx, index, addr = (int(a, 0) for a in args)
+    where = f"line {number}"
+    sideband = fair_checks.parse_sideband(checker)
+    if sideband is None:
+        checker.fail(f"{where}: sideband.log is missing, so the claim cannot be seen")
+        return
+    found = [(e, r) for e, r in checker.records if r.inst == inst and r.ctx == ctx and r.beats == 4
+             and r.point is not None and r.index == index and not r.aborted]
+    if len(found) != 1:
+        checker.fail(f"{where}: {len(found)} records of inst {inst} ctx {ctx} point {index}, expected 1")
+        return
+    epoch_count, record = found[0]
+    point = record.point
+    word, guard = tm.tone_word(point.fcw), point.sweep.guard
+    claims, starts = claim_spans(sideband.get((checker.record_epoch(epoch_count), inst), []))
+
+    # The point starts at the first active tone of its word and guard after the submit
+    submitted = checker.bracket(point.sweep.command)[0]
+    start = next((c for c, w, g in starts if c > submitted and (w, g) == (word, guard)), None)
+    if start is None:
+        checker.fail(f"{where}: no active tone {word:08x}/{guard:08x} of point {index} after cycle {submitted}")
+        return
+    claim = None
+    for rise, fall, w, g in claims:
+        if (w, g) == (word, guard) and submitted < rise <= start:
+            claim = (rise, fall)
+    if claim is None:
+        checker.fail(f"{where}: no claim {word:08x}/{guard:08x} of point {index} before its start at {start}")
+        return
+    rise, fall = claim
+
+    # A write is accepted after the read before it and before the read after it
+    writes = [c for c in checker.model.commands
+              if c.op == "wr" and c.inst == inst and c.index > point.sweep.command
+              and tm.parse_number(c.args[0]) & ~3 == addr & ~3 and checker.bracket(c.index)[0] < start]
+    if not writes:
+        checker.fail(f"{where}: no write to {addr:04x} between the submit and point {index}")
+        return
+    for command in writes:
+        low, high = checker.bracket(command.index)
+        if high is None:
+            checker.fail(f"{where}: the write of line {command.line} has no logged read after it")
+        elif low < rise:
+            checker.fail(f"{where}: the write of line {command.line} may precede the claim, which rose in "
+                         f"cycle {rise}, after the read of cycle {low}")
+        elif high >= start:
+            checker.fail(f"{where}: the write of line {command.line} may follow the start of point {index} "
+                         f"in cycle {start}, before the read of cycle {high}")
+    first, last = checker.bracket(writes[0].index)[0], checker.bracket(writes[-1].index)[1]
+    checker.notes.append(f"claimwindow: claim of point {index} up in cycles {rise} to {fall}, tone active "
+                         f"from {start}; {len(writes)} writes to {addr:04x} between the reads of cycles "
+                         f"{first} and {last}")
+
+
 DIRECTIVES = {
     "bridge":      bridge_directive,
     "termination": named_taps("termination"),
@@ -397,4 +479,5 @@ DIRECTIVES = {
     "calflow":     calflow_directive,
     "burst":       burst_directive,
     "bound":       bound_directive,
+    "claimwindow": claim_window_directive,
 }

@@ -592,6 +592,72 @@ def cal_swap_live():
 
 
 # =============================================================================
+# Swap and load between a claim and its take
+# =============================================================================
+RAMPDOWN_WAIT = 16284
+
+
+def cal_bind_rampdown():
+    case = Case("cal_bind_rampdown",
+                "swap and load of the other bank while a started sweep waits out a ramp-down at R = 1024")
+    directive(case, "bound 0 2")
+    directive(case, f"claimwindow 0 2 0 0x{tm.REG_CAL_CTRL:04x}")
+    rng = random.Random(305)
+    case.setup(seed=307, timeout=400000, ramp_log2=10, latency=LATENCY)
+    standard_plant(case)
+    f0, step, grid = uniform_grid(mhz(1), mhz(800), 64)
+    for address in (CAL_TABLE_A, CAL_TABLE_B):
+        memory_image(case, cf.table_lines(address, [cf.point_block(t) for t in smooth_table(len(grid), rng)]))
+    case.ring(2)
+    case.ring(3)
+    case.add("trace sideband on")
+
+    case.blank("table A into bank 1, table B into bank 0, bank 0 active")
+    calibration_grid(case, CAL_TABLE_A, f0, step, len(grid))
+    calibration_load(case)
+    calibration_wait(case)
+    calibration_swap(case)
+    case.wr(tm.REG_CAL_ADDR_LO, CAL_TABLE_B)
+    calibration_load(case)
+    calibration_wait(case)
+    calibration_swap(case)
+    case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{CAL_STATUS_VALID0 | CAL_STATUS_VALID1:02x} 0x0f",
+             "both valid, bank 0 active")
+    case.enable()
+
+    tone = mhz(300)
+    case.blank("one long point of context 3 on bank 0")
+    case.submit(3, f_start=tone, f_stop=tone, points=1, dwell=65536, settle=1024, weight=5, phase=0x1111)
+    case.add("wait 400")
+
+    case.blank("a sweep of context 2 on bank 1, waiting behind the long point")
+    calibration_swap(case)
+    case.submit(2, f_start=tone, f_stop=mhz(20), points=6, dwell=4096, settle=1024, weight=5, phase=0x2222)
+    case.add("wait 50")
+    in_use = CAL_STATUS_INUSE0 | CAL_STATUS_INUSE1
+    case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{CAL_STATUS_ACTIVE | in_use:02x} 0x31", "bank 1 active, both in use")
+
+    # The claim of point 0 rises about 16,200 cycles after this read and is
+    # up for about 255 cycles. The wait puts the bracketed writes near the
+    # middle of that span, and claimwindow fails the case when they miss it.
+    case.blank("swap and load of bank 1 while point 0 of context 2 is claimed and not yet taken")
+    case.add(f"wait {RAMPDOWN_WAIT}")
+    case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{CAL_STATUS_ACTIVE | in_use:02x} 0x31", "bank 1 still active")
+    calibration_swap(case)
+    calibration_load(case, "slverr", comment="bank 1 bound to the started sweep")
+    case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{in_use:02x} 0x31", "bank 0 active, both in use")
+    case.add("waitrec 0 2 6 200000")
+    case.idle(2, 20000)
+    case.idle(3, 20000)
+    case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{CAL_STATUS_VALID0 | CAL_STATUS_VALID1:02x} 0x3f",
+             "bank 0 active, nothing in use")
+    case.add(f"rdlog 0x{ctx_reg(2, tm.CR_POINTS_DONE):04x}")
+    case.add(f"rdlog 0x{ctx_reg(2, tm.CR_DEFERRALS):04x}")
+    case.add(f"rdlog 0x{ctx_reg(2, tm.CR_RING_HEAD):04x}")
+    return case.write()
+
+
+# =============================================================================
 # Bank and line release, refusals
 # =============================================================================
 def cal_dr5_release():
@@ -949,7 +1015,8 @@ def sig_abort_burst():
 # Main
 # =============================================================================
 GENERATORS = [cal_flow_rl, cal_flow_next, cal_grid_1024, cal_limits, cal_swap_alone, cal_swap_live,
-              cal_clamp_edge, cal_dr5_release, cal_halt_overflows, cal_load_errors, sig_abort_burst]
+              cal_clamp_edge, cal_bind_rampdown, cal_dr5_release, cal_halt_overflows, cal_load_errors,
+              sig_abort_burst]
 
 
 def main():

@@ -1,5 +1,6 @@
 # cal_bind_rampdown: swap and load of the other bank while a started sweep waits out a ramp-down at R = 1024
 #@ bound 0 2
+#@ claimwindow 0 2 0 0x005c
 seed 307
 timeout 400000
 reset
@@ -528,6 +529,7 @@ wr 0x1228 0x0000000c
 wr 0x1320 0x13000000
 wr 0x1324 0x00000000
 wr 0x1328 0x0000000c
+trace sideband on
 
 # table A into bank 1, table B into bank 0, bank 0 active
 wr 0x0040 0x06000000
@@ -571,10 +573,12 @@ wr 0x121c 0x00000400
 wait 50
 rd 0x0060 0x31 0x31                          # bank 1 active, both in use
 
-# swap and load of bank 1 during the ramp-down of the long point
-wait 16184
+# swap and load of bank 1 while point 0 of context 2 is claimed and not yet taken
+wait 16284
+rd 0x0060 0x31 0x31                          # bank 1 still active
 wr 0x005c 0x00000002                         # swap banks
 wr 0x005c 0x00000001 slverr                  # bank 1 bound to the started sweep
+rd 0x0060 0x30 0x31                          # bank 0 active, both in use
 waitrec 0 2 6 200000
 poll 0x1238 0x0 0xf 20000                    # ctx 2 idle
 poll 0x1338 0x0 0xf 20000                    # ctx 3 idle
