@@ -208,13 +208,64 @@ module tb_ctx;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Guard settings write flag
+    // ------------------------------------------------------------------------
+    bit          guard_pending = 1'b0;
+    logic [15:0] guard_pending_addr = '0;
+    logic [31:0] guard_pending_data = '0;
+    int          guard_flags = 0;
+    int          guard_accepted = 0;
+    int          guard_refused = 0;
+    int          guard_changes = 0;
+    bit          guard_last_valid = 1'b0;
+    logic [31:0] guard_min_last;
+    logic [7:0]  guard_bins_last;
+
+    function automatic bit is_guard_setting(input logic [15:0] addr);
+        return (addr & 16'hFFFC) == `TNX_REG_GUARD_MIN || (addr & 16'hFFFC) == `TNX_REG_GUARD_BINS;
+    endfunction
+
+    // The flag is high exactly in the first cycle of the written value
+    always @(posedge clk) begin
+        if (rst_n && guard_last_valid && (guard_min != guard_min_last || guard_bins != guard_bins_last)) begin
+            guard_changes++;
+            check(guard_write, $sformatf("guard settings %h/%h became %h/%h without the write flag",
+                                         guard_min_last, guard_bins_last, guard_min, guard_bins));
+        end
+        if (rst_n && guard_write) begin
+            guard_flags++;
+            if (!guard_pending) begin
+                check(1'b0, "guard write flag without a guard settings write on the bus");
+            end else if (guard_pending_addr == `TNX_REG_GUARD_MIN) begin
+                check(guard_last_valid && guard_min == guard_pending_data && guard_bins == guard_bins_last,
+                      $sformatf("guard write flag with %h/%h, GUARD_MIN write of %h from %h/%h", guard_min,
+                                guard_bins, guard_pending_data, guard_min_last, guard_bins_last));
+            end else begin
+                check(guard_last_valid && guard_bins == guard_pending_data[7:0] && guard_min == guard_min_last,
+                      $sformatf("guard write flag with %h/%h, GUARD_BINS write of %h from %h/%h", guard_min,
+                                guard_bins, guard_pending_data, guard_min_last, guard_bins_last));
+            end
+        end
+        guard_last_valid = rst_n;
+        guard_min_last   = guard_min;
+        guard_bins_last  = guard_bins;
+    end
+
+    // ------------------------------------------------------------------------
     // AXI4-Lite master
     // ------------------------------------------------------------------------
     int axi_gap = 3;
 
     task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp);
         int order;
-        order = $urandom_range(0, 2);
+        int flags_before;
+        bit guard_target;
+        order        = $urandom_range(0, 2);
+        guard_target = is_guard_setting(addr);
+        flags_before = guard_flags;
+        guard_pending      = guard_target;
+        guard_pending_addr = addr & 16'hFFFC;
+        guard_pending_data = data;
         @(negedge clk);
         fork
             begin
@@ -252,6 +303,14 @@ module tb_ctx;
         resp = bresp;
         @(negedge clk);
         bready = 1'b0;
+
+        // One flag for an accepted guard write, none for anything else
+        check(guard_flags - flags_before == ((guard_target && resp == `TNX_RESP_OKAY) ? 1 : 0),
+              $sformatf("write %h <= %h answered %0d: %0d guard write flags", addr, data, resp,
+                        guard_flags - flags_before));
+        if (guard_target && resp == `TNX_RESP_OKAY) guard_accepted++;
+        if (guard_target && resp != `TNX_RESP_OKAY) guard_refused++;
+        guard_pending = 1'b0;
     endtask
 
     task automatic axi_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
@@ -716,6 +775,7 @@ module tb_ctx;
             "counters": test_counters();
             "reset":    test_reset();
             "ramp":     test_ramp();
+            "guard":    test_guard();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

@@ -912,3 +912,124 @@ task automatic test_ramp();
     wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
     drain(100000);
 endtask
+
+// ----------------------------------------------------------------------------
+// Guard settings write flag
+// ----------------------------------------------------------------------------
+task automatic test_guard();
+    desc_t       d;
+    logic [1:0]  resp;
+    logic [31:0] value;
+    logic [31:0] min_now;
+    logic [7:0]  bins_now;
+    int          race_okay;
+    int          race_refused;
+
+    min_now  = 32'd0;
+    bins_now = 8'd8;
+
+    // New values, one setting at a time
+    for (int k = 0; k < 40; k++) begin
+        value = $urandom;
+        if (k % 2 == 0) begin
+            wr(`TNX_REG_GUARD_MIN, value, `TNX_RESP_OKAY, "guard min");
+            min_now = value;
+        end else begin
+            wr(`TNX_REG_GUARD_BINS, value, `TNX_RESP_OKAY, "guard bins");
+            bins_now = value[7:0];
+        end
+        check(guard_min == min_now && guard_bins == bins_now,
+              $sformatf("guard outputs %h/%h, written %h/%h", guard_min, guard_bins, min_now, bins_now));
+    end
+
+    // Unchanged values and reserved bits still count as writes
+    wr(`TNX_REG_GUARD_MIN, min_now, `TNX_RESP_OKAY, "guard min rewritten");
+    wr(`TNX_REG_GUARD_BINS, {24'hABCDEF, bins_now}, `TNX_RESP_OKAY, "guard bins reserved bits only");
+
+    // Address bits [1:0] are ignored
+    wr(`TNX_REG_GUARD_MIN | 16'h3, 32'h1357_9BDF, `TNX_RESP_OKAY, "guard min at byte 3");
+    min_now = 32'h1357_9BDF;
+    wr(`TNX_REG_GUARD_BINS | 16'h1, 32'h0000_0042, `TNX_RESP_OKAY, "guard bins at byte 1");
+    bins_now = 8'h42;
+    rd_expect(`TNX_REG_GUARD_MIN, min_now, `TNX_RESP_OKAY, "guard min readback");
+    rd_expect(`TNX_REG_GUARD_BINS, 32'(bins_now), `TNX_RESP_OKAY, "guard bins readback");
+
+    // Refused while a point is in flight
+    busy = 1'b1;
+    wr(`TNX_REG_GUARD_MIN, ~min_now, `TNX_RESP_SLVERR, "guard min while busy");
+    wr(`TNX_REG_GUARD_BINS, 32'(~bins_now), `TNX_RESP_SLVERR, "guard bins while busy");
+    wr(`TNX_REG_LATENCY, 32'd99, `TNX_RESP_SLVERR, "latency while busy");
+    busy = 1'b0;
+    check(guard_min == min_now && guard_bins == bins_now, "refused guard writes left the settings");
+
+    // Other registers, including context offsets with the same low address bits
+    wr(`TNX_REG_LATENCY, 32'd33, `TNX_RESP_OKAY, "latency");
+    wr(`TNX_REG_RAMP, 32'd6, `TNX_RESP_OKAY, "ramp");
+    wr(`TNX_REG_RAMP, 32'd2, `TNX_RESP_SLVERR, "ramp below range");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+    wr(`TNX_REG_CTRL, 32'd1, `TNX_RESP_OKAY, "enable");
+    wr(`TNX_REG_CTRL, 32'd0, `TNX_RESP_OKAY, "disable");
+    wr(`TNX_REG_IRQ_ENABLE, 32'h000F_FFFF, `TNX_RESP_OKAY, "irq enable");
+    wr(`TNX_REG_IRQ_STATUS, 32'hFFFF_FFFF, `TNX_RESP_OKAY, "irq clear");
+    wr(`TNX_REG_IRQ_ENABLE, 32'd0, `TNX_RESP_OKAY, "irq disable");
+    wr(`TNX_REG_CAL_ADDR_LO, 32'h0000_1000, `TNX_RESP_OKAY, "cal address");
+    wr(`TNX_REG_LIM_ADDR_LO, 32'h0000_2000, `TNX_RESP_OKAY, "limit address");
+    wr(`TNX_REG_ID, 32'hFFFF_FFFF, `TNX_RESP_SLVERR, "id is read-only");
+    wr(`TNX_REG_STATUS, 32'hFFFF_FFFF, `TNX_RESP_SLVERR, "status is read-only");
+    wr(16'h001C, 32'hFFFF_FFFF, `TNX_RESP_SLVERR, "unmapped beside guard bins");
+    wr(16'h0114, 32'hFFFF_FFFF, `TNX_RESP_SLVERR, "unmapped with the guard min offset");
+    for (int c = 0; c < CN; c++) begin
+        wr(creg(c, 8'h14), $urandom, `TNX_RESP_OKAY, "staging word with the guard min offset");
+        wr(creg(c, 8'h18), $urandom, `TNX_RESP_OKAY, "staging word with the guard bins offset");
+    end
+    wr(creg(4, `TNX_CR_RING_SIZE), 32'd8, `TNX_RESP_OKAY, "ring size");
+    wr(creg(4, `TNX_CR_RING_TAIL), 32'd5, `TNX_RESP_OKAY, "ring tail");
+    wr(creg(4, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "idle abort");
+    rd_expect(`TNX_REG_GUARD_MIN, min_now, `TNX_RESP_OKAY, "guard min after other writes");
+    rd_expect(`TNX_REG_GUARD_BINS, 32'(bins_now), `TNX_RESP_OKAY, "guard bins after other writes");
+    check(guard_min == min_now && guard_bins == bins_now, "other writes left the guard settings");
+
+    // Writes against takes, with points in flight from the cycle after each take
+    take_enable  = 1'b0;
+    busy_follow  = 1'b1;
+    busy_cycles  = 8;
+    race_okay    = 0;
+    race_refused = 0;
+    d = linear_desc(1, 0, 48'd7000, 48'd9000, 120, 256, 256);
+    submit_linear(1, d);
+    for (int k = 0; k < 112; k++) begin
+        bit to_min;
+        while (!head_valid[1] || busy_left > 0 || busy) @(negedge clk);
+        to_min = (k % 2 == 0);
+        value  = (k % 7 == 3) ? (to_min ? min_now : 32'(bins_now)) : $urandom;
+        fork
+            axi_write(to_min ? `TNX_REG_GUARD_MIN : `TNX_REG_GUARD_BINS, value, resp);
+            begin
+                repeat ((k / 2) % 14) @(negedge clk);
+                take_once = 1;
+            end
+        join
+        if (resp == `TNX_RESP_OKAY) begin
+            race_okay++;
+            if (to_min) min_now = value;
+            else bins_now = value[7:0];
+        end else begin
+            race_refused++;
+        end
+        check(guard_min == min_now && guard_bins == bins_now,
+              $sformatf("guard outputs %h/%h after race write %0d, expected %h/%h", guard_min, guard_bins,
+                        k, min_now, bins_now));
+    end
+    take_enable = 1'b1;
+    drain(100000);
+    busy_follow = 1'b0;
+    busy        = 1'b0;
+
+    // Every accepted write gave exactly one flag
+    check(race_okay > 0 && race_refused > 0,
+          $sformatf("race writes: %0d accepted, %0d refused, both outcomes needed", race_okay, race_refused));
+    check(guard_flags == guard_accepted,
+          $sformatf("%0d guard write flags for %0d accepted guard writes", guard_flags, guard_accepted));
+    $display("guard writes %0d accepted %0d refused, flags %0d, value changes %0d, race %0d accepted %0d refused",
+             guard_accepted, guard_refused, guard_flags, guard_changes, race_okay, race_refused);
+endtask

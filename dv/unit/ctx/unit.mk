@@ -21,7 +21,8 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # counters: event counters, clears, interrupts, record write error
 # reset: reset in mid-traffic and an access in the first cycle after
 # ramp: RAMP writes against the settle of queued and running sweeps
-CTX_CASES    := regs checks linear list abort cal limit counters reset ramp
+# guard: guard settings write flag against accepted, refused and other writes
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
@@ -49,7 +50,7 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi; \
 	timeout 900 $(CTX_BIN) +TEST=$(1) $(CTX_SIM_ARGS) > $$$$log 2>&1; \
 	if grep -qx "TEST PASS $(1)" $$$$log && ! grep -qE "Assertion failed|%Error|ERROR" $$$$log; then \
-	    { echo PASS; grep -E "^(checks|linear|list) " $$$$log; } > $$$$res; \
+	    { echo PASS; grep -E "^(checks|linear|list|guard) " $$$$log; } > $$$$res; \
 	    echo "test-ctx-$(1): PASS"; \
 	else \
 	    { echo FAIL; grep -E "ERROR|Assertion|%Error|^checks" $$$$log | head -n 40; \
