@@ -184,6 +184,84 @@ def guard_settings():
 
 
 # =============================================================================
+# Guard settings rewritten while a claim is up
+# =============================================================================
+def guard_read(case, inst, register, value, comment=None):
+    case.inst(inst)
+    case.add(f"rd 0x{register:04x} 0x{value:08x}", comment)
+
+
+def guard_rewrite(case, inst, register, old, new):
+    """A guard setting write bracketed by reads, with no point of the instance in flight."""
+    case.inst(inst)
+    case.add(f"rd 0x{tm.REG_STATUS:04x} 0x0 0x1", "no point in flight")
+    guard_read(case, inst, register, old)
+    case.wr(register, new, comment="guard minimum" if register == tm.REG_GUARD_MIN else "guard bins")
+    guard_read(case, inst, register, new)
+
+
+def guard_claims():
+    case = QuadCase("quad_guard_claims", "guard settings rewritten while claims wait behind a neighbour",
+                    409, 600000)
+    case.add("#@ claimguards 0")
+    case.add("#@ claimguards 1")
+    own_pair_plant(case, (0, 1))
+    for inst in (0, 1):
+        case.globals(inst)
+        case.rings(inst, range(3))
+    case.add("trace dac on")
+    case.add("trace sideband on")
+
+    blocker = mhz(400)
+    case.blank("instance 1 holds 400 MHz for about 16,900 cycles")
+    case.start(1)
+    case.send(1, 0, f_start=blocker, points=1, dwell=65536, settle=1024, phase=0x0400)
+    case.add("wait 400")
+    case.blank("instance 0 waits 1 MHz away with an urgent claim (guard 8 bins), and GUARD_BINS drops to 2")
+    case.start(0)
+    case.send(0, 0, f_start=blocker + mhz(1), f_stop=blocker + mhz(5), points=5, dwell=4096, settle=256,
+              phase=0x1000)
+    case.add("wait 2000")
+    case.inst(1)
+    case.wr(tm.REG_GUARD_MIN, 0x7FFFFFFF, "slverr", comment="instance 1 has its point in flight")
+    guard_rewrite(case, 0, tm.REG_GUARD_BINS, 8, 2)
+    case.add("waitrec 1 0 1 100000")
+    case.add("waitrec 0 0 5 100000")
+
+    blocker = mhz(600)
+    case.blank("the same at 600 MHz with D = 1024, and GUARD_MIN of about 5.3 MHz above 2 bins")
+    case.send(1, 1, f_start=blocker, points=1, dwell=65536, settle=1024, phase=0x0800)
+    case.add("wait 400")
+    case.send(0, 1, f_start=blocker + mhz(1), f_stop=blocker + mhz(4), points=4, dwell=1024, settle=256,
+              phase=0x2000)
+    case.add("wait 2000")
+    guard_rewrite(case, 0, tm.REG_GUARD_MIN, 0, 0x00C00000)
+    case.add("waitrec 1 1 1 100000")
+    case.add("waitrec 0 1 4 100000")
+
+    blocker = mhz(200)
+    case.blank("instance 1 waits 2 MHz from instance 0 with D = 2048, GUARD_BINS drops to 1 and GUARD_MIN rises "
+               "to 1.3 MHz")
+    case.send(0, 2, f_start=blocker, points=1, dwell=65536, settle=1024, phase=0x0C00)
+    case.add("wait 400")
+    case.send(1, 2, f_start=blocker + mhz(2), f_stop=blocker + mhz(5), points=4, dwell=2048, settle=256,
+              phase=0x3000)
+    case.add("wait 2000")
+    case.inst(0)
+    case.wr(tm.REG_GUARD_BINS, 16, "slverr", comment="instance 0 has its point in flight")
+    guard_rewrite(case, 1, tm.REG_GUARD_BINS, 8, 1)
+    case.add("wait 100")
+    guard_rewrite(case, 1, tm.REG_GUARD_MIN, 0, 0x00300000)
+    case.add("waitrec 0 2 1 100000")
+    case.add("waitrec 1 2 4 100000")
+    case.add("trace sideband off")
+    case.add("trace dac off")
+    for inst in (0, 1):
+        case.report(inst, range(3))
+    return case.write()
+
+
+# =============================================================================
 # Deferral bound (DR-8)
 # =============================================================================
 def served_context():
@@ -399,7 +477,7 @@ def identity(name, others):
     return case.write()
 
 
-GENERATORS = [same_word, guard_settings, served_context, continuous_neighbour, abort_race,
+GENERATORS = [same_word, guard_settings, guard_claims, served_context, continuous_neighbour, abort_race,
               lambda: isolation("quad_iso_base_steady", "isolation reference, neighbour idle", False, False),
               lambda: isolation("quad_iso_steady", "steady neighbour 8 bins away", True, False),
               lambda: isolation("quad_iso_base_ramp", "isolation reference for the ramping neighbour",

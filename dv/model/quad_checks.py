@@ -8,6 +8,7 @@ import os
 
 import numpy as np
 
+import fair_checks
 import tnx_model as tm
 
 ZERO_RUN_CYCLES = 4
@@ -282,5 +283,140 @@ def deferred(checker, number, words):
                          f"deferred flag {int(not flag)}, expected {flag}")
 
 
+# =============================================================================
+# Guards of claims and active tones against the settings in force
+# =============================================================================
+GUARD_RESET = {tm.REG_GUARD_MIN: 0, tm.REG_GUARD_BINS: 8}
+GUARD_FIELD = {tm.REG_GUARD_MIN: 0xFFFFFFFF, tm.REG_GUARD_BINS: 0xFF}
+
+
+def guard_writes(checker, epoch, inst):
+    """Accepted guard setting writes of one epoch as (address, low, high, value)."""
+    later = [e.command for e in checker.model.epochs if e.command > epoch.command]
+    end = min(later) if later else len(checker.model.commands)
+    writes = []
+    for command in checker.model.commands[epoch.command + 1:end]:
+        if command.op != "wr" or command.inst != inst:
+            continue
+        address = tm.parse_number(command.args[0]) & ~3
+        if address not in GUARD_RESET:
+            continue
+        if len(command.args) > 2 and command.args[2].lower() == "slverr":
+            continue
+        low, high = checker.bracket(command.index)
+        value = tm.parse_number(command.args[1]) & GUARD_FIELD[address]
+        writes.append((address, low, high, value, command))
+    return writes
+
+
+def settings_at(writes, address, cycle):
+    """Values a setting may hold for a claim that rises in the cycle."""
+    values = {GUARD_RESET[address]}
+    for written, low, high, value, _ in writes:
+        if written != address:
+            continue
+        if high is None or cycle <= low:
+            continue
+        if cycle > high:
+            values = {value}
+        else:
+            values = values | {value}
+    return values
+
+
+def sideband_spans(lines):
+    """Claims as [rise, fall, word, guard] and active tones as [start, end, word, guard]."""
+    claims, tones = [], []
+    claim, tone = None, None
+    for cycle, claim_valid, claim_word, claim_guard, active_valid, active_word, active_guard in lines:
+        now = (claim_word, claim_guard) if claim_valid else None
+        if claim is not None and now != (claim[2], claim[3]):
+            claim[1] = cycle
+            claim = None
+        if now is not None and claim is None:
+            claim = [cycle, None, claim_word, claim_guard]
+            claims.append(claim)
+        now = (active_word, active_guard) if active_valid else None
+        if tone is not None and now != (tone[2], tone[3]):
+            tone[1] = cycle
+            tone = None
+        if now is not None and tone is None:
+            tone = [cycle, None, active_word, active_guard]
+            tones.append(tone)
+    return claims, tones
+
+
+def claim_guards(checker, number, words):
+    """#@ claimguards INST: every claim and active tone carries the guard of the settings when claimed."""
+    inst = int(words[0], 0)
+    where = f"line {number}"
+    sideband = fair_checks.parse_sideband(checker)
+    if sideband is None:
+        checker.fail(f"{where}: sideband.log is missing, so the guards cannot be seen")
+        return
+    counts = {"claims": 0, "either": 0, "tones": 0, "met": 0, "changed": 0, "kept": 0}
+    for epoch in checker.model.epochs:
+        lines = sideband.get((epoch.index, inst), [])
+        points = [p for g in epoch.instances[inst].contexts for group in g.groups for p in group.points] \
+            if inst < len(epoch.instances) else []
+        dwells = {}
+        for point in points:
+            dwells.setdefault(tm.tone_word(point.fcw), set()).add(point.dwell)
+        writes = guard_writes(checker, epoch, inst)
+        claims, tones = sideband_spans(lines)
+
+        # Every claim against the settings in force when it rose
+        previous = None
+        for rise, fall, word, guard in claims:
+            if word not in dwells:
+                checker.fail(f"{where}: inst {inst} claims {word:08x} in cycle {rise}, the word of no point")
+                continue
+            minimum = settings_at(writes, tm.REG_GUARD_MIN, rise)
+            bins = settings_at(writes, tm.REG_GUARD_BINS, rise)
+            allowed = {tm.tone_guard(m, b, d) for m in minimum for b in bins for d in dwells[word]}
+            counts["claims"] += 1
+            if len(minimum) > 1 or len(bins) > 1:
+                counts["either"] += 1
+            if guard not in allowed:
+                checker.fail(f"{where}: inst {inst} claim {word:08x} rose in cycle {rise} with guard "
+                             f"{guard:08x}, settings allow {' '.join(f'{a:08x}' for a in sorted(allowed))}")
+
+            # A claim shows a write took effect when the settings of the claim before it give another guard
+            if previous is not None:
+                before = {tm.tone_guard(m, b, d) for m in settings_at(writes, tm.REG_GUARD_MIN, previous)
+                          for b in settings_at(writes, tm.REG_GUARD_BINS, previous) for d in dwells[word]}
+                if guard not in before:
+                    counts["changed"] += 1
+            previous = rise
+
+        # Every active tone keeps the guard of the claim that it followed
+        for start, end, word, guard in tones:
+            claimed = [c for c in claims if c[2] == word and c[0] <= start]
+            counts["tones"] += 1
+            if not claimed:
+                checker.fail(f"{where}: inst {inst} tone {word:08x} active in cycle {start} without a claim")
+            elif claimed[-1][3] != guard:
+                checker.fail(f"{where}: inst {inst} tone {word:08x} active from cycle {start} with guard "
+                             f"{guard:08x}, its claim of cycle {claimed[-1][0]} had {claimed[-1][3]:08x}")
+            elif any(low >= claimed[-1][0] and high is not None and (end is None or high <= end)
+                     and settings_at(writes, a, high + 1) != settings_at(writes, a, claimed[-1][0])
+                     for a, low, high, _, _ in writes):
+                counts["kept"] += 1
+
+        # Writes that met a claim which was up
+        for address, low, high, value, command in writes:
+            if high is not None and any(c[0] <= low and c[1] is not None and high < c[1] for c in claims):
+                counts["met"] += 1
+
+    checker.notes.append(f"claimguards inst {inst}: {counts['claims']} claims and {counts['tones']} active "
+                         f"tones checked, {counts['met']} guard writes met a claim that was up, "
+                         f"{counts['changed']} claims under changed settings, {counts['kept']} tones kept "
+                         f"the guard of their claim across a write, {counts['either']} claims rose between "
+                         f"the reads around a write and were accepted with either setting")
+    if counts["met"] == 0 or counts["changed"] == 0:
+        checker.fail(f"{where}: inst {inst} needs a guard write while a claim is up and a claim under the "
+                     f"new settings ({counts['met']} and {counts['changed']})")
+
+
 DIRECTIVES = {"tie": (tie, 4), "passover": (passover, 3), "isolation": (isolation, 5),
-              "deferred": (deferred, 4)}
+              "deferred": (deferred, 4), "claimguards": (claim_guards, 1)}
