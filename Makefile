@@ -22,6 +22,7 @@ TOP_TESTS  :=
 include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/tb/soak.mk
+-include dv/tb/iso.mk
 -include dv/model/model.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
