@@ -26,7 +26,7 @@ DIRECTIVE = re.compile(r"^#@\s+isolation\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)
 # =============================================================================
 def variants(noise_seeds, bench_seeds, quiet):
     """(label, kind, value): the committed pair first, then one pair per seed."""
-    chosen = [("committed", "committed", None)]
+    chosen = [("committed", "committed", None), ("traced", "traced", None)]
     if quiet:
         chosen.append(("quiet", "quiet", None))
     chosen += [(f"n{seed}", "noise", seed) for seed in noise_seeds]
@@ -59,6 +59,15 @@ def rewrite(lines, kind, value):
             out.append(f"seed {value}\n")
             placed = True
             continue
+        if kind == "traced" and words[:2] in (["trace", "dac"],):
+            state = words[2]
+            if state == "on":
+                out.append(line)
+            out.append(f"trace adc {state}\n")
+            if state == "off":
+                out.append(line)
+            placed = True
+            continue
         if kind == "quiet" and words[:1] == ["noise"]:
             out.append("noise 0\n")
             placed = True
@@ -71,7 +80,7 @@ def rewrite(lines, kind, value):
             out.append(f"seed {value}\n")
             placed = True
         out.append(line)
-    if kind != "committed" and not placed:
+    if kind not in ("committed",) and not placed:
         raise SystemExit(f"no place for the {kind} variant")
     return out
 
@@ -122,25 +131,33 @@ def pair_shifts(arguments, case, label, selection):
         if state != "PASS":
             return None, None, f"{run}: {state}"
 
-    checker = check_case.Checker(os.path.join(arguments.out, f"{name}.cmd"), os.path.join(arguments.runs, name))
+    checkers = {}
     try:
-        checker.run()
-        reference, _ = check_case.parse_records(os.path.join(arguments.runs, base_name, "records.log"))
+        for run in (base_name, name):
+            checkers[run] = check_case.Checker(os.path.join(arguments.out, f"{run}.cmd"),
+                                               os.path.join(arguments.runs, run))
+            checkers[run].run()
     except (check_case.CheckFailure, OSError, ValueError, IndexError, KeyError) as failure:
-        return None, None, f"{name}: {type(failure).__name__}: {failure}"
-    ours = [r for _, r in checker.records if r.inst == inst and r.ctx == ctx and r.beats == 4]
-    theirs = [r for _, r in reference if r.inst == inst and r.ctx == ctx and r.beats == 4]
+        return None, None, f"{run}: {type(failure).__name__}: {failure}"
+    ours = [r for _, r in checkers[name].records if r.inst == inst and r.ctx == ctx and r.beats == 4]
+    theirs = [r for _, r in checkers[base_name].records if r.inst == inst and r.ctx == ctx and r.beats == 4]
     if not ours or len(ours) != len(theirs):
         return None, None, f"{name}: {len(ours)} records against {len(theirs)} in {base_name}"
 
-    shifts, unquantized = [], []
+    shifts, unquantized, sampled = [], [], []
     for mine, other in zip(ours, theirs):
         if (mine.fcw, mine.index) != (other.fcw, other.index) or mine.aborted or other.aborted:
             return None, None, f"{name}: record line {mine.line} does not match {base_name}"
         shifts.append((mine.channels[channel][0] - other.channels[channel][0]) / 1024.0)
-        window = quad_checks.window_shift(checker, mine, channel)
+        window = quad_checks.window_shift(checkers[name], mine, channel)
         unquantized.append(math.nan if window is None else window)
-    return shifts, unquantized, None
+
+        # Double-precision demodulation of the captured ADC samples, where traced
+        pairs = [getattr(r, "accumulators", None) for r in (mine, other)]
+        if all(pairs):
+            level = [20.0 * math.log10(abs(y[channel] / y[0])) for y in pairs]
+            sampled.append(level[0] - level[1])
+    return shifts, (unquantized, sampled), None
 
 
 # =============================================================================
@@ -173,19 +190,31 @@ def quantize(x):
 
 
 def noise_trials(checker, record, channel, sigma, trials, generator):
-    """Shifts in dB of the converted channel, the same noise in both runs of a trial."""
+    """Shift and conversion errors in dB over noise draws, the same noise in both runs of a trial.
+
+    Returns rows of (shift, error of the run alone, error of the run with the
+    neighbour), each error against the same run unquantized and without noise.
+    """
     point = record.point
     n = np.arange(point.settle, point.settle + point.dwell)
-    weights = (tm.kaiser_window(point.dwell) * tm.LO_SCALE
-               * np.exp(-1j * tm.phase_radians(point.phase, point.fcw, n)))
+    weights = np.asarray(tm.kaiser_window(point.dwell) * tm.LO_SCALE
+                         * np.exp(-1j * tm.phase_radians(point.phase, point.fcw, n)), dtype=complex)
+    weights = np.vstack([weights.real, weights.imag])
     signals = stream_signals(checker, record, channel)
-    shifts = np.empty(trials)
+
+    def level(values):
+        parts = [weights @ np.asarray(x, dtype=float) for x in values]
+        return 20.0 * math.log10(abs(complex(*parts[1]) / complex(*parts[0])))
+
+    exact_alone = level([own for own, _ in signals])
+    exact_together = level([total for _, total in signals])
+    rows = np.empty((trials, 3))
     for trial in range(trials):
         noise = [sigma * generator.standard_normal(point.dwell) for _ in signals]
-        alone = [np.dot(weights, quantize(own + extra)) for (own, _), extra in zip(signals, noise)]
-        together = [np.dot(weights, quantize(total + extra)) for (_, total), extra in zip(signals, noise)]
-        shifts[trial] = 20.0 * math.log10(abs(together[1] / together[0]) / abs(alone[1] / alone[0]))
-    return shifts
+        alone = level([quantize(own + extra) for (own, _), extra in zip(signals, noise)])
+        together = level([quantize(total + extra) for (_, total), extra in zip(signals, noise)])
+        rows[trial] = (together - alone, alone - exact_alone, together - exact_together)
+    return rows
 
 
 def trials_table(arguments, case, selection):
@@ -204,16 +233,24 @@ def trials_table(arguments, case, selection):
         return False
     generator = np.random.default_rng(arguments.trial_seed)
     sigma = checker.model.plant.noise
-    table = np.array([noise_trials(checker, r, channel, sigma, arguments.trials, generator) for r in records]).T
-    quiet = [noise_trials(checker, r, channel, 0.0, 1, generator)[0] for r in records]
+    draws = np.array([noise_trials(checker, r, channel, sigma, arguments.trials, generator) for r in records])
+    table = draws[:, :, 0].T
+    quiet = [noise_trials(checker, r, channel, 0.0, 1, generator)[0, 0] for r in records]
+    without = [quad_checks.window_shift(checker, r, channel) for r in records]
     print(f"  model trials on the DAC words of {name}, {arguments.trials} noise draws of {sigma} LSB")
     print(f"    {'mean':<8}" + "".join(cell(v) for v in table.mean(axis=0)))
     print(f"    {'std':<8}" + "".join(cell(v) for v in table.std(axis=0, ddof=1)))
     print(f"    {'worst':<8}" + "".join(cell(v) for v in table[np.argmax(np.abs(table), axis=0),
                                                              range(table.shape[1])]))
     print(f"    {'no noise':<8}" + "".join(cell(v) for v in quiet))
+    print(f"    {'no ADC':<8}" + "".join(cell(math.nan if v is None else v) for v in without))
+    print(f"    {'alone':<8}" + "".join(cell(v) for v in draws[:, :, 1].mean(axis=1))
+          + "   mean conversion error of the run alone")
+    print(f"    {'with':<8}" + "".join(cell(v) for v in draws[:, :, 2].mean(axis=1))
+          + "   mean conversion error of the run with the neighbour")
     print(f"    pooled   mean {table.mean():+.4f}  std {table.std(ddof=1):.4f}  "
-          f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}")
+          f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}, "
+          f"trials failing the check {int((np.abs(table) > limit).any(axis=1).sum())} of {table.shape[0]}")
     return True
 
 
@@ -233,17 +270,21 @@ def report(arguments):
               f"neighbour in dB (limit {limit})")
         rows = []
         for label, kind, value in variants(arguments.seeds, arguments.bench_seeds, arguments.quiet):
-            shifts, unquantized, error = pair_shifts(arguments, case, label, selection)
+            shifts, extra, error = pair_shifts(arguments, case, label, selection)
             if error:
                 failures += 1
                 print(f"  {label:<10} FAIL {error}")
                 continue
+            unquantized, sampled = extra
             rows.append((label, kind, shifts))
             total += len(shifts)
             exceeded += sum(abs(s) > limit for s in shifts)
             points = "".join(cell(s) for s in shifts)
             without = "".join(cell(u, 10, 5) for u in unquantized)
             print(f"  {label:<10}{points}   worst {cell(max(shifts, key=abs))}   without ADC{without}")
+            if sampled:
+                print(f"  {'':<10}" + "".join(cell(v) for v in sampled)
+                      + "   from the traced ADC samples in double precision")
 
         # Spread over the noise seeds, per point and pooled
         for kind, title in (("noise", "noise seeds"), ("bench", "bench seeds")):
@@ -257,7 +298,8 @@ def report(arguments):
             print(f"    {'worst':<8}" + "".join(cell(v) for v in table[np.argmax(np.abs(table), axis=0),
                                                                      range(table.shape[1])]))
             print(f"    pooled   mean {table.mean():+.4f}  std {table.std(ddof=1):.4f}  worst {worst:+.4f}  "
-                  f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}")
+                  f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}, "
+                  f"pairs failing the check {int((np.abs(table) > limit).any(axis=1).sum())} of {table.shape[0]}")
         if arguments.trials and not trials_table(arguments, case, selection):
             failures += 1
         print()
