@@ -406,10 +406,101 @@ test-quad_iso_ramp   -0.0508 dB      -0.0085 dB    -0.0159 dB           FAIL
 
 Before the scheduler's head was made ready one cycle later, the same cases
 gave record shifts of -0.0273 and -0.0186 dB, with 0.0113 and 0.0165 dB
-without the ADC. The shift of the neighbour's samples against the converter
-steps moved one result past the target, while the shift without the ADC
-stayed at a third of it. Both cases stay in the suite with their check and
+without the ADC. Section 5.3 shows that a change of this size lies within
+the noise of a single run. Both cases stay in the suite with their check and
 are listed as known issues in the README.
+
+5.3 Seed Study
+--------------
+
+``make iso-study`` runs both isolation pairs again outside CI and prints the
+shift of every -60 dB result per pair, with the mean, standard deviation and
+worst value over the seeds. The variant cases are written to
+``build/iso/cases`` and run as ``make test-<case>`` runs a committed case,
+two at a time (``JOBS``). The isolation directive is left out of the
+variants, so the run verdicts cover the bench and the record checker only,
+and the script compares each pair afterwards. A pair without a result fails
+the target. A shift above 0.05 dB is counted and printed but does not fail
+it. The variants are listed in the following table.
+
+============= ================================================================
+Variant       Change against the committed pair
+============= ================================================================
+committed     none
+traced        ADC trace on, so that the captured samples can be demodulated
+              in double precision
+quiet         noise 0, unless ``ISO_QUIET=0``
+n<seed>       a ``seed`` command after the last submit of instance 0, one per
+              seed of ``ISO_SEEDS`` (1 to 10). Only the noise of the captures
+              changes, and every write keeps its cycle
+b<seed>       the case seed replaced, one per seed of ``ISO_BENCH_SEEDS``
+              (none). The host's write skew changes as well, which moves the
+              neighbour's phase at the captures
+============= ================================================================
+
+The script also repeats the conversion in NumPy on the DAC words of the
+committed neighbour run, over ``ISO_TRIALS`` noise draws (200). It applies the
+case's plant paths, adds the same Gaussian noise to both runs of a draw,
+rounds and clips as the plant does and demodulates in double precision.
+Without noise the trials give the record shifts of the quiet pairs to within
+0.001 dB.
+
+The results of ``make iso-study JOBS=2 ISO_SEEDS="1 2 3 4 5 6 7 8 9 10"
+ISO_BENCH_SEEDS="1 2 3"`` are listed per result in the following table, in
+dB. The results are points 0 to 3 of context 0 of instance 0, channel 2. The
+seed columns are taken over the ten noise seeds, and the trial columns over
+the 200 draws. The last column is the mean error with which the run without
+the neighbour converts the -60 dB tone, from the same draws.
+
+====== ===== ========= ======= ====== ======= ======= ====== ======= =======
+Case   Point Committed Seeds   Seeds  Seeds   Trials  Trials Without Run
+                       mean    std    worst   mean    std    the ADC alone
+====== ===== ========= ======= ====== ======= ======= ====== ======= =======
+steady 0     +0.0244   +0.0037 0.0138 +0.0234 +0.0036 0.0166 +0.0072 +0.0032
+steady 1     +0.0303   +0.0134 0.0132 +0.0322 +0.0064 0.0155 +0.0115 +0.0039
+steady 2     -0.0107   -0.0017 0.0198 -0.0381 -0.0013 0.0159 +0.0031 +0.0050
+steady 3     -0.0508   -0.0201 0.0197 -0.0566 -0.0159 0.0161 -0.0096 +0.0062
+ramp   0     +0.0117   -0.0074 0.0125 -0.0254 -0.0037 0.0160 +0.0002 +0.0032
+ramp   1     -0.0078   +0.0126 0.0126 +0.0312 +0.0118 0.0151 +0.0157 +0.0039
+ramp   2     -0.0508   -0.0227 0.0194 -0.0508 -0.0213 0.0163 -0.0159 +0.0050
+ramp   3     +0.0127   -0.0079 0.0123 -0.0303 -0.0063 0.0167 +0.0002 +0.0062
+====== ===== ========= ======= ====== ======= ======= ====== ======= =======
+
+How often a run of four results misses the target is listed in the following
+table.
+
+====== ============== =========== =========== ========== ==================
+Case   Committed run  Noise seeds Bench seeds Trials     Without noise
+====== ============== =========== =========== ========== ==================
+steady -0.0508, fails 1 of 10     0 of 3      4 of 200   -0.486 to -0.548
+ramp   -0.0508, fails 1 of 10     0 of 3      11 of 200  -0.508 to -0.516
+====== ============== =========== =========== ========== ==================
+
+The mean shift of every result is within 0.023 dB, less than half the target,
+so the design meets the target on average with margin. The mean is not zero.
+It is the neighbour's own contribution without the ADC, at most 0.016 dB, less
+the 0.003 to 0.006 dB by which the run without the neighbour reads the -60 dB
+tone high, because 0.5 LSB of noise does not fully linearize the rounding of a
+tone of about 2 LSB. With the neighbour present its own swing does, and that
+run converts to within 0.0012 dB.
+
+Noise spreads a single result by a standard deviation of 0.012 to 0.020 dB
+over the seeds and 0.015 to 0.017 dB over the trials, about a third of the
+target. The committed cases therefore fail on noise on top of a systematic
+shift. Both failing results sit on the points with the largest negative mean
+and lie 2.2 (steady) and 1.8 (ramp) standard deviations of the trials beyond
+it, and a single run of four results misses the target in 2 % (steady) and 5.5
+% (ramp) of the trials.
+
+In the traced pairs the records differ from the double-precision demodulation
+of the same ADC samples by at most 0.0012 dB, so the excess is in the
+converted samples and not in the engine. The bench seeds move the neighbour's
+phase at the captures. One of three reverses the sign of its contribution in
+the ramping case and all three reverse it in the steady case, and its size
+stays at 0.017 dB or less. Without noise the results shift by -0.49 to -0.55
+dB, because the run without the neighbour then rounds the weak tone without
+any dither. The quiet pairs therefore measure the converter and not the
+neighbour.
 
 6 Checker Self-Test
 ===================

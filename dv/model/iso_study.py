@@ -9,6 +9,7 @@ import math
 import os
 import re
 import sys
+from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
@@ -261,24 +262,37 @@ def cell(value, width=9, digits=4):
     return f"{'-':>{width}}" if value is None or math.isnan(value) else f"{value:+{width}.{digits}f}"
 
 
+def spread(table):
+    return table.std(axis=0, ddof=1) if table.shape[0] > 1 else np.full(table.shape[1:], math.nan)
+
+
 def report(arguments):
+    chosen = variants(arguments.seeds, arguments.bench_seeds, arguments.quiet)
+    selections = {case: read_directive(arguments.cases, case) for case in CASES}
+    jobs = [(case, label) for case in CASES for label, _, _ in chosen]
+    with ProcessPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        found = list(pool.map(pair_shifts, *zip(*[(arguments, case, label, selections[case])
+                                                  for case, label in jobs])))
+    outcome = dict(zip(jobs, found))
+
     failures, exceeded, total = 0, 0, 0
     for case in CASES:
-        selection = read_directive(arguments.cases, case)
+        selection = selections[case]
         inst, ctx, channel, limit = selection
         print(f"quad_iso_{case}: inst {inst} ctx {ctx} ch {channel}, shift against the run without the "
               f"neighbour in dB (limit {limit})")
         rows = []
-        for label, kind, value in variants(arguments.seeds, arguments.bench_seeds, arguments.quiet):
-            shifts, extra, error = pair_shifts(arguments, case, label, selection)
+        for label, kind, value in chosen:
+            shifts, extra, error = outcome[(case, label)]
             if error:
                 failures += 1
                 print(f"  {label:<10} FAIL {error}")
                 continue
             unquantized, sampled = extra
             rows.append((label, kind, shifts))
-            total += len(shifts)
-            exceeded += sum(abs(s) > limit for s in shifts)
+            if kind != "quiet":
+                total += len(shifts)
+                exceeded += sum(abs(s) > limit for s in shifts)
             points = "".join(cell(s) for s in shifts)
             without = "".join(cell(u, 10, 5) for u in unquantized)
             print(f"  {label:<10}{points}   worst {cell(max(shifts, key=abs))}   without ADC{without}")
@@ -294,17 +308,19 @@ def report(arguments):
             worst = table.flat[np.argmax(np.abs(table))]
             print(f"  {title} ({table.shape[0]}), per point")
             print(f"    {'mean':<8}" + "".join(cell(v) for v in table.mean(axis=0)))
-            print(f"    {'std':<8}" + "".join(cell(v) for v in table.std(axis=0, ddof=1)))
+            print(f"    {'std':<8}" + "".join(cell(v) for v in spread(table)))
             print(f"    {'worst':<8}" + "".join(cell(v) for v in table[np.argmax(np.abs(table), axis=0),
                                                                      range(table.shape[1])]))
-            print(f"    pooled   mean {table.mean():+.4f}  std {table.std(ddof=1):.4f}  worst {worst:+.4f}  "
+            print(f"    pooled   mean {table.mean():+.4f}  std {spread(table.reshape(-1, 1))[0]:.4f}  "
+                  f"worst {worst:+.4f}  "
                   f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}, "
                   f"pairs failing the check {int((np.abs(table) > limit).any(axis=1).sum())} of {table.shape[0]}")
         if arguments.trials and not trials_table(arguments, case, selection):
             failures += 1
         print()
 
-    print(f"iso-study: {total} results, {exceeded} above the limit, {failures} pairs without a result")
+    print(f"iso-study: {total} results with noise, {exceeded} above the limit, "
+          f"{failures} pairs without a result")
     return 1 if failures else 0
 
 
@@ -323,6 +339,7 @@ def main():
     parser.add_argument("--quiet", action="store_true")
     parser.add_argument("--trials", type=int, default=0)
     parser.add_argument("--trial-seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1)
     arguments = parser.parse_args()
     arguments.seeds = [int(s) for s in arguments.seeds.split()]
     arguments.bench_seeds = [int(s) for s in arguments.bench_seeds.split()]

@@ -34,5 +34,5 @@ iso-study:
 
 # Table from the runs already in the build folder
 iso-report:
-	@$(PYTHON) dv/model/iso_study.py report $(ISO_OPTIONS) --runs $(TB_OUT) --results $(ISO_RESULTS) \
+	@$(PYTHON) dv/model/iso_study.py report $(ISO_OPTIONS) --runs $(TB_OUT) --results $(ISO_RESULTS) --jobs $(JOBS) \
 	    | tee $(ISO_DIR)/table.txt; exit $${PIPESTATUS[0]}
