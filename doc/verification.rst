@@ -486,11 +486,13 @@ run converts to within 0.0012 dB.
 
 Noise spreads a single result by a standard deviation of 0.012 to 0.020 dB
 over the seeds and 0.015 to 0.017 dB over the trials, about a third of the
-target. The committed cases therefore fail on noise on top of a systematic
-shift. Both failing results sit on the points with the largest negative mean
-and lie 2.2 (steady) and 1.8 (ramp) standard deviations of the trials beyond
-it, and a single run of four results misses the target in 2 % (steady) and 5.5
-% (ramp) of the trials.
+target. The noise samples are the same in both runs of a pair, so the spread
+comes from the rounding, which the neighbour's swing changes sample by sample.
+The committed cases therefore fail on noise on top of a systematic shift. Both
+failing results sit on the points with the largest negative mean and lie 2.2
+(steady) and 1.8 (ramp) standard deviations of the trials beyond it, and a
+single run of four results misses the target in 2 % (steady) and 5.5 % (ramp)
+of the trials.
 
 In the traced pairs the records differ from the double-precision demodulation
 of the same ADC samples by at most 0.0012 dB, so the excess is in the

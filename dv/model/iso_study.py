@@ -26,7 +26,7 @@ DIRECTIVE = re.compile(r"^#@\s+isolation\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)
 # Variants
 # =============================================================================
 def variants(noise_seeds, bench_seeds, quiet):
-    """(label, kind, value): the committed pair first, then one pair per seed."""
+    """(label, kind, value) of every pair, the committed and traced pairs first."""
     chosen = [("committed", "committed", None), ("traced", "traced", None)]
     if quiet:
         chosen.append(("quiet", "quiet", None))
@@ -60,7 +60,7 @@ def rewrite(lines, kind, value):
             out.append(f"seed {value}\n")
             placed = True
             continue
-        if kind == "traced" and words[:2] in (["trace", "dac"],):
+        if kind == "traced" and words[:2] == ["trace", "dac"]:
             state = words[2]
             if state == "on":
                 out.append(line)
@@ -81,7 +81,7 @@ def rewrite(lines, kind, value):
             out.append(f"seed {value}\n")
             placed = True
         out.append(line)
-    if kind not in ("committed",) and not placed:
+    if kind != "committed" and not placed:
         raise SystemExit(f"no place for the {kind} variant")
     return out
 
@@ -124,7 +124,7 @@ def verdict(results, name):
 
 
 def pair_shifts(arguments, case, label, selection):
-    """Record shifts and unquantized neighbour shifts in dB, or an error text."""
+    """Record shifts, then the shifts without the ADC and from traced samples, or an error text."""
     inst, ctx, channel, _ = selection
     base_name, name = pair_names(case, label)
     for run in (base_name, name):
@@ -186,6 +186,10 @@ def stream_signals(checker, record, channel):
     return signals
 
 
+def spread(table):
+    return table.std(axis=0, ddof=1) if table.shape[0] > 1 else np.full(table.shape[1:], math.nan)
+
+
 def quantize(x):
     return np.clip(np.floor(x + 0.5), -2048, 2047)
 
@@ -234,13 +238,17 @@ def trials_table(arguments, case, selection):
         return False
     generator = np.random.default_rng(arguments.trial_seed)
     sigma = checker.model.plant.noise
-    draws = np.array([noise_trials(checker, r, channel, sigma, arguments.trials, generator) for r in records])
+    try:
+        draws = np.array([noise_trials(checker, r, channel, sigma, arguments.trials, generator) for r in records])
+        quiet = [noise_trials(checker, r, channel, 0.0, 1, generator)[0, 0] for r in records]
+    except (ValueError, KeyError, ZeroDivisionError) as failure:
+        print(f"  trials FAIL {name}: {type(failure).__name__}: {failure}")
+        return False
     table = draws[:, :, 0].T
-    quiet = [noise_trials(checker, r, channel, 0.0, 1, generator)[0, 0] for r in records]
     without = [quad_checks.window_shift(checker, r, channel) for r in records]
     print(f"  model trials on the DAC words of {name}, {arguments.trials} noise draws of {sigma} LSB")
     print(f"    {'mean':<8}" + "".join(cell(v) for v in table.mean(axis=0)))
-    print(f"    {'std':<8}" + "".join(cell(v) for v in table.std(axis=0, ddof=1)))
+    print(f"    {'std':<8}" + "".join(cell(v) for v in spread(table)))
     print(f"    {'worst':<8}" + "".join(cell(v) for v in table[np.argmax(np.abs(table), axis=0),
                                                              range(table.shape[1])]))
     print(f"    {'no noise':<8}" + "".join(cell(v) for v in quiet))
@@ -249,7 +257,7 @@ def trials_table(arguments, case, selection):
           + "   mean conversion error of the run alone")
     print(f"    {'with':<8}" + "".join(cell(v) for v in draws[:, :, 2].mean(axis=1))
           + "   mean conversion error of the run with the neighbour")
-    print(f"    pooled   mean {table.mean():+.4f}  std {table.std(ddof=1):.4f}  "
+    print(f"    pooled   mean {table.mean():+.4f}  std {spread(table.reshape(-1, 1))[0]:.4f}  "
           f"above {limit}: {int((np.abs(table) > limit).sum())} of {table.size}, "
           f"trials failing the check {int((np.abs(table) > limit).any(axis=1).sum())} of {table.shape[0]}")
     return True
@@ -260,10 +268,6 @@ def trials_table(arguments, case, selection):
 # =============================================================================
 def cell(value, width=9, digits=4):
     return f"{'-':>{width}}" if value is None or math.isnan(value) else f"{value:+{width}.{digits}f}"
-
-
-def spread(table):
-    return table.std(axis=0, ddof=1) if table.shape[0] > 1 else np.full(table.shape[1:], math.nan)
 
 
 def report(arguments):
