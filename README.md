@@ -79,7 +79,9 @@ make lint elab test coverage formal mutants
 `make lint` runs Verilator `-Wall` and slang on the shipped build and on the
 synthesis build with the SRAM macros. `make elab` reads the design into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply
-driven net. `make test` runs every unit bench and top-level case and ends
+driven net. Both also take the four units with size parameters at their
+layout sizes from `syn/config.mk`, and check that one out-of-range value of
+every size parameter stops elaboration. `make test` runs every unit bench and top-level case and ends
 with one line `N passed, N failed`. A failing test that is listed under
 known issues does not fail the run. `make coverage` measures line and branch
 coverage of the RTL over every top-level case and fails below 90 %, on an
@@ -90,9 +92,10 @@ deliberate faults of `dv/mutants/mutants.tsv` against their tests.
 
 Outside CI, `make synth` synthesizes the full instance and times it before
 placement, `make pnr` lays the units out, `make gate-reset` and `make
-gate-case` simulate the synthesized netlist, and `make soak SOAK_SEEDS="1 2
+gate-case` simulate the synthesized netlist, `make soak SOAK_SEEDS="1 2
 3"` runs random cases of the whole instance, one a seed, against the model
-and the checkers.
+and the checkers, and `make iso-study ISO_SEEDS="1 2 3"` reruns the
+isolation cases over other plant noise seeds.
 
 ## Measured results
 
@@ -109,8 +112,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
 | Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.029 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues) | `test-quad_iso_steady` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues) | `test-quad_iso_ramp` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0201 dB worst, 0.0566 dB worst single run | `test-quad_iso_steady`, `make iso-study` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0227 dB worst, 0.0508 dB worst single run | `test-quad_iso_ramp`, `make iso-study` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -120,8 +123,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines, 100.00 % branches (one branch excluded as unreachable, see known issues), 22 of 22 cover points, over 67 cases | `make coverage` |
-| Formal proofs | pass | 13 of 13: scheduler slots and claims, record writer credits, order and drain, demodulator start queue, capture control and result FIFO, descriptor queues. Twelve unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
-| Deliberate one-line faults | 30, at most two waived | 59 rows in two draws: 54 killed, 3 proved equivalent (m34 and m52 by SymbiYosys, m56 by eqy), 2 waived (m05, m08) | `make mutants` |
+| Formal proofs | pass | 23 of 23: 20 proofs and 3 covers. Scheduler slots, claims, deferral count and issue state, record writer credits, order and drain, demodulator start queue, capture control, result FIFO and state codes, descriptor queues and context state codes, synthesizer control rules and DAC word range, limit load requests. Nineteen unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
+| Deliberate one-line faults | 30, at most two waived | 65 rows: 60 killed, 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), none waived | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -240,14 +243,16 @@ with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
 - ``test-quad_iso_steady`` and ``test-quad_iso_ramp`` fail. One of the four
-  -60 dB results moves by -0.0508 dB against the target of 0.05 dB, where it
-  moved by 0.027 and 0.019 dB before a head was made ready one cycle later
-  (section Layout). The neighbour's own contribution, computed from the
-  unquantized plant, is 0.016 dB in both runs. The one-cycle shift moved the
-  neighbour's samples against the ADC quantization steps, and the
-  quantization of a full-scale neighbour on the same stream dominates the
-  measured shift. The isolation target is therefore not shown with margin at
-  D = 65,536 either.
+  -60 dB results moves by -0.0508 dB against the target of 0.05 dB. Over ten
+  other plant noise seeds (`make iso-study`, `doc/verification.rst`, section
+  Seed Study) the mean shift of every result is within 0.023 dB and its
+  standard deviation 0.012 to 0.020 dB, and one seed in ten fails in each
+  case. The neighbour's own contribution without the ADC is at most 0.016
+  dB. The spread comes from the ADC rounding, which the neighbour changes
+  sample by sample, and in NumPy trials of the same plant the single-run
+  check fails on 2 % (steady) and 5.5 % (ramp) of noise draws with a
+  correct design. The committed runs fall in that tail, so the target is
+  met on average but not shown with margin by one run.
 - `make pnr` has passed for the synthesizer alone (section Layout). After
   global routing the five other units that reached it meet setup at WC and
   hold at BC, but none of their detailed routes has finished. A detailed route holds up to about 9.5 GB
@@ -270,18 +275,19 @@ reports it as a known issue.
   (`test-fair_defer_weights`), because contexts with larger deficits are still
   served first.
 - The scheduler branch that counts a deferral when the count is already three
-  is excluded from coverage as unreachable, by a reading of the RTL and
-  without a proof.
+  is excluded from coverage as unreachable. Its proof (`make formal`,
+  `sched-defer`) runs at two contexts, because at eight contexts it was
+  still undecided after 15 minutes and at four after 6 minutes.
 - A RING_TAIL write that lands on head + 1 in the cycle the record at the
   head receives its OKAY withholds that ring's credit for one cycle more than
   the specification allows. Such a write takes back the slot of a record
   being answered, which firmware that follows the ring rules never does, and
   no record is lost.
-- `test-cal_bind_rampdown` reaches the window between a claim and its take by
-  a fixed wait. A change of scheduler or register-port timing can move the
-  window, and the case would then pass without reaching it. The scheduler's
-  head became ready one cycle later after the wait was set, and whether the
-  case still reaches the window was not checked.
+- `test-cal_bind_rampdown` still reaches the window between a claim and its
+  take by a fixed wait, and now fails when it misses it. The take is not
+  seen at the ports, so the check ends the window when the point's tone
+  becomes active, and a design that took the point earlier within its claim
+  would pass.
 - The specification gives no bound on the delay from a submit to the start of
   the sweep on an idle context. The record checker assumes it is shorter than
   any command that waits on the design.
@@ -289,12 +295,19 @@ reports it as a known issue.
   records a seed), does not check the ADC trace against NumPy, and leaves out
   resets in mid-traffic, table loads in mid-round, counter clears and
   crosstalk between instances.
-- The size parameters `CONTEXTS`, `LANES`, `BUILT_LANES`, `QUEUE_ENTRIES`
-  and `SLOTS` do not check their range, and a reduced unit is built for
-  layout only and never simulated.
-- The guard settings write flag of the register block is checked only by
-  the top-level assertion that every settings change carries it. The context
-  bench does not check it, and no top-level case writes the guard settings
-  while a claim is up.
-- Mutants m05 and m08 are waived: each changes only the reset value of a
-  register that is never read before it is loaded, and no proof was made.
+- A unit at a reduced size is linted and elaborated, but never simulated.
+  At `CONTEXTS=2` the context numbers keep their 3-bit width, so a number
+  of a context that is not built would index past the shortened arrays. No
+  other unit sends one, and the lint of the reduced build waives that
+  truncation for the context unit's files.
+- The reference model takes the guard of a sweep from the settings at its
+  submit, so after a GUARD_MIN or GUARD_BINS write its check of overlapping
+  tones on the DAC would use the old guard. `test-quad_guard_claims`, which
+  rewrites the guards while claims wait, checks every claim against the
+  settings in force when it rose, and its points never overlap.
+- A calibration or limit read beat that arrives after the load request is
+  taken but before its burst is issued is taken as table data. The
+  specification has beats with an ID that has no request outstanding
+  accepted and dropped. AXI4 forbids a read beat ahead of its address, so a
+  compliant memory never sends one, and the limit-load proof assumes the
+  AXI4 read rules.
