@@ -144,7 +144,10 @@ which 28,320 um2 are macros. The worst setup slack before placement is
 +545.4 ps, from the demodulator's result FIFO into the vector unit's grid
 position, and no path fails. The hierarchy keeps logic behind an unused
 output of a kept module, such as the synthesizer's cosine path, so the unit
-figures are somewhat above those of a flat synthesis.
+figures are somewhat above those of a flat synthesis. The run was repeated
+after the range checks of the size parameters were added, and its netlist
+differs from the earlier one only in the source-line attributes, with the
+same cells, slacks and breakdown.
 
 | Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
 |---|---|---|---|
