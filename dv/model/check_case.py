@@ -280,8 +280,10 @@ class Checker:
             raise CheckFailure(f"{len(self.resets)} reset lines for {len(reset_commands)} reset commands")
         events = []
         reset_lines = self.resets[1:] if self.power_on_reset else self.resets
+        self.reset_cycles = {}
         for command, (cycle, _) in zip(reset_commands, reset_lines):
             events.append((command.index, cycle))
+            self.reset_cycles[command.index] = cycle
 
         position = 0
         self.read_command = {}
@@ -575,9 +577,12 @@ class Checker:
             if self.adc is not None and played and self.model.traces["adc"]:
                 self.fail(f"inst {state.inst}: adc trace needs the dac trace to locate the points")
             return
+        # A later epoch's points are searched from its reset on, so that an
+        # earlier point with the same start is never taken for one of them
         previous = None
+        first = max(trace.first, self.reset_cycles.get(epoch.command, trace.first))
         for record in played:
-            start = trace.first if previous is None else previous + MIN_START_GAP
+            start = first if previous is None else previous + MIN_START_GAP
             record.t0 = self.locate(trace, record, start)
             if record.t0 is None:
                 covered = trace.first + trace.cycles - 1
