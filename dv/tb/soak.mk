@@ -40,6 +40,9 @@ soak:
 	    name=soak_seed$$seed; result=$(SOAK_RESULTS)/$$name.txt; \
 	    ninst=$$(sed -nE 's/^ninst ([0-9]+).*/\1/p' $(SOAK_CASES)/$$name.cmd 2>/dev/null); \
 	    cycles=$$(sed -nE 's/^cycles ([0-9]+).*/\1/p' $$result 2>/dev/null | head -1); \
+	    counts=$$(sed -nE 's/^records ([0-9]+) aborted ([0-9]+) .* demodulated ([0-9]+)$$/\1 \2 \3/p' \
+	        $(TB_OUT)/$$name/check.log 2>/dev/null | head -1); \
+	    set -- $${counts:-- - -}; \
 	    if [ -f $(SOAK_DIR)/generate_$$seed.err ]; then \
 	        verdict=FAIL; detail="$$(cat $(SOAK_DIR)/generate_$$seed.err)"; \
 	    elif [ ! -f $$result ]; then \
@@ -50,8 +53,8 @@ soak:
 	        [ "$$verdict" = PASS ] || verdict=FAIL; \
 	    fi; \
 	    if [ $$verdict = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	    printf '%-4s seed %-6s %s instance(s) %9s cycles  %s\n' $$verdict $$seed "$${ninst:-1}" \
-	        "$${cycles:--}" "$$detail"; \
+	    printf '%-4s seed %-6s %s instance(s) %9s cycles %5s records %4s aborted %5s demodulated  %s\n' \
+	        $$verdict $$seed "$${ninst:-1}" "$${cycles:--}" "$$1" "$$2" "$$3" "$$detail"; \
 	done; \
 	echo "soak: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

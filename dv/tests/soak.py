@@ -32,7 +32,7 @@ CAL_STRIDE   = 0x0002_0000
 # Budget and limits
 # -----------------------------------------------------------------------------
 BUDGET_ONE   = 1_400_000
-BUDGET_FOUR  = 280_000
+BUDGET_FOUR  = 180_000
 POINT_FLOOR  = 64
 POINT_EXTRA  = 12
 RING_SIZES   = (10, 11, 12)
@@ -41,6 +41,9 @@ LIMIT_LINES  = (2, 9)
 MAX_ROUNDS   = 12
 LOAD_POLL    = 40_000
 SETTLE_WAIT  = 2_000
+EPOCHS       = 8
+MAX_RESETS   = 3
+ADC_ROUNDS   = 3
 
 # Waits on the design take the watchdog limit, which is known only at the end
 POLL_MARK    = "@LIMIT@"
@@ -80,7 +83,7 @@ class SoakCase(gen_cases.Case):
 # =============================================================================
 class Ring:
     def __init__(self, inst, ctx, size_log2, epoch):
-        self.base = RING_REGION + RING_INST * inst + RING_CTX * ctx + RING_EPOCH * epoch
+        self.base = RING_REGION + RING_INST * inst + RING_CTX * ctx + RING_EPOCH * (epoch % EPOCHS)
         self.size_log2 = size_log2
         self.points = 0
 
@@ -113,6 +116,18 @@ class Instance:
                                  c == fill_ctx) for c in range(tm.CONTEXTS)]
         self.list_cursor = LIST_REGION + LIST_INST * index
         self.cycles = 0
+        self.reserve = 0
+        self.named_lines = set()
+        self.bank_in_use = False
+
+    def restart(self):
+        self.ramp_log2 = 4
+        self.latency = 0
+        self.lines = set()
+        self.active_bank = 0
+        self.valid_banks = set()
+        self.named_lines = set()
+        self.bank_in_use = False
 
     @property
     def ramp(self):
@@ -136,6 +151,8 @@ class Soak:
         self.limit_memory = set()
         self.poll_limit = POLL_MARK
         self.read_error_set = False
+        self.resets = 0
+        self.adc_round = rng.randrange(ADC_ROUNDS) if self.trace_dac else None
 
     # -------------------------------------------------------------------------
     # Settings
@@ -164,7 +181,7 @@ class Soak:
         case.wr(tm.REG_GUARD_BINS, rng.randrange(256), comment="guard bins")
         self.plant(inst)
 
-    def limit_line(self, inst, line):
+    def limit_line(self, inst, line, comment=None):
         case, rng = self.case, self.rng
         case.inst(inst)
         address = LIMIT_TABLE + 0x200 * line + 0x2000 * rng.randrange(4)
@@ -177,12 +194,12 @@ class Soak:
             self.limit_memory.add(address)
         case.wr(tm.REG_LIM_ADDR_LO, address & 0xFFFFFFFF)
         case.wr(tm.REG_LIM_ADDR_HI, address >> 32)
-        case.wr(tm.REG_LIM_CTRL, 0x100 | line, comment=f"load line {line}")
+        case.wr(tm.REG_LIM_CTRL, 0x100 | line, comment=comment or f"load line {line}")
         case.add(f"poll 0x{tm.REG_LIM_STATUS:04x} 0x{1 << line:x} 0x{(1 << line) | 0x10000:x} {LOAD_POLL}",
                  f"line {line} valid")
         self.instances[inst].lines.add(line)
 
-    def calibration(self, inst):
+    def calibration(self, inst, comment=None):
         case, rng, state = self.case, self.rng, self.instances[inst]
         case.inst(inst)
         points = rng.choice((2, 3, 16, 64, 200))
@@ -195,7 +212,7 @@ class Soak:
         gen_cases.calibration_entries(case, rng, address, points)
         target = 1 - state.active_bank
         gen_cal_cases.calibration_grid(case, address, f0, step, points)
-        case.wr(tm.REG_CAL_CTRL, 1, comment=f"load bank {target}")
+        case.wr(tm.REG_CAL_CTRL, 1, comment=comment or f"load bank {target}")
         valid = 1 << (1 + target)
         case.add(f"poll 0x{tm.REG_CAL_STATUS:04x} 0x{valid:x} 0x{valid | 8:x} {LOAD_POLL}", f"bank {target} valid")
         state.valid_banks.add(target)
@@ -205,6 +222,7 @@ class Soak:
         self.case.inst(inst)
         self.case.wr(tm.REG_CAL_CTRL, 2, comment="swap banks")
         state.active_bank = 1 - state.active_bank
+        state.bank_in_use = True
 
     def program_ring(self, context):
         case = self.case
@@ -239,7 +257,7 @@ class Soak:
     def point_cycles(self, state, dwell, settle):
         return max(POINT_FLOOR, (settle + dwell + state.ramp + 3) // 4) + POINT_EXTRA
 
-    def sweep(self, context, allow_errors):
+    def sweep(self, context, allow_errors, volley=False):
         """One accepted submit; returns the number of records it can write."""
         rng, case = self.rng, self.case
         state = self.instances[context.inst]
@@ -252,14 +270,20 @@ class Soak:
             mask = rng.choice([m for m in range(1, 16) if not m & own])
         standard = rng.choice((0, 0, 0, 0, 1, 2, 3, 4))
         dwell, settle = self.timing(state)
+        if volley:
+            dwell = max(dwell, rng.randrange(2048, 24000))
         limit = rng.choice(sorted(state.lines)) if state.lines and rng.random() < 0.35 else None
+        if limit is not None:
+            state.named_lines.add(limit)
         common = dict(kind=kind, mask=mask, standard=standard, dwell=dwell, settle=settle,
                       weight=rng.randrange(1, 16), phase=rng.randrange(65536), limit_line=limit,
                       irq=rng.randrange(2))
         per_point = self.point_cycles(state, dwell, settle)
         case.inst(inst)
-        if rng.random() < 0.25:
-            count = rng.randrange(1, 17)
+        # Long dwells get few points, so one sweep never takes the budget
+        most = 3 if dwell > 16384 else None
+        if rng.random() < 0.25 and not volley:
+            count = min(rng.randrange(1, 17), most or 16)
             bad_entry = allow_errors and rng.random() < 0.15
             read_error = allow_errors and not bad_entry and rng.random() < 0.1
 
@@ -282,6 +306,10 @@ class Soak:
             records = count if not (bad_entry or read_error) else None
         else:
             points = rng.choice((1, 2, 3, 5, 8, 17, rng.randrange(1, 60)))
+            points = min(points, most or points)
+            if volley:
+                points = rng.randrange(1, 5)
+                common["weight"] = rng.randrange(8, 16)
             f_start = rng.choice((mhz(rng.uniform(0.1, 800)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
             f_stop = rng.choice((mhz(rng.uniform(0.1, 800)), f_start, rng.randrange(tm.FCW_MAX + 1)))
             case.submit(context.ctx, f_start=f_start, f_stop=f_stop, points=points,
@@ -343,6 +371,9 @@ class Soak:
         self.read_error_set = False
         write_error = False
         victim = None
+        for state in self.instances:
+            state.named_lines = set()
+            state.bank_in_use = False
 
         # Record write error on one context's ring
         if rng.random() < 0.25:
@@ -358,7 +389,7 @@ class Soak:
         fills = []
         for state in self.instances:
             for context in state.contexts:
-                count = rng.choice((0, 0, 1, 1, 2, 3, 4))
+                count = rng.choice((0, 0, 1, 1, 2, 3, 4) if self.ninst == 1 else (0, 0, 1, 1, 2))
                 if context is victim:
                     count = max(1, count)
                 total = 0
@@ -373,24 +404,49 @@ class Soak:
                 if rng.random() < 0.06:
                     self.rejected(context)
 
+        adc = number == self.adc_round
+        if adc:
+            case.add("trace adc on")
+
         # Events while the sweeps run
-        events = rng.randrange(1, 6)
-        for _ in range(events):
+        reset_at = None
+        if self.resets < MAX_RESETS and rng.random() < 0.25:
+            reset_at = rng.randrange(1, 8)
+        volleys = {rng.randrange(8) for _ in range(rng.randrange(1, 4) if self.ninst == 1 else rng.randrange(2, 6))}
+        events = rng.randrange(6, 18)
+        cleared = []
+        for event in range(events):
+            if event == reset_at:
+                case.add(f"wait {rng.randrange(50, 6000)}")
+                self.reset()
+                if adc:
+                    case.add("trace adc off")
+                return
+            if event in volleys:
+                self.volley(victim)
             state = rng.choice(self.instances)
             draw = rng.random()
-            case.add(f"wait {rng.randrange(50, 6000)}")
-            if draw < 0.6:
+            case.add(f"wait {rng.randrange(20, 4000)}")
+            if draw < 0.45:
                 context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
                 case.inst(state.index)
-                case.abort(context.ctx, bracket=rng.random() < 0.3)
-            elif draw < 0.7:
+                case.abort(context.ctx, bracket=rng.random() < 0.5)
+            elif draw < 0.52:
                 case.inst(state.index)
                 case.enable(False)
                 case.add(f"wait {rng.randrange(10, 3000)}")
                 case.enable(True)
-            elif draw < 0.8 and len(state.valid_banks) == 2:
+            elif draw < 0.58 and len(state.valid_banks) == 2:
                 self.swap(state.index)
-            elif draw < 0.9:
+            elif draw < 0.64 and not state.bank_in_use:
+                self.calibration(state.index, comment="load the inactive bank while sweeps run")
+            elif draw < 0.70:
+                free = [line for line in LIMIT_LINES + (5,) if line not in state.named_lines]
+                if free:
+                    self.limit_line(state.index, rng.choice(free), comment="load a line no descriptor names")
+            elif draw < 0.84:
+                cleared.append(self.clear_counters(state, victim))
+            elif draw < 0.92:
                 case.inst(state.index)
                 context = rng.choice(state.contexts)
                 for offset in (tm.CR_POINTS_DONE, tm.CR_OVERFLOWS, tm.CR_RING_HEAD, tm.CR_WORST_MARGIN):
@@ -399,6 +455,8 @@ class Soak:
                 case.inst(state.index)
                 context = rng.choice(state.contexts)
                 case.add(f"rdlog 0x{tm.context_register(context.ctx, tm.CR_STATUS):04x}")
+        if adc:
+            case.add("trace adc off")
 
         # Drain of the small rings by tail writes
         for context, total in fills:
@@ -428,6 +486,11 @@ class Soak:
         if write_error or self.read_error_set:
             case.add("axierr off")
 
+        # Counters cleared in the round, read once every point is written
+        for inst, ctx in sorted(set(cleared)):
+            case.inst(inst)
+            self.read_counters(ctx)
+
         # Rings that are written again
         for state in self.instances:
             for context in state.contexts:
@@ -435,6 +498,96 @@ class Soak:
                     self.restart_ring(context)
                 elif not context.fill and (context.ring.points > context.ring.size // 2 or rng.random() < 0.05):
                     self.restart_ring(context, rng.choice(RING_SIZES))
+
+    def volley(self, victim):
+        """Repeated submit and abort of one context, so aborts meet points in flight."""
+        rng, case = self.rng, self.case
+        state = rng.choice(self.instances)
+        context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
+        case.blank(f"aborts of inst {state.index} ctx {context.ctx} while its points play")
+        case.inst(state.index)
+
+        # The first abort empties the queue, so no submit below finds it full
+        case.abort(context.ctx, bracket=True)
+        for _ in range(rng.randrange(6, 17)):
+            cycles_before = state.cycles
+            records = self.sweep(context, allow_errors=False, volley=True)
+            context.ring.points += records
+
+            # Most of these points are cut or withdrawn, so they count a
+            # quarter towards the budget and in full towards the watchdog
+            span = max(64, state.cycles - cycles_before)
+            state.cycles -= 3 * span // 4
+            state.reserve += 3 * span // 4
+
+            # A new point can wait behind up to seven others in the pipeline
+            case.add(f"wait {rng.randrange(8, 3 * span)}")
+            case.inst(state.index)
+            case.abort(context.ctx, bracket=rng.random() < 0.8)
+
+    def clear_counters(self, state, victim):
+        """Counter clears of one context; STATUS only where no halt is awaited."""
+        rng, case = self.rng, self.case
+        context = rng.choice(state.contexts)
+        case.inst(state.index)
+        offsets = [o for o in tm.COUNTER_OFFSETS if rng.random() < 0.6] or [tm.CR_POINTS_DONE]
+        for offset in offsets:
+            case.wr(tm.context_register(context.ctx, offset), rng.randrange(1 << 32), comment="clear")
+        if context is not victim and rng.random() < 0.3:
+            case.wr(tm.context_register(context.ctx, tm.CR_STATUS), 0, comment="clear the error code")
+        if rng.random() < 0.5:
+            case.add(f"wait {rng.randrange(0, 2000)}")
+            self.read_counters(context.ctx)
+        return state.index, context.ctx
+
+    def read_counters(self, ctx):
+        for offset in tm.COUNTER_OFFSETS + (tm.CR_RING_HEAD,):
+            self.case.add(f"rdlog 0x{tm.context_register(ctx, offset):04x}")
+
+    # -------------------------------------------------------------------------
+    # Reset in mid-traffic
+    # -------------------------------------------------------------------------
+    def reset(self):
+        rng, case = self.rng, self.case
+        self.resets += 1
+        case.add("reset", "reset while points fly")
+        case.add("axierr off")
+        self.read_error_set = False
+
+        # Reset values
+        for state in self.instances:
+            state.restart()
+            case.inst(state.index)
+            case.add(f"rd 0x{tm.REG_STATUS:04x} 0x{state.index << 4:08x} 0x00000037", "reset state")
+            for addr, value in ((tm.REG_CTRL, 0), (tm.REG_RAMP, 4), (tm.REG_LATENCY, 0), (tm.REG_GUARD_MIN, 0),
+                                (tm.REG_GUARD_BINS, 8), (tm.REG_IRQ_STATUS, 0), (tm.REG_IRQ_ENABLE, 0),
+                                (tm.REG_CAL_STATUS, 0), (tm.REG_LIM_STATUS, 0), (0x0090, 0)):
+                case.add(f"rd 0x{addr:04x} 0x{value:08x}")
+            context = rng.choice(state.contexts)
+            for offset, value in ((tm.CR_RING_BASE_LO, 0), (tm.CR_RING_SIZE, 4), (tm.CR_RING_HEAD, 0),
+                                  (tm.CR_RING_TAIL, 0), (tm.CR_STATUS, 0), (tm.CR_POINTS_DONE, 0),
+                                  (tm.CR_DEFERRALS, 0), (tm.CR_OVERFLOWS, 0), (tm.CR_WORST_MARGIN, tm.MARGIN_MAX)):
+                case.add(f"rd 0x{tm.context_register(context.ctx, offset):04x} 0x{value:08x}")
+
+        # Settings, rings, tables and enable again
+        case.blank("set up again after the reset")
+        for state in self.instances:
+            self.globals(state.index)
+            case.wr(tm.REG_IRQ_ENABLE, rng.randrange(1 << 20))
+            for context in state.contexts:
+                context.consumed = 0
+                self.restart_ring(context)
+                context.ring.points = 0
+            for line in LIMIT_LINES:
+                if rng.random() < 0.7:
+                    self.limit_line(state.index, line)
+            if rng.random() < 0.5:
+                self.calibration(state.index)
+                if rng.random() < 0.8:
+                    self.swap(state.index)
+        for state in self.instances:
+            case.inst(state.index)
+            case.enable()
 
     def settle_all(self):
         case = self.case
@@ -508,10 +661,10 @@ class Soak:
         for state in self.instances:
             case.inst(state.index)
             for context in state.contexts:
-                case.counters(context.ctx)
+                self.read_counters(context.ctx)
 
         longest = max(s.cycles for s in self.instances)
-        timeout = 4 * longest + 400_000
+        timeout = 4 * max(s.cycles + s.reserve for s in self.instances) + 400_000
         case.lines[timeout_line] = f"timeout {timeout}"
         case.lines = [line.replace(POLL_MARK, str(timeout)) for line in case.lines]
         return rounds, longest
