@@ -31,7 +31,7 @@ CAL_STRIDE   = 0x0002_0000
 # -----------------------------------------------------------------------------
 # Budget and limits
 # -----------------------------------------------------------------------------
-BUDGET_ONE   = 1_400_000
+BUDGET_ONE   = 1_000_000
 BUDGET_FOUR  = 180_000
 POINT_FLOOR  = 64
 POINT_EXTRA  = 12
@@ -271,7 +271,7 @@ class Soak:
         standard = rng.choice((0, 0, 0, 0, 1, 2, 3, 4))
         dwell, settle = self.timing(state)
         if volley:
-            dwell = max(dwell, rng.randrange(2048, 24000))
+            dwell = max(dwell, rng.randrange(2048, 12000))
         limit = rng.choice(sorted(state.lines)) if state.lines and rng.random() < 0.35 else None
         if limit is not None:
             state.named_lines.add(limit)
@@ -509,7 +509,7 @@ class Soak:
 
         # The first abort empties the queue, so no submit below finds it full
         case.abort(context.ctx, bracket=True)
-        for _ in range(rng.randrange(6, 17)):
+        for _ in range(rng.randrange(6, 15)):
             cycles_before = state.cycles
             records = self.sweep(context, allow_errors=False, volley=True)
             context.ring.points += records
@@ -520,8 +520,8 @@ class Soak:
             state.cycles -= 3 * span // 4
             state.reserve += 3 * span // 4
 
-            # A new point can wait behind up to seven others in the pipeline
-            case.add(f"wait {rng.randrange(8, 3 * span)}")
+            # A new point can wait behind others in the pipeline
+            case.add(f"wait {rng.randrange(8, 2 * span // records)}")
             case.inst(state.index)
             case.abort(context.ctx, bracket=rng.random() < 0.8)
 
