@@ -101,6 +101,17 @@ class Context:
         self.ring = Ring(inst, ctx, size_log2, 0)
         self.halted = False
         self.consumed = 0
+        self.starts = set()
+
+    # Move a start frequency the context has used before to a fresh one.
+    # The record checker matches records to points by frequency and index,
+    # and it can give a record to the wrong sweep when two cut sweeps of a
+    # context start on the same frequency.
+    def unique_start(self, fcw):
+        while fcw in self.starts:
+            fcw = mhz(random.Random(fcw + len(self.starts)).uniform(0.1, 799.9))
+        self.starts.add(fcw)
+        return fcw
 
 
 class Instance:
@@ -293,6 +304,8 @@ class Soak:
             address = state.list_cursor
             for i in range(count):
                 fcw = rng.choice((mhz(rng.uniform(0.1, 799.9)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
+                if i == 0:
+                    fcw = context.unique_start(fcw)
                 if bad_entry and i == count - 1:
                     fcw = rng.randrange(tm.FCW_MAX + 1, tm.FCW_MOD)
                 case.add(f"mem64 0x{address + 8 * i:x} {(rng.randrange(65536) << 48) | fcw:016x}")
@@ -311,6 +324,7 @@ class Soak:
                 points = rng.randrange(1, 5)
                 common["weight"] = rng.randrange(8, 16)
             f_start = rng.choice((mhz(rng.uniform(0.1, 800)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
+            f_start = context.unique_start(f_start)
             f_stop = rng.choice((mhz(rng.uniform(0.1, 800)), f_start, rng.randrange(tm.FCW_MAX + 1)))
             case.submit(context.ctx, f_start=f_start, f_stop=f_stop, points=points,
                         comment=f"inst {inst} ctx {context.ctx}: {points} points", **common)
