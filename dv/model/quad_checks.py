@@ -23,11 +23,16 @@ def point_cycles(point):
     return (point.settle + point.dwell + point.ramp + 3) // 4
 
 
-def span(checker, record):
+def span(checker, record, next_start=None):
     """First and last DAC cycle of a located record."""
     last = record.t0 + point_cycles(record.point) - 1
     if not record.aborted:
         return record.t0, last
+
+    # The instance's next point can follow a cut one with no quiet run
+    # between them, and the cut point has ended by then
+    if next_start is not None:
+        last = min(last, next_start - 1)
 
     # A cut point ends where its ramp down has left the DAC
     trace = checker.dac.get(record.inst)
@@ -70,7 +75,11 @@ def located(checker, epoch_index):
 # =============================================================================
 def check_tone_overlap(checker, epoch):
     played = located(checker, epoch.index)
-    spans = [(span(checker, r), r) for r in played]
+    following = {}
+    for record in reversed(played):
+        record.next_start = following.get(record.inst)
+        following[record.inst] = record.t0
+    spans = sorted(((span(checker, r, r.next_start), r) for r in played), key=lambda item: item[0])
     pairs = 0
     for i, ((first_a, last_a), a) in enumerate(spans):
         for (first_b, last_b), b in spans[i + 1:]:
