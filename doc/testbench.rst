@@ -243,8 +243,8 @@ A seed picks one instance (65 %) or four, and every choice below is drawn
 from it. The plant is that of the random mix cases, with noise of 0.5 LSB,
 and four instances have only their own pair's paths. The DAC trace is on for
 every four-instance case and for 40 % of the others. The case is cut into
-rounds until the points of the busiest instance add up to about 1,400,000
-cycles (one instance) or 280,000 cycles (four), at most twelve rounds. The
+rounds until the points of the busiest instance add up to about 1,000,000
+cycles (one instance) or 180,000 cycles (four), at most twelve rounds. The
 random content of a case is listed in the following table.
 
 ==================== =========================================================
@@ -264,10 +264,25 @@ descriptors          0 to 4 per context and round, RL or NEXT with a legal
 sweeps               linear of 1 to 59 points up or down, including 0 and
                      800 MHz, or a list of 1 to 16 entries, some with an
                      entry above 800 MHz or a read error (one read error
-                     window per round)
+                     window per round). Every sweep of a context starts at
+                     its own frequency
+abort volleys        1 to 3 per round (2 to 5 with four instances), each an
+                     abort followed by 6 to 14 short sweeps of long dwell and
+                     high weight, each aborted after a random wait
 rejected submits     one of the checks of codes 2 to 10, with SLVERR
-events in a round    aborts, enable cleared for up to 3,000 cycles, a bank
-                     swap while sweeps run, counter and STATUS reads
+events in a round    6 to 17 of: aborts (45 %), enable cleared for up to
+                     3,000 cycles, a bank swap while sweeps run, counter and
+                     STATUS reads, counter clears (POINTS_DONE, DEFERRALS,
+                     OVERFLOWS, WORST_MARGIN) and STATUS writes, a
+                     calibration load into the inactive bank before any swap
+                     of the round, a limit load of a line that no descriptor
+                     of the round names
+resets               up to 3 per seed, in 25 % of the rounds, with the reset
+                     values of the global registers and of one context read
+                     after each, then every setting, ring, line and table
+                     written again
+ADC trace            in one of the first three rounds of a seed with the DAC
+                     trace, and the captures checked against NumPy
 rings                2^10 to 2^12 records, some rewritten between rounds. One
                      context per instance has 16 or 32 records and is
                      drained by RING_TAIL writes after ``waitrec``
@@ -290,23 +305,24 @@ busy cycles plus 400,000.
 A failing seed is reduced by hand to a short case and kept as
 ``dv/tests/cases/soak_<what>.cmd``.
 
-The run of ``make soak JOBS=2 SOAK_SEEDS="1 2 ... 24"`` is summarized in the
-following table. It took 55 minutes on a shared machine with a load of about
-25 on eight cores.
+The run of ``make soak JOBS=2 SOAK_SEEDS="1 2 ... 16"`` took 14 minutes on
+a shared machine. Seeds 1 to 6 and 9 to 16 passed, with 29 to 99 aborted
+records a seed on one instance and 2 to 13 on four. Seeds 7 and 8 (four
+instances) failed with a false conflict on the DAC: the record checker took a
+cut point that was followed at once by its instance's next point as full
+length. The checker now ends such a span before the next point, and ``make
+soak JOBS=2 SOAK_SEEDS="7 8 17 18 19 20"`` then passed every seed, with the
+same cycle counts for seeds 7 and 8 as before and 14 to 115 aborted records
+a seed. An earlier run, stopped part-way, failed five seeds because the
+checker matches a record to its sweep by frequency, index, kind and
+standard, and gave records of two aborted sweeps of one context that both
+started at 0 or 800 MHz to the wrong sweep. The generator now gives every
+sweep of a context its own start frequency, and the checker keeps that
+limit.
 
-============ =========== ================ ====== ====== =====================
-Seeds        Instances   Cycles per seed  Passed Failed Failure
-============ =========== ================ ====== ====== =====================
-1 to 24      one (15),   461,048 to       23     1      seed 3, a record
-             four (9)    1,616,544                      checker fault
-============ =========== ================ ====== ====== =====================
-
-Seed 3 failed because the record checker placed a weak constant tone
-(F = 0, about 130 LSB) two cycles early in the DAC trace, which the
-checker's best-fit search now avoids. Its logs then passed the checker again,
-but the seed was not simulated again. An earlier run of the same seeds found
-the refused ring write of ``soak_ring_write_status``, which the 2,000-cycle
-wait now steps around.
+The soak leaves out crosstalk between instances, loads into a bank or line
+in use (and their SLVERR), resets during a table load and the ``resetwr``
+and ``resetrd`` commands.
 
 8 Gate-Level Simulation
 =======================

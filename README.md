@@ -294,10 +294,13 @@ reports it as a known issue.
 - The specification gives no bound on the delay from a submit to the start of
   the sweep on an idle context. The record checker assumes it is shorter than
   any command that waits on the design.
-- The random soak (`make soak`) aborts few points in flight (0 to 5 aborted
-  records a seed), does not check the ADC trace against NumPy, and leaves out
-  resets in mid-traffic, table loads in mid-round, counter clears and
-  crosstalk between instances.
+- The random soak (`make soak`) leaves out crosstalk between instances,
+  loads into a bank or line in use, and resets during a table load. Its
+  four-instance seeds abort only 2 to 37 records a seed. The record checker
+  matches a record to its sweep by frequency, index, kind and standard, so
+  two aborted sweeps of one context that start at the same frequency can be
+  confused. The soak gives each sweep of a context its own start frequency
+  to avoid it.
 - A unit at a reduced size is linted and elaborated, but never simulated.
   At `CONTEXTS=2` the context numbers keep their 3-bit width, so a number
   of a context that is not built would index past the shortened arrays. No
