@@ -434,7 +434,51 @@ What each reduced size leaves out is given below.
   without changing the arithmetic. The slot operand selection chooses among
   16 entries instead of 48, so its timing looks better than at full size.
 
-A reduced unit is built for layout only and is not simulated.
+The size parameters and their ranges are listed in the following table.
+A value outside its range instantiates a module that does not exist, named
+``tnx_<unit>_<parameter>_out_of_range`` (``tnx_demod_queue_entries_out_of_range``,
+for example), so elaboration stops in every tool and the missing module names
+the parameter. The queue depth of ``tnx_demod`` is a power of two, because
+its pointers wrap by overflow.
+
+===== ================= ======= =========
+Unit  Parameter         Default Range
+===== ================= ======= =========
+ctx   ``CONTEXTS``      8       1 to 8
+dds   ``LANES``         4       1 to 4
+demod ``CHANNELS``      5       1 to 5
+demod ``BUILT_LANES``   4       1 to 4
+demod ``QUEUE_ENTRIES`` 8       2, 4 or 8
+vec   ``SLOTS``         3       1 to 8
+===== ================= ======= =========
+
+A reduced unit is built for layout only and is never simulated. ``make
+lint`` and ``make elab`` check the four units at their layout sizes, read
+with the file lists from ``syn/config.mk``, besides the instance. The checks
+are listed in the following table.
+
+============= =============================================================
+Target        Checks at the layout sizes
+============= =============================================================
+``make lint`` Verilator ``-Wall`` with the waivers of
+              ``rtl/lint/tnx_reduced.vlt`` and slang ``-Wextra`` on each
+              unit. Verilator and slang must both stop on ``CONTEXTS=9``,
+              ``LANES=0``, ``CHANNELS=6``, ``BUILT_LANES=0``,
+              ``QUEUE_ENTRIES=3`` and ``SLOTS=9``, and each log must name
+              the parameter's check
+``make elab`` the structural checks of the instance (``syn/elab_checks.ys``:
+              no latch, loop, undriven or multiply driven net) on each unit,
+              and a Yosys stop with the check named for each of the six
+              values above
+============= =============================================================
+
+The reduced waivers cover context numbers that keep their full width while
+the per-context arrays shrink, and bus bits of contexts and lanes that are
+not built. The range checks add no logic. A Yosys run of ``hierarchy``,
+``proc``, ``flatten``, ``opt`` and ``stat`` on each unit at its default size,
+made outside the make targets, gave the same cell counts on the RTL before
+and after the checks were added (ctx 5,365, dds 638, demod 922 and vec 1,278
+cells at that level).
 
 6.3 Layout Results
 ------------------

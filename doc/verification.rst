@@ -216,7 +216,18 @@ Directive                                   Check
 ``#@ deferred INST CTX K FLAG``             the deferred flag of point K
 ``#@ isolation REF INST CTX CH LIMIT``      magnitude of channel CH against the same records of
                                             the run REF, at most LIMIT dB apart
+``#@ claimguards INST``                     every claim of the instance carries the word of one
+                                            of its points and the guard under the GUARD_MIN and
+                                            GUARD_BINS in force when it rose, and every active
+                                            tone keeps the guard of its claim. At least one
+                                            accepted settings write must meet a claim that is
+                                            up, and one claim must rise under changed settings
 =========================================== ===================================================
+
+The ``claimguards`` check reads the claims and active tones from
+``sideband.log`` and fails without it. A write takes effect between the
+register reads logged before and after it, so a claim that rises between
+them may carry the guard of either setting. A refused write is left out.
 
 The isolation check also reports the shift that the other instances' DAC
 words would cause without the ADC. The plant paths are applied to the DAC
@@ -316,6 +327,15 @@ quad_ident_alone         context 3 of instance 0 with instances 1 to 3 idle, noi
 quad_ident_mix           the same with instances 1 to 3 running eight contexts
                          each between 720 and 800 MHz under random weights
                          (``identical`` against quad_ident_alone)
+quad_guard_claims        three rounds in which instance 0 or 1 holds a point of
+                         D 65,536 while the other waits 1 or 2 MHz away with an
+                         urgent claim. The waiting instance's settings are
+                         rewritten while its claim is up (GUARD_BINS 8 to 2,
+                         GUARD_MIN 0 to about 5.3 MHz, then GUARD_BINS 8 to 1
+                         and GUARD_MIN 0 to 1.3 MHz), each write bracketed by
+                         reads, and a write to the holding instance must be
+                         refused. Sideband trace on (``claimguards`` on
+                         instances 0 and 1)
 ======================== ========================================================
 
 The two-run cases need their reference run first: test-quad_iso_base_steady
@@ -586,6 +606,12 @@ cal_swap_live       context 5 as in cal_swap_alone while context 2 runs three
                     sweeps, bank 0 loaded and swapped in while context 5
                     holds bank 1, a refused load of bank 1, bank 1 reloaded
                     after context 5 has ended (``identical``, ``bound``)
+cal_bind_rampdown   at R 1024, a six-point sweep of context 2 on bank 1 waits
+                    behind a point of context 3 with D 65,536. The banks are
+                    swapped and a load of bank 1 is refused while point 0 of
+                    context 2 is claimed and not yet active, with CAL_STATUS
+                    read before and after. Sideband trace on (``bound``,
+                    ``claimwindow``)
 cal_dr5_release     bank release after a last point, an abort with points in
                     flight, an abort with none in flight (engine disabled), a
                     list entry error, a record write error and a list read
@@ -689,12 +715,22 @@ Directive                       Check
 ``#@ burst INST``               for each run of aborts separated only by
                                 waits and reads, the spacing of the reads
                                 after them and which aborts cut a point
+``#@ claimwindow INST CTX K A`` every write to register A after the submit of
+                                the sweep of point K falls after the claim of
+                                point K rose and before its tone became active
 =============================== ==============================================
 
 The ``bound`` directive is stricter than the record check of section 2.2,
 which accepts any one bank that was active between the submit and the
 earliest start of the sweep. It holds in these cases
 because every swap follows a record of the sweeps that must keep their bank.
+
+The ``claimwindow`` directive finds the point's claim and active tone in
+``sideband.log`` by its word and guard and places each write between the
+register reads logged before and after it. The earlier read must follow the
+rise of the claim, and the later read must precede the active tone. A write
+without a read on both sides, a missing claim or tone and a missing
+``sideband.log`` fail the case.
 
 8.4 Abort Burst
 ---------------
@@ -739,6 +775,10 @@ test-cal_limits            PASS   905 channel values, every margin and
 test-cal_swap_alone        PASS   30 records
 test-cal_swap_live         PASS   30 records of context 5 identical to
                                   cal_swap_alone, 48 records on their bank
+test-cal_bind_rampdown     PASS   claim of point 0 up in cycles 17,585 to
+                                  17,841, tone active from 17,840, both
+                                  writes between the reads of cycles 17,688
+                                  and 17,705
 test-cal_dr5_release       PASS   26 records on their bank, every refusal and
                                   release as specified
 test-cal_halt_overflows    FAIL   OVERFLOWS 1 after the halt, 0 expected
@@ -792,6 +832,15 @@ The burst case aims with fixed waits from the enable, so the contexts it
 cuts depend on the start latency of the design, which the specification does
 not bound.
 
+cal_bind_rampdown also reaches its window with a fixed wait, 16,284 cycles
+after the CAL_STATUS read that follows the submit. A change of scheduler or
+register-port timing can move the window, and ``claimwindow`` then fails the
+case rather than letting it pass without reaching the window. The earlier
+form of the case, with a wait of 16,184 cycles and no read just ahead of the
+swap, failed this check. The take of a point is not visible at the
+ports, so the window that the check can see ends when the tone becomes
+active, which is later than the take.
+
 9 Code Coverage
 ===============
 
@@ -829,12 +878,40 @@ unit benches are not part of the measurement.
 9.2 Exclusions
 --------------
 
-``dv/coverage/exclusions.txt`` holds every exclusion with its reason. The
-generated tables ``rtl/tnx_*_rom.v`` are excluded as constant tables. The
-other exclusions are the defaults of five state registers with unused codes,
-the clip of the DAC word, which the gain and dither cannot exceed, a limit
-load request that always finds the read splitter idle, and an issue held by
-a withdraw, which cannot arrive in that state.
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason and,
+where one exists, the make target of its proof. The generated tables
+``rtl/tnx_*_rom.v`` are excluded as constant tables, which are checked
+against their generator and not by a proof. The other exclusions are listed
+in the following table.
+
+======================================= ========================================= ==========================
+Lines                                   Exclusion                                 Proof
+======================================= ========================================= ==========================
+``tnx_ctx_engine.v`` 442                default of the queue engine state, codes  ``formal-ctx-states``
+                                        0 to 10 used
+``tnx_ctx_regs.v`` 428                  default of the register write state,      ``formal-ctx-states``
+                                        codes 0 to 5 used
+``tnx_db_limit.v`` 254-255              default of the limit load state, codes    ``formal-db-limit``
+                                        0 to 2 used
+``tnx_demod_ctrl.v`` 338-339            default of the capture state, codes 0 to  ``formal-demod-states``
+                                        5 used
+``tnx_sched.v`` 381-382                 default of the scheduler state, codes 0   ``formal-sched-issue``
+                                        to 4 used
+``tnx_dds_lane.v`` 85-86                clip of the DAC word, which the gain,     ``formal-dds-lane``
+                                        cosine and dither stay within
+``tnx_db_limit.v`` 238, else            limit load request held for a read        ``formal-db-limit``
+                                        splitter that is not ready
+``tnx_sched.v`` 360, else               issue state held by a withdraw or a low   ``formal-sched-issue`` and
+                                        synthesizer ready                         ``formal-dds-ctrl``
+``tnx_sched_select.v`` 335, else        deferral counted for a context whose      ``formal-sched-defer``,
+                                        count is already three                    two contexts only
+======================================= ========================================= ==========================
+
+The proofs and the rules that they assume are described in section 11.3.
+The scheduler issue proof assumes two rules of the synthesizer, which
+``formal-dds-ctrl`` proves, and the limit proof assumes the AXI4 read rules
+of the memory, so those exclusions hold in the instance only as far as the
+memory keeps those rules.
 
 An exclusion names its lines by number and by text. The text key is the
 source line with its indentation removed, or the first and last lines of a
@@ -883,14 +960,16 @@ branch       90 %     100.00 % (973 of 973)
 cover points all      22 of 22
 ============ ======== ===========================
 
-One branch is excluded and not counted above. It is the saturation of the
-deferral count in ``tnx_sched_select``, where a deferral is counted for a
-context whose count is already three. The ring credit is no longer offered in the cycle after a
-tail write that removes the room, and a context out of the backlog is no
-longer counted as deferred. Since then a count reaches three only when the
-context becomes urgent, and an urgent context is never passed over and holds
-no skip mark at an issue. The branch is therefore excluded as unreachable
-from a reading of the scheduler. No proof covers it.
+The excluded points are not counted above. The deferral count saturation
+in ``tnx_sched_select`` was excluded on a reading of the scheduler. The ring
+credit is no longer offered in the cycle after a tail write that removes the
+room, and a context out of the backlog is no longer counted as deferred.
+Since then a count reaches three only when the context becomes urgent, and an
+urgent context is never passed over and holds no skip mark at an issue.
+``formal-sched-defer`` now proves this with two contexts. The same proof at
+eight and at four contexts was not decided (section 11.3). The figures above
+were taken before ``quad_guard_claims`` and the size parameter checks were
+added.
 
 ``cov_defer_saturate`` now drives a context with three deferrals back into
 the backlog while another context's urgent claim waits, so that it is not
@@ -920,9 +999,10 @@ rule, and its run is not merged.
 10 Mutation Testing
 ===================
 
-Sixty deliberate one-line faults check that the tests detect a wrong line of
-RTL. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from the hand-written
-RTL of the seven units and ``tnx_sincos.v``. Comments, blank lines,
+Deliberate one-line faults check that the tests detect a wrong line of RTL.
+Sixty were drawn at random, and six more were picked by hand on logic added
+after the second draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
+the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank lines,
 declarations without logic, loop headers, port connections and generated
 tables are left out. A line counts as control logic (state machines,
 handshakes, counters, credits, pointers and enables) or as datapath. Each
@@ -974,16 +1054,19 @@ class, operator, old and new text, the test expected to catch it and the
 last result. Its rows are deliberate test bugs and are applied only to
 copies, never to the product RTL. The table is committed before its new rows
 run. A row leaves the table only if it does not build or its line is gone,
-and a later draw only adds rows. The test of each row is a unit-bench test
-chosen for the line, because a unit bench rebuilds far faster than the
-top-level bench.
+and a later draw only adds rows. The test of each row is chosen for the
+line. It is a unit-bench test where one reaches the line, because a unit
+bench rebuilds far faster than the top-level bench, and a top-level case
+otherwise.
 
 ``make mutants`` takes one snapshot of ``rtl/``, ``dv/`` and the Makefile,
 runs every named test on an unmutated copy, then copies the snapshot once
 per row to ``build/mutants/<id>``, replaces the line, lints the unit and runs
 the named test there. A line that has moved is found by its text, with
 spacing ignored. The benches are compiled at ``-O0`` to keep the rebuilds
-short. The outcomes are listed in the following table.
+short. ``MUTANT_ROWS`` narrows a run to the rows that it names, for example
+``make mutants MUTANT_ROWS="m61 m62"``. The outcomes are listed in the
+following table.
 
 =============== ============================================================
 Outcome         Meaning
@@ -1026,10 +1109,8 @@ proof from the unmutated snapshot and counts the row as equivalent only when
 sby leaves its PASS marker. A failure, an error or the time-out of
 ``MUTANT_PROOF_TIMEOUT`` (600 s by default) leaves the row a survivor.
 
-Of the first thirty mutants, 27 are killed. Two are waived (m05 and m08):
-each changes only the reset value of a register that is never read before it
-is loaded, and eqy could not prove them, because its partitions are proved
-by induction from any state. m07 survived its first run and is killed by the
+Of the first thirty mutants, 27 are killed and two (m05 and m08) are proved
+equivalent by sby miters. m07 survived its first run and is killed by the
 divider assertion that a result only follows a busy step. m02 removed the bank mark of a point in its take cycle. The mark went away
 when sweeps began to bind their bank at the sweep start, so its line is gone
 and the row has left the table.
@@ -1044,10 +1125,31 @@ play first. m56 is proved equivalent by ``m56.eqy``: the sentinel bit of the
 redundant-sign count always ends the group search by the last group, so the
 default group index is never used.
 
-m34 and m52 each change a reset value that is never used, and each is proved
-equivalent by its sby miter. m34 resets ``position_reg`` of the interpolator
-to 1. The register is counted only while ``busy_reg`` is set, and every busy
-period begins with ``i_valid``, which loads 0. The tag and value outputs
+m05, m08, m34 and m52 each change a reset value that is never used, and each
+is proved equivalent by its sby miter. eqy could not prove them, because it
+proves its partitions by induction from any state.
+
+m05 and m08 change reset values in the synthesizer control
+``tnx_dds_ctrl``. m05 resets ``pend_age_reg`` to 1, which is read only
+together with ``pend_valid_reg``. That bit is low after reset, and the
+handshake that sets it loads an age of 0. m08 resets ``play_end_lane_reg``
+to 1, which is read only while ``play_valid_reg`` is set. That bit is low
+after reset, and ``start_fire`` loads the end lane as it sets the bit. Both
+miters compare every control and report output on every cycle and
+``o_acc_init_low`` only with ``o_acc_load``, the one cycle in which the
+phase accumulators take it. The point fields (``o_cap_start_point``,
+``o_cap_cut_slot``, ``o_play_fcw``, ``o_play_fcw3_high`` and
+``o_play_phase``) and the withdraw slot and context are compared from their
+first load after reset, because the registers behind them have no reset.
+Run from the top of the repository with ``sby -f dv/mutants/<id>.sby``,
+both passed, m05 in 6 s and m08 in 15 s of clock time. Each miter was also run once against
+a change that is not equivalent. Prove mode then ended undecided, and a
+bounded run failed at depth 14. A difference in the point fields or the
+withdraw fields before their first load would not be seen, and both proofs
+cover ``tnx_dds_ctrl`` alone.
+
+m34 resets ``position_reg`` of the interpolator to 1. The register is
+counted only while ``busy_reg`` is set, and every busy period begins with ``i_valid``, which loads 0. The tag and value outputs
 carry the pipeline contents on every cycle, so they can differ while
 ``o_valid`` is low, and the vector unit reads them only with ``o_valid``.
 Each pipeline stage of the miter, the normalizer included, is tied while its
@@ -1063,25 +1165,58 @@ bit of ``o_conflict`` while its fresh bit is set. The select and compare
 stages are tied while their ready bits are set. An earlier eqy proof from
 reset with ``abc pdr`` was stopped unfinished after about 20 minutes on both.
 
-The outcome of the 59 rows that remain is given in the following table.
+Rows m61 to m66 were picked by hand on the scheduler head information, the
+guard settings write flag, the in-flight term of the register block and the
+refusal of a RAMP write in a take cycle. They are listed in the following
+table. All six were killed on their first run.
+
+====== ==================== =============================== ==============================
+Mutant File                 Change                          Test
+====== ==================== =============================== ==============================
+m61    ``tnx_sched_info.v`` guard product without the       ``test-sched-settings``
+                            GUARD_BINS factor
+m62    ``tnx_sched_info.v`` ``o_ready`` without             ``test-sched-settings``
+                            ``live_d3_reg``, so a head is
+                            ready one cycle early
+m63    ``tnx_sched_info.v`` head history not restarted by   ``test-sched-settings``
+                            ``i_guard_write``
+m64    ``tnx_ctx_regs.v``   ``guard_write_reg`` not raised  ``test-ctl_regs_access``
+                            for a GUARD_BINS write
+m65    ``tnx_ctx_regs.v``   ``point_in_flight`` taken from  ``test-soak_ring_write_status``
+                            ``i_busy`` alone
+m66    ``tnx_ctx_regs.v``   RAMP write not refused in the   ``test-ctx-regs``
+                            cycle of a take
+====== ==================== =============================== ==============================
+
+m61 and m63 were reported by ``a_ready_guard``, m62 by ``a_ready_word`` and
+m64 by ``a_settings_write`` (section 13). Which check failed for m65 and m66
+is not recorded in ``mutants.tsv``.
+
+The outcome of the 65 rows is given in the following table. No row is
+waived.
 
 ================ ====== ==================================================
 Result           Rows   Mutants
 ================ ====== ==================================================
-killed           54     every row not listed below
-equivalent       3      m34, m52, m56
-waived           2      m05, m08
+killed           60     every row not listed below
+equivalent       5      m05, m08, m34, m52, m56
 ================ ====== ==================================================
 
 11 Formal Proofs
 ================
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and prints
-one summary line. A proof passes only when SymbiYosys reports PASS, so a
-failure, an undecided engine or a time-out fails the target. Each property
-is written as a one-expression assertion for the proof and also as
-concurrent SVA in the bound checker of its unit, which every simulation runs.
-The proofs are listed in the following table.
+one summary line. Its 23 entries are 20 proofs and three covers. A cover
+shows that the harness of its proof reaches the situation that the proof is
+about, so the proof is not vacuous. An entry passes only when SymbiYosys
+reports PASS, so a failure, an undecided engine, an unreached cover or a
+time-out fails the target. Each property of the scheduler slot, claim and
+pair proofs, the queue proofs and the ring proofs is written as a
+one-expression assertion for the proof and also as concurrent SVA in the
+bound checker of its unit, which every simulation runs. The properties of
+the exclusion proofs (section 11.3) are written for the proofs and are not
+all repeated in the bound checkers. The proofs are listed in the following
+table.
 
 ====================== ================================================ =============== ==================
 Proof                  Properties                                       Engine          Depth
@@ -1107,6 +1242,29 @@ dma-order              records leave in arrival order per context,      k-induct
 dma-drain              after the source stops, a record or credit       k-induction     unbounded
                        leaves within 24 cycles, then every ring with
                        room has credit
+sched-defer            two contexts, every input free: a count of three abc pdr         unbounded
+                       only while the context is urgent, no deferral
+                       of an urgent context, a count of three never
+                       counted again
+sched-defer-reach      cover of a third deferral                        smtbmc yices    cover, 40 cycles
+sched-issue            full size, synthesizer rules assumed: scheduler  abc pdr         unbounded
+                       state codes 0 to 4, the issue state issues or
+                       drops in every cycle
+sched-issue-reach      cover of an issue and of a drop in the issue     smtbmc yices    cover, 40 cycles
+                       state
+dds-ctrl               synthesizer ready held until a point is taken,   abc pdr         unbounded
+                       a withdraw only after a cycle with ready low
+dds-lane               four lanes with their ramps and dither, any      k-induction     unbounded
+                       18-bit cosine: DAC word within -8191 to 8191     (bitwuzla)
+db-limit               limit store with ``tnx_dma_reader``, AXI4 read   k-induction     unbounded
+                       rules assumed: limit load request taken in its   (bitwuzla)
+                       first cycle, load state codes 0 to 2
+db-limit-reach         cover of a limit beat taken and a limit burst    smtbmc yices    cover, 30 cycles
+                       ended
+ctx-states             full size, every input free: queue engine state  k-induction     unbounded
+                       codes 0 to 10, register write state codes 0 to 5
+demod-states           full size, every input free: capture state       abc pdr         unbounded
+                       codes 0 to 5
 ====================== ================================================ =============== ==================
 
 The claim and pair proofs run at a reduced size (6-bit tones and guards, two
@@ -1262,6 +1420,76 @@ rule can prevent.
 No cover reaches a withheld credit whose tail lies in the block after the
 head's block, because the head must first advance close to the end of a
 block of 16. That path is proved by the induction but not shown reachable.
+
+11.3 Coverage Exclusions
+------------------------
+
+Each of these proofs supports one or more exclusions of section 9.2. Every
+harness asserts reset in the first cycle only, and every input is free after
+it unless an assumption is stated below.
+
+The deferral proof ``sched-defer`` takes the whole scheduler at the reduced
+size of the claim proofs (6-bit tones and guards, two contexts, four slots).
+The same proof at eight contexts was not decided within 15 minutes, and at
+four contexts within 6 minutes, so neither is part of ``make formal``. The
+exclusion at eight contexts rests on the two-context proof and on the
+reading of the scheduler given in section 9.4.
+
+The issue proof ``sched-issue`` takes the scheduler at full size. Its
+synthesizer ready and withdraw inputs follow two rules from the second cycle
+after reset: a ready stays high until a point is taken, and a withdraw
+follows only a cycle in which ready was low. ``dds-ctrl`` proves both rules
+on ``tnx_dds_ctrl`` with its inputs free. The two proofs are joined by the
+connection of the units, not within one proof.
+
+``dds-lane`` holds the four lanes with the ramp and dither units as
+``tnx_dds`` connects them. The cosine is any 18-bit value, wider than the
+sine table gives, and the ramp controls are free, which covers every order
+of the point timer. The induction closes at depth 8.
+
+``db-limit`` holds ``tnx_db_limit`` with the read master that serves it
+(``tnx_dma_reader`` with its splitters and FIFOs), wired as in
+``tnx_top``. Limit loads and lookups start at any time, and list and
+calibration reads run freely. The beats of the limit ID follow the AXI4 read
+rules: they come in request order, ARLEN + 1 beats to a burst with RLAST on
+the last, and never before their request. Sixteen further assertions place
+every beat that the splitter expects (not yet cut into a burst, in its
+burst register, on the read address channel, owed by the memory or in the
+read data FIFO) and bound the burst lengths and counts, so that the
+induction closes at depth 3.
+
+``ctx-states`` holds the queue engine and the register block at full size,
+and ``demod-states`` the capture controller. The covers ``sched-defer-reach``,
+``sched-issue-reach`` and ``db-limit-reach`` reach a third deferral of a
+context that is not urgent, an issue and a drop in the issue state, and a
+limit beat taken and a limit burst ended.
+
+The limit proof rests on the read rules. A read beat of the limit ID, or of
+the calibration ID, that arrives after the client's load request is
+accepted but before its burst is issued on the read address channel is taken
+as line data. The Interface Specification (section 11) says that read beats
+with an ID that has no request outstanding are accepted and dropped. AXI4
+forbids such beats, so a memory that keeps the protocol never sends one, but
+the design does not drop them as the specification states.
+
+A run of ``make -j2 formal`` on the shared project machine passed all 23
+entries. The entries of this section are listed in the following table with
+the clock and process times that SymbiYosys reported in that run.
+
+======================== ====== ========== ============
+Make target              Result Clock time Process time
+======================== ====== ========== ============
+formal-sched-defer       PASS   56 s       22 s
+formal-sched-defer-reach PASS   27 s       11 s
+formal-sched-issue       PASS   42 s       19 s
+formal-sched-issue-reach PASS   16 s       11 s
+formal-dds-ctrl          PASS   2 s        below 1 s
+formal-dds-lane          PASS   48 s       25 s
+formal-db-limit          PASS   53 s       25 s
+formal-db-limit-reach    PASS   3 s        1 s
+formal-ctx-states        PASS   13 s       6 s
+formal-demod-states      PASS   below 1 s  below 1 s
+======================== ====== ========== ============
 
 12 Fairness and Deferral
 ========================
@@ -1440,6 +1668,22 @@ before the claim rose, and every issued point against the guard of its
 claim. The case fails when no change met a claim that was up, or when no
 claim rose after a change.
 
+The context bench checks ``o_guard_write`` of the register block in every
+one of its cases. The flag must rise exactly in the first cycle of each
+accepted GUARD_MIN or GUARD_BINS write, and the settings must not change
+without it. An accepted write gives exactly one flag, and a refused write or
+a write to any other register gives none. The case ``guard`` writes new,
+unchanged and reserved-bit values, uses byte offsets within both registers,
+writes them while a point is in flight, writes the other global registers
+and context registers at the same low offsets, and races 112 guard writes
+against takes at offsets of 0 to 13 cycles, so that some are accepted and
+some refused.
+
+At the top level, ``quad_guard_claims`` (section 4) rewrites GUARD_MIN and
+GUARD_BINS of an instance while its urgent claim waits behind a neighbour.
+Its ``claimguards`` check (section 2.4) compares every claim and active tone
+on the sideband with the settings in force when the claim rose.
+
 13.2 Results
 ------------
 
@@ -1451,6 +1695,13 @@ Make target              Result Figures
 test-sched-settings      PASS   23,224 settings changes, 23,215 of them while
                                 a claim was up, 1,102 claims that rose after
                                 a change, issues per instance 461 421 398 485
+test-ctx-guard           PASS   75 accepted and 83 refused guard writes, 75
+                                flags, 66 changes of value, 983 checks, no
+                                error
+test-quad_guard_claims   PASS   61,055 cycles, 16 records. Instance 0: 10
+                                claims and 10 tones checked, 2 writes met a
+                                claim, 2 claims under changed settings.
+                                Instance 1: 6, 6, 2 and 1
 test-quad_guards         PASS   195,102 cycles, four instances
 test-fair_defer_equal    PASS   84,214 cycles, four instances
 test-ctl_regs_access     PASS   one instance, GUARD_MIN and GUARD_BINS
@@ -1501,11 +1752,15 @@ Almost every settings change in the case falls while a claim is up, so few
 claims rise within a few cycles of a change, and the bench's own claim check
 is weak there. Before the write flag was added, it met the stale guard once
 in 1,082 claims that rose after a change. The assertion checks every ready
-head in every cycle and carries the case. The context bench connects
-``o_guard_write`` but does not check it, so the flag of the register block
-is checked only by ``a_settings_write`` in the top-level builds. Of those,
-only ``quad_guards`` and ``ctl_regs_access`` write the guard settings, and
-they write them with no claim up.
+head in every cycle and carries the case.
+
+``quad_guard_claims`` writes the settings while a claim is up only four
+times, twice per waiting instance, and it checks the guard that a claim
+carries, not the cycle in which the new settings reached the scheduler.
+The tone check of section 2.4 takes a point's guard from the settings at
+its submission, so after a rewrite it would judge an overlap on the DAC with
+a stale guard. The points of ``quad_guard_claims`` never overlap, so the
+stale guard is never used there.
 
 A claim raised in the cycle in which the write is accepted rises one cycle
 later with the guard under the old settings, which were presented when it
