@@ -14,13 +14,13 @@ smtbmc yices
 
 [script]
 exec -expect-return 0 -- sh mutate.sh
-read_slang tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v m05_miter.sv --top tnx_m05_miter
-prep -top tnx_m05_miter
+read_slang tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v dds_ctrl_miter.sv --top tnx_dds_ctrl_miter -G MUTANT=5
+prep -top tnx_dds_ctrl_miter
 
 [files]
 rtl/tnx_defs.vh
 rtl/tnx_dds_ctrl.v
-dv/mutants/m05_miter.sv
+dv/mutants/dds_ctrl_miter.sv
 
 [file mutate.sh]
 # Reset value of pend_age_reg, 0 becomes 1

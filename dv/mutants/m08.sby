@@ -14,13 +14,13 @@ smtbmc yices
 
 [script]
 exec -expect-return 0 -- sh mutate.sh
-read_slang tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v m08_miter.sv --top tnx_m08_miter
-prep -top tnx_m08_miter
+read_slang tnx_dds_ctrl.v tnx_dds_ctrl_mutant.v dds_ctrl_miter.sv --top tnx_dds_ctrl_miter -G MUTANT=8
+prep -top tnx_dds_ctrl_miter
 
 [files]
 rtl/tnx_defs.vh
 rtl/tnx_dds_ctrl.v
-dv/mutants/m08_miter.sv
+dv/mutants/dds_ctrl_miter.sv
 
 [file mutate.sh]
 # Reset value of play_end_lane_reg, 0 becomes 1

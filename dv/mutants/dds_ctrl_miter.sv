@@ -1,13 +1,15 @@
 // ============================================================================
-// m08_miter.sv
-// Synthesizer control against its m08 mutant
+// dds_ctrl_miter.sv
+// Synthesizer control against its m05 or m08 mutant
 // ============================================================================
 
 `include "tnx_defs.vh"
 
 `define SAME(name) (gold.name == gate.name)
 
-module tnx_m08_miter #(
+module tnx_dds_ctrl_miter #(
+    // Mutant row, 5 or 8
+    parameter MUTANT       = 5,
     parameter PIPE_LAT     = 1 + `TNX_SC_LAT + 3,
     parameter DITHER_STAGE = 1 + `TNX_SC_LAT - 1
 ) (
@@ -209,7 +211,11 @@ module tnx_m08_miter #(
             assert (`SAME(k0_last_reg) && `SAME(active_reg));
 
             // Pending register
-            assert (`SAME(pend_valid_reg) && `SAME(pend_age_reg));
+            // The mutated register agrees only while it is in use
+            assert (`SAME(pend_valid_reg));
+            if (MUTANT != 5 || gold.pend_valid_reg) begin
+                assert (`SAME(pend_age_reg));
+            end
             if (gold.pend_valid_reg) begin
                 assert (`SAME(pend_point_reg));
                 if (gold.pend_age_reg != 2'd0) begin
@@ -224,10 +230,10 @@ module tnx_m08_miter #(
             // Point timer
             assert (`SAME(play_valid_reg) && `SAME(play_tail_reg) && `SAME(play_up_reg));
             assert (`SAME(play_up_cycle_reg) && `SAME(play_body_reg));
-            assert (`SAME(play_k0_reg) && `SAME(play_hold_reg));
-            if (gold.play_valid_reg) begin
+            if (MUTANT != 8 || gold.play_valid_reg) begin
                 assert (`SAME(play_end_lane_reg));
             end
+            assert (`SAME(play_k0_reg) && `SAME(play_hold_reg));
             if (played_reg) begin
                 assert (`SAME(play_point_reg) && `SAME(play_fcw3_high_reg));
             end
