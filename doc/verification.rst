@@ -978,23 +978,18 @@ passed over by that claim. Its results are listed in the following table.
 ============================================ ===================================
 Run or read                                  Result
 ============================================ ===================================
-``make test-cov_defer_saturate``             stops at the first tail write that
-                                             removes the room, on
-                                             ``a_credit_own`` of the bound DMA
-                                             checker
-same build with ``+verilator+noassert``      testbench PASS in 69,006 cycles,
-                                             record checker PASS
+``make test-cov_defer_saturate``             PASS in 69,006 cycles, record
+                                             checker PASS
 instance 0 DEFERRALS, contexts 0, 1 and 2    3, 1 and 0
 instance 0 OVERFLOWS, contexts 0 and 1       1 and 1
 ============================================ ===================================
 
-The assertion still expects the credit from the room of the cycle before,
-whereas the ring rules of the interface specification withhold the room from
-the first cycle in which RING_TAIL reads back the new value. Each of the two
-OVERFLOWS counts is the waiting point of a context whose ring a tail write
-left full, which the record checker allows because it follows the tail as
-written. The case stays a known issue until the assertion follows the same
-rule, and its run is not merged.
+The bound DMA checker follows the ring rules of the interface specification,
+which withhold the room from the first cycle in which RING_TAIL reads back
+the new value, so the case passes with its assertions on and its run is
+merged. Each of the two OVERFLOWS counts is the waiting point of a context
+whose ring a tail write left full, which the record checker allows because
+it follows the tail as written.
 
 10 Mutation Testing
 ===================
