@@ -122,7 +122,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines, 100.00 % branches (one branch excluded as unreachable, see known issues), 22 of 22 cover points, over 67 cases | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines (696), 100.00 % branches (973), 22 of 22 cover points, over 68 cases. Branches excluded as unreachable each have a proof in `make formal`, one of them at two contexts only (see known issues) | `make coverage` |
 | Formal proofs | pass | 23 of 23: 20 proofs and 3 covers. Scheduler slots, claims, deferral count and issue state, record writer credits, order and drain, demodulator start queue, capture control, result FIFO and state codes, descriptor queues and context state codes, synthesizer control rules and DAC word range, limit load requests. Nineteen unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
 | Deliberate one-line faults | 30, at most two waived | 65 rows: 60 killed, 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), none waived | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
