@@ -483,24 +483,38 @@ cells at that level).
 6.3 Layout Results
 ------------------
 
-The synthesizer's layout at ``LANES=2`` passed in ``make pnr-dds``: 26,218
-cells, 3,177 um2, worst setup slack +687.9 ps at WC and +1,179.1 ps at BC,
-worst hold slack +59.7 ps at WC and +27.8 ps at BC, no DRC violation and no
-unrouted net. No other unit has finished, so ``make pnr`` has not passed.
-The following table gives each unit's worst slack after global routing,
-taken from the flow's global-route report (setup at WC, hold at BC, worst
-over both corners), and the state of its last run.
+Three units passed ``make pnr-<unit>``. Their figures, printed by
+``syn/pnr_report.py``, are given in the following table, with slack in ps.
+
+===== ============================================ ====== ======= ======== ======= ======== ======= === ========
+Unit  Layout size                                  Cells  Area    WC setup WC hold BC setup BC hold DRC Unrouted
+===== ============================================ ====== ======= ======== ======= ======== ======= === ========
+dma   full                                         37,176 5,583.2 +416.2   +89.2   +675.8   +42.1   0   0
+dds   ``LANES=2``                                  26,218 3,177.2 +687.9   +59.7   +1,179.1 +27.8   0   0
+demod ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,590 4,293.4 +552.2   +60.5   +1,141.3 +26.6   0   0
+===== ============================================ ====== ======= ======== ======= ======== ======= === ========
+
+The record writer's layout continues its third run from global routing, on a
+tree with the committed record-writer RTL and SDC whose configuration lacked
+the repair margins of 20 and 10 ps. The demodulator's layout comes from a tree
+with the committed demodulator RTL, configuration and SDC. Synthesis at the
+layout size on the committed RTL (``make pnr-synth-<unit>``) gives the same
+netlists as the layouts of the synthesizer, demodulator, context and vector
+units, apart from source-line attributes.
+
+No detailed route of the other four units has finished, so ``make pnr`` has
+not passed. The following table gives each unit's worst slack after global
+routing, taken from the flow's global-route report (setup at WC, hold at BC,
+worst over both corners), and the state of its last run.
 
 ======== ======== ======== ===================================================
 Unit     Setup ps Hold ps  State
 ======== ======== ======== ===================================================
-sched    +267.9   +27.7    third run, stopped in detailed routing
-dma      +400.2   +42.7    third run, detailed route killed at 9.5 GB
-db       +415.7   +16.1    third run, stopped in detailed routing
-dds      +645.8   +23.2    first run, passed
-ctx      +464.0   +15.3    first run, held before detailed routing
-demod    +502.8   +26.7    first run, held before detailed routing
-vec                        first run, held in placement
+sched    +291.3   +26.1    fourth run, committed RTL, stopped in detailed
+                           routing
+db       +415.7   +16.1    third run, held before its detailed route resumed
+ctx      +414.1   +15.4    second run, committed RTL, held in detailed routing
+vec      +93.9    +10.1    second run, held at the start of detailed routing
 ======== ======== ======== ===================================================
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
@@ -520,13 +534,9 @@ The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
 that unit now uses 30 %.
 
-A detailed route of a unit of this size holds up to about 9.5 GB whatever
-its thread count and takes one to two hours on this machine (113 minutes
-for the synthesizer at three threads), so no more than two can run beside
-each other on 24 GB. In the latest round, seven runs were started at once
-with three threads each. While three detailed routes ran beside other jobs
-the kernel ended the record writer's route, and the others were stopped or
-held so that the synthesizer's route could finish beside CI.
+A detailed route held 8.3 GB (synthesizer), 9.9 GB (demodulator) and 12.1 GB
+(record writer) at its peak and took 113, 136 and 166 minutes on a shared
+machine, so no more than two run beside each other on 24 GB.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the

@@ -194,23 +194,40 @@ instance.
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,210 | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
 | tnx_vec | `SLOTS=1` | 53,115 | two of three point slots, so the slot operand selection is a third as wide |
 
-The synthesizer's layout at `LANES=2` passed: 26,218 cells, 3,177 um2,
-worst setup slack +687.9 ps at WC and +1,179.1 ps at BC, worst hold slack
-+59.7 ps at WC and +27.8 ps at BC, no DRC violation and no unrouted net,
-in 166 minutes (`make pnr-dds`, printed by `syn/pnr_report.py`). No other
-unit has finished, so `make pnr` has not passed. Their state after global
-routing, the last stage that every run but one reached, is given below.
-Slack figures are the worst over both corners, setup at WC and hold at BC,
-from the flow's global-route report.
+Three units passed. Their figures below were printed by
+`syn/pnr_report.py` (`make pnr-<unit>`), with slack in ps.
+
+| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
+|---|---|---|---|---|---|---|---|---|---|---|
+| tnx_dma | full | 37,176 | 5,583.2 | +416.2 | +89.2 | +675.8 | +42.1 | 0 | 0 | 256.8 |
+| tnx_dds | `LANES=2` | 26,218 | 3,177.2 | +687.9 | +59.7 | +1,179.1 | +27.8 | 0 | 0 | 166.3 |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,590 | 4,293.4 | +552.2 | +60.5 | +1,141.3 | +26.6 | 0 | 0 | 209.2 |
+
+A run that stopped is taken on from its last finished stage when its inputs
+are unchanged, and the minutes add up every stage. The record writer's
+layout continues its third run from global routing. That run's tree has the
+committed record-writer RTL and SDC, but its `syn/config.mk` lacked the
+repair margins, which were added later and which its global route met
+without repair. The demodulator's layout comes from a tree with the
+committed demodulator RTL, config and SDC. `make pnr-synth-<unit>` on the
+committed RTL gives the same netlists as the layouts of the synthesizer,
+demodulator, context and vector units, apart from source-line attributes.
+
+The other four units have no finished detailed route, so `make pnr` has not
+passed. Their worst slack after global routing is given below, setup at WC
+and hold at BC, the worst over both corners, from the flow's global-route
+report. Each had at least two runs.
 
 | Unit | Setup slack (ps) | Hold slack (ps) | State |
 |---|---|---|---|
-| tnx_sched | +267.9 | +27.7 | third run, stopped in detailed routing to free memory for CI |
-| tnx_dma | +400.2 | +42.7 | third run, detailed route ended by the kernel at 9.5 GB while three routes and other jobs ran |
-| tnx_db | +415.7 | +16.1 | third run, stopped in detailed routing to free memory |
-| tnx_ctx | +464.0 | +15.3 | first run, held before detailed routing for memory |
-| tnx_demod | +502.8 | +26.7 | first run, held before detailed routing for memory |
-| tnx_vec | | | first run, held in placement for memory |
+| tnx_sched | +291.3 | +26.1 | fourth run, on the committed RTL, in detailed routing when stopped |
+| tnx_db | +415.7 | +16.1 | third run, held before its detailed route resumed |
+| tnx_ctx | +414.1 | +15.4 | second run, on the committed RTL, held in detailed routing |
+| tnx_vec | +93.9 | +10.1 | second run, held at the start of detailed routing |
+
+The three detailed routes held 8.3, 9.9 and 12.1 GB at their peak and took
+113, 136 and 166 minutes on a shared machine, so at most two run beside
+each other on 24 GB.
 
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
 fed straight from `i_head_point`, is gone: the increment and the guard
@@ -237,7 +254,10 @@ The block is not yet a release. It has every feature, and lint, elab,
 coverage, formal and mutants pass in CI. `make test` passes except for the
 two isolation cases listed under known issues. `make synth`, `make
 gate-reset` and `make gate-case` pass outside CI. `make pnr` has passed for
-one unit only (section Layout), so no release is tagged.
+the record writer, the synthesizer and the demodulator, and not for the
+scheduler, the dB unit, the context unit and the vector unit, whose detailed
+routes have not finished (section Layout). A release must pass `make pnr`,
+so no release is tagged.
 
 ## Known issues
 
@@ -256,12 +276,12 @@ reports it as a known issue.
   check fails on 2 % (steady) and 5.5 % (ramp) of noise draws with a
   correct design. The committed runs fall in that tail, so the target is
   met on average but not shown with margin by one run.
-- `make pnr` has passed for the synthesizer alone (section Layout). After
-  global routing the five other units that reached it meet setup at WC and
-  hold at BC, but none of their detailed routes has finished. A detailed route holds up to about 9.5 GB
-  whatever its thread count, so two fit beside each other on a 24 GB
-  machine, and each takes one to two hours. The scheduler, the record writer
-  and the dB unit have had three runs each.
+- `make pnr` has not passed for tnx_sched, tnx_db, tnx_ctx and tnx_vec. None
+  of their detailed routes has finished, and after global routing all four
+  meet setup at WC and hold at BC, by +291.3/+26.1, +415.7/+16.1,
+  +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at least
+  two runs, and a detailed route needs up to 12 GB and two to three hours
+  beside other work here.
 - The reduced unit layouts leave out parts of their units (section Layout).
   The vector unit is still 53,115 cells at one slot, because its multiply
   and interpolation pipelines are built once.
