@@ -1173,7 +1173,7 @@ m62    ``tnx_sched_info.v`` ``o_ready`` without             ``test-sched-setting
                             ready one cycle early
 m63    ``tnx_sched_info.v`` head history not restarted by   ``test-sched-settings``
                             ``i_guard_write``
-m64    ``tnx_ctx_regs.v``   ``guard_write_reg`` not raised  ``test-ctl_regs_access``
+m64    ``tnx_ctx_regs.v``   ``guard_write_reg`` not raised  ``test-ctx-guard``      
                             for a GUARD_BINS write
 m65    ``tnx_ctx_regs.v``   ``point_in_flight`` taken from  ``test-soak_ring_write_status``
                             ``i_busy`` alone
@@ -1181,9 +1181,14 @@ m66    ``tnx_ctx_regs.v``   RAMP write not refused in the   ``test-ctx-regs``
                             cycle of a take
 ====== ==================== =============================== ==============================
 
-m61 and m63 were reported by ``a_ready_guard``, m62 by ``a_ready_word`` and
-m64 by ``a_settings_write`` (section 13). Which check failed for m65 and m66
-is not recorded in ``mutants.tsv``.
+m61 and m63 were reported by ``a_ready_guard`` and m62 by ``a_ready_word``
+(section 13). m64 first ran against ``test-ctl_regs_access``, where
+``a_settings_write`` killed it, and now runs against the context bench's
+guard case, which reports a guard value change without the write flag in a
+fifth of the time. In the last CI run m65 lost the record of
+``soak_ring_write_status`` that its refused ring write protects, and m66
+failed the context bench's check that no setting changes at the edge of a
+take.
 
 The outcome of the 65 rows is given in the following table. No row is
 waived.
