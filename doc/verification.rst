@@ -1185,8 +1185,8 @@ m61 and m63 were reported by ``a_ready_guard`` and m62 by ``a_ready_word``
 (section 13). m64 first ran against ``test-ctl_regs_access``, where
 ``a_settings_write`` killed it, and now runs against the context bench's
 guard case, which reports a guard value change without the write flag in a
-fifth of the time. In the last CI run m65 lost the record of
-``soak_ring_write_status`` that its refused ring write protects, and m66
+fifth of the time. In the last CI run m65 failed
+``soak_ring_write_status`` with none of the one record it waits for, and m66
 failed the context bench's check that no setting changes at the edge of a
 take.
 
