@@ -378,9 +378,8 @@ unbuffered.
 
 ``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
 the units two at a time, each on half the cores, because a detailed route
-holds up to about 9.5 GB whatever its thread count, and then
-``syn/pnr_report.py``. The
-script reads the flow's reports of every unit and prints cells, area, the
+holds 8 to 12 GB whatever its thread count, and then ``syn/pnr_report.py``.
+The script reads the flow's reports of every unit and prints cells, area, the
 worst setup and hold slack at each corner, the router's DRC count and the
 number of unrouted nets. A unit passes with every net routed, no DRC violation and no
 negative slack. A missing report or section fails the unit, and any failing

@@ -11,7 +11,7 @@ PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 # Full flow, then the summary of every unit
-# A detailed route holds up to about 9.5 GB whatever its thread count, so two
+# A detailed route holds 8 to 12 GB whatever its thread count, so two
 # units run at a time, each on half the cores.
 PNR_CORES ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 
