@@ -66,8 +66,8 @@
 `define TNX_SC_LAT        5
 
 // Channel 0 full-scale reference per dwell sample:
-// round(2047 * 131071 * CG / 2), CG = 0.33187011 for the Kaiser window (beta 14)
-`define TNX_KFS           32'd44520763
+// round(2047 * 131071 * CG / 2), CG = 0.31080880 for the Kaiser window (beta 16)
+`define TNX_KFS           32'd41695364
 
 // ----------------------------------------------------------------------------
 // Codes

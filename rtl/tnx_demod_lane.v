@@ -31,16 +31,22 @@ module tnx_demod_lane (
     localparam SC_PHASE_W  = `TNX_SC_PHASE_W;
     localparam AMP_W       = `TNX_SC_AMP_W;
     localparam WINDOW_W    = 32;
-    localparam ADDR_W      = 10;
+    localparam ADDR_W      = 8;
     localparam FRACTION_W  = 16;
-    localparam BASE_W      = 18;
-    localparam SLOPE_W     = 9;
-    localparam ROM_W       = BASE_W + SLOPE_W;
+    localparam BASE_W      = 23;
+    localparam SLOPE_W     = 17;
+    localparam CURVE_W     = 10;
+    localparam ROM_W       = CURVE_W + SLOPE_W + BASE_W;
     localparam STEP_W      = SLOPE_W + FRACTION_W;
-    localparam WEIGHT_W    = BASE_W + 1;
+    localparam ARCH_IN_W   = 10;
+    localparam ARCH_W      = 8;
+    localparam BEND_SHIFT  = 9;
+    localparam BEND_W      = CURVE_W + ARCH_W + 1;
+    localparam VALUE_W     = 22;
+    localparam WEIGHT_W    = VALUE_W + 1;
     localparam PRODUCT_W   = AMP_W + WEIGHT_W;
-    // Window 1.0 is 2^17, so the LO product drops 17 bits with rounding
-    localparam SCALE_SHIFT = 17;
+    // Window 1.0 is 2^22 - 1, so the LO product drops 22 bits with rounding
+    localparam SCALE_SHIFT = 22;
     localparam KEEP_W      = AMP_W + 1;
     // verilog_format: on
 
@@ -117,12 +123,9 @@ module tnx_demod_lane (
     );
 
     // ------------------------------------------------------------------------
-    // Stage 2: table read
+    // Stage 2: table read and arch
     // ------------------------------------------------------------------------
-    wire [     ROM_W-1:0] rom_data;
-    reg  [    BASE_W-1:0] base_reg;
-    reg  [   SLOPE_W-1:0] slope_reg;
-    reg  [FRACTION_W-1:0] fraction2_reg;
+    wire [ROM_W-1:0] rom_data;
 
     tnx_window_rom #(
         .ADDR_W(ADDR_W),
@@ -132,38 +135,72 @@ module tnx_demod_lane (
         .o_data(rom_data)
     );
 
+    // arch is about 2^8 x 4t(1 - t), from the top fraction bits
+    wire [ARCH_IN_W-1:0] arch_in = fraction_reg[FRACTION_W-1-:ARCH_IN_W];
+    wire [ARCH_IN_W-1:0] arch_rest = ~arch_in;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [2*ARCH_IN_W-1:0] arch_full = arch_in * arch_rest;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    reg [BASE_W-1:0] base_reg;
+    reg [SLOPE_W-1:0] slope_reg;
+    reg signed [CURVE_W-1:0] curve_reg;
+    reg [ARCH_W-1:0] arch_reg;
+    reg [FRACTION_W-1:0] fraction2_reg;
+
     always @(posedge clk) begin
         base_reg      <= rom_data[BASE_W-1:0];
-        slope_reg     <= rom_data[ROM_W-1:BASE_W];
+        slope_reg     <= rom_data[BASE_W+:SLOPE_W];
+        curve_reg     <= rom_data[ROM_W-1-:CURVE_W];
+        arch_reg      <= arch_full[2*ARCH_IN_W-3-:ARCH_W];
         fraction2_reg <= fraction_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 3: interpolation step
+    // Stage 3: slope and curve products
     // ------------------------------------------------------------------------
-    // The rounding constant rides in the product, so only the top bits stay
+    wire signed [ARCH_W:0] arch_signed = $signed({1'b0, arch_reg});
+    wire signed [BEND_W-1:0] bend_round = $signed(
+        {{(BEND_W - BEND_SHIFT) {1'b0}}, 1'b1, {(BEND_SHIFT - 1) {1'b0}}}
+    );
+
+    // The rounding constants ride in the products, so only the top bits stay
     /* verilator lint_off UNUSEDSIGNAL */
     wire [STEP_W-1:0] step_full = slope_reg * fraction2_reg + {{(STEP_W - FRACTION_W) {1'b0}}, 1'b1, {(FRACTION_W - 1) {1'b0}}};
+    wire signed [BEND_W-1:0] bend_full = curve_reg * arch_signed + bend_round;
     /* verilator lint_on UNUSEDSIGNAL */
 
     reg [SLOPE_W-1:0] step_reg;
+    reg signed [BEND_W-BEND_SHIFT-1:0] bend_reg;
     reg [BASE_W-1:0] base3_reg;
 
     always @(posedge clk) begin
         step_reg  <= step_full[STEP_W-1:FRACTION_W];
+        bend_reg  <= bend_full[BEND_W-1:BEND_SHIFT];
         base3_reg <= base_reg;
     end
 
     // ------------------------------------------------------------------------
     // Stages 4 to 6: window value, aligned with the LO
     // ------------------------------------------------------------------------
-    reg [BASE_W-1:0] window4_reg;
-    reg [BASE_W-1:0] window5_reg;
-    reg [BASE_W-1:0] window6_reg;
+    reg [BASE_W-1:0] chord_reg;
+    reg signed [BEND_W-BEND_SHIFT-1:0] bend4_reg;
 
     always @(posedge clk) begin
-        window4_reg <= base3_reg + {{(BASE_W - SLOPE_W) {1'b0}}, step_reg};
-        window5_reg <= window4_reg;
+        chord_reg <= base3_reg + {{(BASE_W - SLOPE_W) {1'b0}}, step_reg};
+        bend4_reg <= bend_reg;
+    end
+
+    // The base carries half an LSB, so dropping the guard bit rounds
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [BASE_W-1:0] curved = chord_reg - {{(BASE_W - BEND_W + BEND_SHIFT) {bend4_reg[BEND_W-BEND_SHIFT-1]}}, bend4_reg};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    reg [VALUE_W-1:0] window5_reg;
+    reg [VALUE_W-1:0] window6_reg;
+
+    always @(posedge clk) begin
+        window5_reg <= curved[BASE_W-1-:VALUE_W];
         window6_reg <= window5_reg;
     end
 
@@ -172,8 +209,8 @@ module tnx_demod_lane (
     // ------------------------------------------------------------------------
     wire signed [ WEIGHT_W-1:0] weight = $signed({1'b0, window6_reg});
 
-    // |product| stays below 2^34, so the top two bits are sign copies and
-    // the bits under the rounding point are not needed
+    // |product| stays below 2^39, so the top bit is a sign copy and the
+    // bits under the rounding point are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     wire signed [PRODUCT_W-1:0] cos_full = lo_cos * weight;
     wire signed [PRODUCT_W-1:0] sin_full = lo_sin * weight;

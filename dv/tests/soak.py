@@ -49,8 +49,8 @@ ADC_ROUNDS   = 3
 POLL_MARK    = "@LIMIT@"
 
 # Guard minimum by ramp length, one neighbour edge per capture
-GUARD_MIN_TABLE = {16: 0x42D10000, 32: 0x29760000, 64: 0x18F20000, 128: 0x105E0000,
-                   256: 0x0A320000, 512: 0x068E0000, 1024: 0x03C40000}
+GUARD_MIN_TABLE = {16: 0x43310000, 32: 0x29A50000, 64: 0x1C230000, 128: 0x106B0000,
+                   256: 0x0B0B0000, 512: 0x06920000, 1024: 0x03C40000}
 
 
 def mhz(value):

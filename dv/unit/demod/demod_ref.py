@@ -14,14 +14,18 @@ import numpy as np
 
 AMP = (1 << 17) - 1
 FULL_SCALE = 2047
-BETA = 14.0
-COHERENT_GAIN = 0.33187011
+BETA = 16.0
+COHERENT_GAIN = 0.31080880
 PHASE_BITS = 48
 PHASE_MASK = (1 << PHASE_BITS) - 1
 
-TABLE_BITS = 10
-TABLE_ONE = 1 << 17
+TABLE_BITS = 8
+WINDOW_ONE = (1 << 22) - 1
+WINDOW_SHIFT = 22
+TABLE_ONE = 2 * WINDOW_ONE
 FRACTION_BITS = 16
+ARCH_INPUT_BITS = 10
+BEND_SHIFT = 9
 WINDOW_BITS = 32
 
 
@@ -54,14 +58,17 @@ def demod_double(samples, phase16, fcw, settle, dwell):
 
 
 def window_table():
-    points = np.arange((1 << TABLE_BITS) + 1) / float(2 << TABLE_BITS)
-    values = np.floor(TABLE_ONE * kaiser(points) + 0.5).astype(np.int64)
-    return values
+    """Knots of the half window on the 2 (2^22 - 1) scale and the segment midpoints."""
+    segments = 1 << TABLE_BITS
+    knots = np.floor(TABLE_ONE * kaiser(np.arange(segments + 1) / (2.0 * segments)) + 0.5).astype(np.int64)
+    middles = TABLE_ONE * kaiser((np.arange(segments) + 0.5) / (2.0 * segments))
+    curve = np.floor(2.0 * ((knots[:-1] + knots[1:]) / 2.0 - middles) + 0.5).astype(np.int64)
+    return knots, curve
 
 
 def window_integer(dwell):
-    """Window samples on the 2^17 scale, as the table and interpolation give."""
-    table = window_table()
+    """Window samples on the 2^22 - 1 scale, as the table and quadratic interpolation give."""
+    knots, curve = window_table()
     increment = (1 << WINDOW_BITS) // dwell
     k = np.arange(dwell, dtype=np.int64)
     position = ((increment >> 1) + k * increment) & ((1 << WINDOW_BITS) - 1)
@@ -69,14 +76,18 @@ def window_integer(dwell):
     folded = np.where(mirror, ((1 << (WINDOW_BITS - 1)) - 1) - (position & ((1 << (WINDOW_BITS - 1)) - 1)), position)
     index = folded >> (WINDOW_BITS - 1 - TABLE_BITS)
     fraction = (folded >> (WINDOW_BITS - 1 - TABLE_BITS - FRACTION_BITS)) & ((1 << FRACTION_BITS) - 1)
-    step = table[index + 1] - table[index]
-    return table[index] + ((step * fraction + (1 << (FRACTION_BITS - 1))) >> FRACTION_BITS)
+    slope = knots[index + 1] - knots[index]
+    step = (slope * fraction + (1 << (FRACTION_BITS - 1))) >> FRACTION_BITS
+    top = fraction >> (FRACTION_BITS - ARCH_INPUT_BITS)
+    arch = (top * ((1 << ARCH_INPUT_BITS) - 1 - top)) >> ARCH_INPUT_BITS
+    bend = (curve[index] * arch + (1 << (BEND_SHIFT - 1))) >> BEND_SHIFT
+    return (knots[index] + 1 + step - bend) >> 1
 
 
 def round_coefficient(lo_value, window):
-    """round(lo * w / 2^17), halves rounded up."""
+    """round(lo * w / 2^22), halves rounded up."""
     product = lo_value * window
-    return ((product >> 16) + 1) >> 1
+    return ((product >> (WINDOW_SHIFT - 1)) + 1) >> 1
 
 
 def demod_integer(samples, lo_cos, lo_sin, dwell):

@@ -17,7 +17,7 @@ import numpy as np
 
 CHN = 5
 ACC_W = 56
-KFS = 44520763
+KFS = 41695364
 FS = 1.8e9
 FCW_MAX = 0x71C71C71C71C
 KIND_RL, KIND_NEXT = 0, 1
