@@ -1,0 +1,508 @@
+// ============================================================================
+// tnx_dtf_prep.v
+// Input samples, window sum and chirp kernel
+// ============================================================================
+
+`include "tnx_defs.vh"
+`include "tnx_dtf_defs.vh"
+
+module tnx_dtf_prep (
+    input wire clk,
+    input wire rst_n,
+
+    // Job
+    input wire                           i_job_start,
+    input wire [   `TNX_DTF_COUNT_W-1:0] i_job_n,
+    input wire [   `TNX_DTF_COUNT_W-1:0] i_job_m,
+    input wire [    `TNX_DTF_MASK_W-1:0] i_job_mask,
+    input wire [  `TNX_DTF_WINDOW_W-1:0] i_job_window,
+    input wire [   `TNX_DTF_CHIRP_W-1:0] i_job_a,
+    input wire [   `TNX_DTF_CHIRP_W-1:0] i_job_b,
+    input wire [`TNX_DTF_LOG2_LEN_W-1:0] i_job_log2_len,
+    input wire [   `TNX_DTF_WSTEP_W-1:0] i_job_window_step,
+
+    // Input entries, whose bits 55:36 are not read
+    input  wire                        s_entry_valid,
+    output wire                        s_entry_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [`TNX_DTF_ENTRY_W-1:0] s_entry_data,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Samples of the load pass
+    output wire                          m_sample_valid,
+    input  wire                          m_sample_ready,
+    output wire [`TNX_DTF_COMPLEX_W-1:0] m_sample_data,
+
+    // Kernel pairs of the kernel pass
+    output wire                            m_kernel_valid,
+    input  wire                            m_kernel_ready,
+    output wire [2*`TNX_DTF_COMPLEX_W-1:0] m_kernel_data,
+
+    // Window sum and counts
+    output wire [ `TNX_DTF_WSUM_W-1:0] o_window_sum,
+    output wire                        o_window_sum_valid,
+    output wire [`TNX_DTF_COUNT_W-1:0] o_subst_count,
+    output wire [`TNX_DTF_COUNT_W-1:0] o_clip_count
+);
+
+    // ------------------------------------------------------------------------
+    // Widths and constants
+    // ------------------------------------------------------------------------
+    // verilog_format: off
+    localparam COUNT_W    = `TNX_DTF_COUNT_W;
+    localparam MAG_W      = `TNX_DTF_MAG_W;
+    localparam PHASE_W    = `TNX_DTF_PHASE_W;
+    localparam ACC_W      = `TNX_DTF_CHIRP_W + 1;
+    localparam POS_W      = `TNX_DTF_WSTEP_W;
+    localparam WIN_W      = `TNX_DTF_WIN_W;
+    localparam WSUM_W     = `TNX_DTF_WSUM_W;
+    localparam COMP_W     = `TNX_DTF_COMP_W;
+    localparam WORD_W     = `TNX_DTF_COMPLEX_W;
+    localparam SC_PHASE_W = `TNX_SC_PHASE_W;
+    localparam SC_AMP_W   = `TNX_SC_AMP_W;
+    localparam DROP_W     = ACC_W - SC_PHASE_W;
+
+    // Exponent of 10^(c / 20480) in base 2 with 24 fraction bits, as
+    // c * (K_HIGH + K_LOW / 2^12) (values from rtl/gen/gen_dtf_tables.py)
+    localparam EXP_W      = 32;
+    localparam EXP_FRAC_W = 24;
+    localparam INT_W      = EXP_W - EXP_FRAC_W;
+    localparam K_HIGH_W   = 12;
+    localparam K_LOW_W    = 11;
+    localparam LOW_SHIFT  = 12;
+    localparam HIGH_W     = MAG_W + K_HIGH_W;
+    localparam LOW_W      = MAG_W + K_LOW_W;
+    localparam [K_HIGH_W-1:0] K_HIGH = 12'd2721;
+    localparam [K_LOW_W-1:0]  K_LOW  = 11'd1325;
+
+    // 2^f table and mantissa
+    localparam INDEX_W    = 8;
+    localparam FRAC_W     = 16;
+    localparam BASE_W     = 21;
+    localparam SLOPE_W    = 13;
+    localparam GUARD_W    = 2;
+    localparam MANT_W     = 18;
+    localparam STEP_W     = SLOPE_W;
+    localparam MANT_SUM_W = BASE_W + 1;
+
+    // Amplitude: mantissa times window, 1.0 at 2^17
+    localparam AMP_W      = 18;
+    localparam AMP_PROD_W = MANT_W + WIN_W;
+    localparam AMP_SHIFT  = 17;
+    localparam ROT_W      = AMP_W + 1 + SC_AMP_W;
+
+    // The rotated product carries 1.0 at 2^34 and the word at 2^22, so it
+    // shifts right by 12 - I. One bit is kept for rounding.
+    localparam SHIFT_W    = 6;
+    localparam SHIFT_BASE = 11;
+    localparam NARROW_W   = COMP_W + 2;
+    localparam ROUND_W    = NARROW_W - 1;
+
+    localparam [MAG_W-1:0]           MAG_CLIP  = `TNX_DTF_MAG_CLIP;
+    localparam [MANT_W-1:0]          MANT_MAX  = {MANT_W{1'b1}};
+    localparam [AMP_W-1:0]           AMP_MAX   = {AMP_W{1'b1}};
+    localparam signed [ROUND_W-1:0]  COMP_MAX  = (1 <<< (COMP_W - 1)) - 1;
+    localparam signed [ROUND_W-1:0]  COMP_MIN  = -COMP_MAX;
+    localparam signed [NARROW_W-1:0] ROUND_ONE = 1;
+
+    // Entries in flight from the accept register to the FIFO input, and the
+    // FIFO depth that keeps one entry per cycle with that many outstanding
+    localparam PIPE_LAT   = 11;
+    localparam DEPTH      = PIPE_LAT + 3;
+    localparam CREDIT_W   = $clog2(DEPTH + 1);
+    localparam [CREDIT_W-1:0] CREDIT_MAX = DEPTH;
+    // verilog_format: on
+
+    // ------------------------------------------------------------------------
+    // Chirp kernel
+    // ------------------------------------------------------------------------
+    tnx_dtf_kernel u_kernel (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .i_job_start   (i_job_start),
+        .i_job_n       (i_job_n),
+        .i_job_m       (i_job_m),
+        .i_job_b       (i_job_b),
+        .i_job_log2_len(i_job_log2_len),
+        .m_kernel_valid(m_kernel_valid),
+        .m_kernel_ready(m_kernel_ready),
+        .m_kernel_data (m_kernel_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Entry accept, counts and accumulators
+    // ------------------------------------------------------------------------
+    // The input chirp a k + b k^2 / 2 is kept exactly as 2 A k + B k^2 in
+    // 1/2^33 turn. Its first difference starts at 2A + B and steps by 2B.
+    wire        [           ACC_W-1:0] b_wide = {i_job_b[`TNX_DTF_CHIRP_W-1], i_job_b};
+
+    reg                                active_reg;
+    reg         [         COUNT_W-1:0] entry_count_reg;
+    reg         [         COUNT_W-1:0] subst_count_reg;
+    reg         [         COUNT_W-1:0] clip_count_reg;
+    reg         [        CREDIT_W-1:0] credit_reg;
+    reg         [           ACC_W-1:0] chirp_reg;
+    reg         [           ACC_W-1:0] chirp_step_reg;
+    reg         [           POS_W-1:0] position_reg;
+
+    wire                               pop = m_sample_valid && m_sample_ready;
+    wire                               accept = s_entry_valid && s_entry_ready;
+
+    wire signed [           MAG_W-1:0] entry_mag = s_entry_data[`TNX_DTF_ENTRY_MAG];
+    wire        [`TNX_DTF_FLAGS_W-1:0] entry_flags = s_entry_data[`TNX_DTF_ENTRY_FLAGS];
+    wire                               entry_subst = |(entry_flags & i_job_mask);
+    wire                               entry_clip = !entry_subst && (entry_mag > $signed(MAG_CLIP));
+
+    assign s_entry_ready = rst_n && active_reg && !i_job_start && (entry_count_reg != i_job_n) && (credit_reg != CREDIT_MAX);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            active_reg      <= 1'b0;
+            entry_count_reg <= {COUNT_W{1'b0}};
+            subst_count_reg <= {COUNT_W{1'b0}};
+            clip_count_reg  <= {COUNT_W{1'b0}};
+            credit_reg      <= {CREDIT_W{1'b0}};
+        end else if (i_job_start) begin
+            active_reg      <= 1'b1;
+            entry_count_reg <= {COUNT_W{1'b0}};
+            subst_count_reg <= {COUNT_W{1'b0}};
+            clip_count_reg  <= {COUNT_W{1'b0}};
+            credit_reg      <= {CREDIT_W{1'b0}};
+        end else begin
+            if (accept) begin
+                entry_count_reg <= entry_count_reg + 1'b1;
+                if (entry_subst) begin
+                    subst_count_reg <= subst_count_reg + 1'b1;
+                end
+                if (entry_clip) begin
+                    clip_count_reg <= clip_count_reg + 1'b1;
+                end
+            end
+
+            if (accept && !pop) begin
+                credit_reg <= credit_reg + 1'b1;
+            end else if (pop && !accept) begin
+                credit_reg <= credit_reg - 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            chirp_reg      <= {ACC_W{1'b0}};
+            chirp_step_reg <= {ACC_W{1'b0}};
+            position_reg   <= {POS_W{1'b0}};
+        end else if (i_job_start) begin
+            chirp_reg      <= {ACC_W{1'b0}};
+            chirp_step_reg <= {i_job_a, 1'b0} + b_wide;
+            position_reg   <= i_job_window_step;
+        end else if (accept) begin
+            chirp_reg      <= chirp_reg + chirp_step_reg;
+            chirp_step_reg <= chirp_step_reg + {b_wide[ACC_W-2:0], 1'b0};
+            position_reg   <= position_reg + i_job_window_step;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Valid chain
+    // ------------------------------------------------------------------------
+    // Bit s is the valid of stage s; a new job clears every stage.
+    reg [PIPE_LAT-1:0] valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            valid_reg <= {PIPE_LAT{1'b0}};
+        end else begin
+            valid_reg <= {valid_reg[PIPE_LAT-2:0], accept};
+        end
+    end
+
+    // Substitution flags follow the data
+    reg [PIPE_LAT-2:0] subst_reg;
+
+    always @(posedge clk) begin
+        subst_reg <= {subst_reg[PIPE_LAT-3:0], entry_subst};
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 0: accepted entry
+    // ------------------------------------------------------------------------
+    reg signed [  MAG_W-1:0] in_mag_reg;
+    reg        [PHASE_W-1:0] in_phase_reg;
+    reg        [  ACC_W-1:0] in_chirp_reg;
+    reg        [  POS_W-1:0] in_position_reg;
+
+    always @(posedge clk) begin
+        in_mag_reg      <= entry_clip ? $signed(MAG_CLIP) : entry_mag;
+        in_phase_reg    <= s_entry_data[`TNX_DTF_ENTRY_PHASE];
+        in_chirp_reg    <= chirp_reg;
+        in_position_reg <= position_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Window
+    // ------------------------------------------------------------------------
+    // Four stages, so the value sits beside stage 4
+    wire [WIN_W-1:0] window_value;
+
+    tnx_dtf_window u_window (
+        .clk       (clk),
+        .i_window  (i_job_window),
+        .i_position(in_position_reg),
+        .o_window  (window_value)
+    );
+
+    // ------------------------------------------------------------------------
+    // Stage 1: exponent partial products, total phase
+    // ------------------------------------------------------------------------
+    wire signed [HIGH_W-1:0] high_product = in_mag_reg * $signed({1'b0, K_HIGH});
+    wire signed [LOW_W-1:0] low_product = in_mag_reg * $signed({1'b0, K_LOW});
+
+    // Entry phase plus chirp, rounded to the sine generator phase
+    wire        [SC_PHASE_W-1:0] total_phase = {in_phase_reg, {(SC_PHASE_W - PHASE_W) {1'b0}}} +
+        in_chirp_reg[ACC_W-1-:SC_PHASE_W] + {{(SC_PHASE_W - 1) {1'b0}}, in_chirp_reg[DROP_W-1]};
+
+    reg signed [HIGH_W-1:0] high_reg;
+    reg signed [LOW_W-1:0] low_reg;
+    reg [SC_PHASE_W-1:0] phase1_reg;
+
+    always @(posedge clk) begin
+        high_reg   <= high_product;
+        low_reg    <= low_product;
+        phase1_reg <= total_phase;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 2: exponent
+    // ------------------------------------------------------------------------
+    // verilator lint_off UNUSEDSIGNAL
+    wire signed [LOW_W-1:0] low_shifted = low_reg >>> LOW_SHIFT;
+    // verilator lint_on UNUSEDSIGNAL
+    wire signed [EXP_W-1:0] exponent = {{(EXP_W - HIGH_W) {high_reg[HIGH_W-1]}}, high_reg} +
+        {{(EXP_W - LOW_W + LOW_SHIFT) {low_shifted[LOW_W-1]}}, low_shifted[LOW_W-1-LOW_SHIFT:0]};
+
+    reg signed [EXP_W-1:0] exponent_reg;
+    reg [SC_PHASE_W-1:0] phase2_reg;
+
+    always @(posedge clk) begin
+        exponent_reg <= exponent;
+        phase2_reg   <= phase1_reg;
+    end
+
+    // Sine and cosine of the total phase, ready beside stage 7
+    wire signed [SC_AMP_W-1:0] wave_cos;
+    wire signed [SC_AMP_W-1:0] wave_sin;
+
+    tnx_sincos u_sincos (
+        .clk    (clk),
+        .i_phase(phase2_reg),
+        .o_cos  (wave_cos),
+        .o_sin  (wave_sin)
+    );
+
+    // ------------------------------------------------------------------------
+    // Stage 3: 2^f table read, shift of the integer part
+    // ------------------------------------------------------------------------
+    wire signed [INT_W-1:0] exp_int = exponent_reg[EXP_W-1:EXP_FRAC_W];
+    wire [EXP_FRAC_W-1:0] exp_frac = exponent_reg[EXP_FRAC_W-1:0];
+
+    // 11 - I for I from -128 to 0, limited to the 6-bit shift
+    wire signed [INT_W+1:0] shift_full = SHIFT_BASE - {{2{exp_int[INT_W-1]}}, exp_int};
+    wire        [SHIFT_W-1:0] shift_clamped = (shift_full > 63) ? {SHIFT_W{1'b1}} : shift_full[SHIFT_W-1:0];
+
+    wire [BASE_W-1:0] rom_base;
+    wire [SLOPE_W-1:0] rom_slope;
+
+    tnx_dtf_exp_rom u_exp_rom (
+        .i_index(exp_frac[EXP_FRAC_W-1-:INDEX_W]),
+        .o_base (rom_base),
+        .o_slope(rom_slope)
+    );
+
+    reg [ BASE_W-1:0] table_base_reg;
+    reg [SLOPE_W-1:0] table_slope_reg;
+    reg [ FRAC_W-1:0] table_frac_reg;
+    reg [SHIFT_W-1:0] shift3_reg;
+
+    always @(posedge clk) begin
+        table_base_reg  <= rom_base;
+        table_slope_reg <= rom_slope;
+        table_frac_reg  <= exp_frac[EXP_FRAC_W-1-INDEX_W-:FRAC_W];
+        shift3_reg      <= shift_clamped;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 4: slope times fraction
+    // ------------------------------------------------------------------------
+    // verilator lint_off UNUSEDSIGNAL
+    wire [SLOPE_W+FRAC_W-1:0] slope_product = table_slope_reg * table_frac_reg;
+    // verilator lint_on UNUSEDSIGNAL
+
+    reg [BASE_W-1:0] step_base_reg;
+    reg [STEP_W-1:0] step_reg;
+    reg [SHIFT_W-1:0] shift4_reg;
+
+    always @(posedge clk) begin
+        step_base_reg <= table_base_reg;
+        step_reg      <= slope_product[FRAC_W+:STEP_W];
+        shift4_reg    <= shift3_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 5: mantissa
+    // ------------------------------------------------------------------------
+    // The top segment can round up to 2^18, which is held at all ones.
+    // verilator lint_off UNUSEDSIGNAL
+    wire [MANT_SUM_W-1:0] mant_sum = {1'b0, step_base_reg} + {{(MANT_SUM_W - STEP_W) {1'b0}}, step_reg};
+    // verilator lint_on UNUSEDSIGNAL
+
+    reg [MANT_W-1:0] mant_reg;
+    reg [WIN_W-1:0] window5_reg;
+    reg [SHIFT_W-1:0] shift5_reg;
+
+    always @(posedge clk) begin
+        mant_reg    <= mant_sum[GUARD_W+MANT_W] ? MANT_MAX : mant_sum[GUARD_W+:MANT_W];
+        window5_reg <= window_value;
+        shift5_reg  <= shift4_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 6: mantissa times window
+    // ------------------------------------------------------------------------
+    reg [AMP_PROD_W-1:0] amp_product_reg;
+    reg [   SHIFT_W-1:0] shift6_reg;
+
+    always @(posedge clk) begin
+        amp_product_reg <= mant_reg * window5_reg;
+        shift6_reg      <= shift5_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 7: amplitude, rounded and held below 2^18
+    // ------------------------------------------------------------------------
+    wire [AMP_W:0] amp_sum = {1'b0, amp_product_reg[AMP_SHIFT+:AMP_W]} + {{AMP_W{1'b0}}, amp_product_reg[AMP_SHIFT-1]};
+
+    reg [AMP_W-1:0] amp_reg;
+    reg [SHIFT_W-1:0] shift7_reg;
+
+    always @(posedge clk) begin
+        amp_reg    <= amp_sum[AMP_W] ? AMP_MAX : amp_sum[AMP_W-1:0];
+        shift7_reg <= shift6_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 8: rotation
+    // ------------------------------------------------------------------------
+    reg signed [  ROT_W-1:0] rot_re_reg;
+    reg signed [  ROT_W-1:0] rot_im_reg;
+    reg        [SHIFT_W-1:0] shift8_reg;
+
+    always @(posedge clk) begin
+        rot_re_reg <= $signed({1'b0, amp_reg}) * wave_cos;
+        rot_im_reg <= $signed({1'b0, amp_reg}) * wave_sin;
+        shift8_reg <= shift7_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 9: shift by the integer part of the exponent
+    // ------------------------------------------------------------------------
+    // verilator lint_off UNUSEDSIGNAL
+    wire signed [ROT_W-1:0] re_shifted = rot_re_reg >>> shift8_reg;
+    wire signed [ROT_W-1:0] im_shifted = rot_im_reg >>> shift8_reg;
+    // verilator lint_on UNUSEDSIGNAL
+
+    reg signed [NARROW_W-1:0] narrow_re_reg;
+    reg signed [NARROW_W-1:0] narrow_im_reg;
+
+    always @(posedge clk) begin
+        narrow_re_reg <= re_shifted[NARROW_W-1:0];
+        narrow_im_reg <= im_shifted[NARROW_W-1:0];
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 10: round, saturate, substitute
+    // ------------------------------------------------------------------------
+    // verilator lint_off UNUSEDSIGNAL
+    wire signed [NARROW_W-1:0] re_plus = narrow_re_reg + ROUND_ONE;
+    wire signed [NARROW_W-1:0] im_plus = narrow_im_reg + ROUND_ONE;
+    // verilator lint_on UNUSEDSIGNAL
+    wire signed [ ROUND_W-1:0] re_round = re_plus[NARROW_W-1:1];
+    wire signed [ ROUND_W-1:0] im_round = im_plus[NARROW_W-1:1];
+
+    function [COMP_W-1:0] saturate;
+        input signed [ROUND_W-1:0] value;
+        begin
+            if (value > COMP_MAX) begin
+                saturate = COMP_MAX[COMP_W-1:0];
+            end else if (value < COMP_MIN) begin
+                saturate = COMP_MIN[COMP_W-1:0];
+            end else begin
+                saturate = value[COMP_W-1:0];
+            end
+        end
+    endfunction
+
+    reg [WORD_W-1:0] sample_reg;
+
+    always @(posedge clk) begin
+        if (subst_reg[PIPE_LAT-2]) begin
+            sample_reg <= {WORD_W{1'b0}};
+        end else begin
+            sample_reg <= {saturate(im_round), saturate(re_round)};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Window sum
+    // ------------------------------------------------------------------------
+    reg  [ WSUM_W-1:0] window_sum_reg;
+    reg  [COUNT_W-1:0] window_count_reg;
+    reg                window_done_reg;
+
+    wire               window_add = valid_reg[4];
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            window_sum_reg   <= {WSUM_W{1'b0}};
+            window_count_reg <= {COUNT_W{1'b0}};
+            window_done_reg  <= 1'b0;
+        end else if (window_add) begin
+            window_sum_reg   <= window_sum_reg + {{(WSUM_W - WIN_W) {1'b0}}, window_value};
+            window_count_reg <= window_count_reg + 1'b1;
+            if (window_count_reg == i_job_n - 1'b1) begin
+                window_done_reg <= 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Output FIFO
+    // ------------------------------------------------------------------------
+    // verilator lint_off UNUSEDSIGNAL
+    // The credit counter bounds the FIFO, so its ready and count are only
+    // read by the bound checker.
+    wire                fifo_ready;
+    wire [CREDIT_W-1:0] fifo_count;
+    // verilator lint_on UNUSEDSIGNAL
+
+    tnx_fifo #(
+        .WIDTH(WORD_W),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n && !i_job_start),
+        .s_valid(valid_reg[PIPE_LAT-1]),
+        .s_ready(fifo_ready),
+        .s_data (sample_reg),
+        .m_valid(m_sample_valid),
+        .m_ready(m_sample_ready),
+        .m_data (m_sample_data),
+        .o_count(fifo_count)
+    );
+
+    assign o_window_sum       = window_sum_reg;
+    assign o_window_sum_valid = window_done_reg;
+    assign o_subst_count      = subst_count_reg;
+    assign o_clip_count       = clip_count_reg;
+
+endmodule
