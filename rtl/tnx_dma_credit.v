@@ -90,6 +90,8 @@ module tnx_dma_credit (
             wire [   BLOCK_W-1:0] span_block_mask;
             wire [   OFFSETS-1:0] span_hit;
             wire [   OFFSETS-1:0] span_above;
+            wire [   OFFSETS-1:0] span_first;
+            wire                  head_step;
             reg  [   BLOCK_W-1:0] same_block_reg;
             reg  [   BLOCK_W-1:0] wrap_block_reg;
             reg  [   OFFSETS-1:0] same_hit_reg;
@@ -154,6 +156,14 @@ module tnx_dma_credit (
 
             assign span_above = {OFFSETS{1'b1}} << span_start[OFFSET_W-1:0];
 
+            // Head step in the compare cycle
+            // A response reported now moves the head in the next cycle, in
+            // which these vectors are compared with the tail. The new head
+            // then sits on the first slot of the span, and a tail written
+            // there leaves the ring empty, so that slot is dropped.
+            assign head_step  = i_done_valid && (i_done_ctx == CTX);
+            assign span_first = span_above & ~(span_above << 1);
+
             always @(posedge clk) begin
                 if (!rst_n) begin
                     same_block_reg <= {BLOCK_W{1'b0}};
@@ -163,7 +173,7 @@ module tnx_dma_credit (
                 end else begin
                     same_block_reg <= span_block;
                     wrap_block_reg <= (span_block + 1'b1) & span_block_mask;
-                    same_hit_reg   <= span_hit & span_above;
+                    same_hit_reg   <= span_hit & span_above & ~(span_first & {OFFSETS{head_step}});
                     wrap_hit_reg   <= span_hit & ~span_above;
                 end
             end

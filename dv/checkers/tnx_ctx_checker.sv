@@ -47,6 +47,8 @@ module tnx_ctx_checker (
     input logic [  `TNX_CTX_N-1:0] running,
     input logic                    submit_done,
     input logic [  `TNX_CTX_W-1:0] submit_ctx,
+    input logic                    load_valid,
+    input logic [  `TNX_CTX_W-1:0] load_ctx,
     input logic                    pending_full
 );
 
@@ -124,6 +126,74 @@ module tnx_ctx_checker (
     assert property (@(posedge clk) disable iff (!rst_n) !pending_full);
 
     // ------------------------------------------------------------------------
+    // Sweep start after a submit to an idle context
+    // ------------------------------------------------------------------------
+    // A descriptor submitted to a context with nothing queued or running
+    // leaves the queue 1 to START_BOUND cycles after the cycle in which the
+    // submit's write response rises, unless an abort discards it first. The
+    // register port serves one write at a time, so the first response to
+    // rise after the submit is its own.
+    localparam int START_BOUND = 1147;
+
+    logic          bvalid_last;
+    logic [CN-1:0] start_armed;
+    logic [CN-1:0] start_waiting;
+    int            start_age       [CN];
+    int            start_worst;
+    int            start_seen;
+
+    wire           bvalid_rise = s_axil_bvalid && !bvalid_last;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            bvalid_last   <= 1'b0;
+            start_armed   <= '0;
+            start_waiting <= '0;
+        end else begin
+            bvalid_last <= s_axil_bvalid;
+            for (int c = 0; c < CN; c++) begin
+                if (o_abort_valid && (int'(o_abort_ctx) == c)) begin
+                    start_armed[c]   <= 1'b0;
+                    start_waiting[c] <= 1'b0;
+                end else if (start_waiting[c]) begin
+                    if (load_valid && (int'(load_ctx) == c)) start_waiting[c] <= 1'b0;
+                    start_age[c] <= start_age[c] + 1;
+                end else if (start_armed[c] && bvalid_rise) begin
+                    start_armed[c]   <= 1'b0;
+                    start_waiting[c] <= 1'b1;
+                    start_age[c]     <= 1;
+                end else if (submit_done && (int'(submit_ctx) == c) && (queue_count[c*3+:3] == 3'd0)
+                             && !running[c]) begin
+                    start_armed[c] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    // Starts measured, for the run's log
+    initial begin
+        start_worst = 0;
+        start_seen  = 0;
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && load_valid && start_waiting[load_ctx] && !(o_abort_valid && (o_abort_ctx == load_ctx))) begin
+            start_seen <= start_seen + 1;
+            if (start_age[load_ctx] > start_worst) begin
+                start_worst <= start_age[load_ctx];
+                $display("tnx_ctx_checker: sweep start %0d cycles after the submit response, the longest so far, bound %0d",
+                         start_age[load_ctx], START_BOUND);
+            end
+        end
+    end
+
+    final begin
+        if (start_seen > 0)
+            $display("tnx_ctx_checker: %0d starts after a submit to an idle context, worst %0d cycles after the response, bound %0d",
+                     start_seen, start_worst, START_BOUND);
+    end
+
+    // ------------------------------------------------------------------------
     // Per-context rules
     // ------------------------------------------------------------------------
     genvar c;
@@ -152,6 +222,12 @@ module tnx_ctx_checker (
             assert property (@(posedge clk) disable iff (!rst_n) queue_count[c*3+:3] <= 3'd4);
             a_list_range :
             assert property (@(posedge clk) disable iff (!rst_n) list_count[c*3+:3] <= 3'd4);
+            a_start_bound :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                start_waiting[c] |-> start_age[c] <= START_BOUND);
+            a_start_after_response :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                load_valid && load_ctx == c |-> !start_armed[c]);
         end
     endgenerate
 
@@ -191,6 +267,8 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .running         (running),
     .submit_done     (submit_done),
     .submit_ctx      (submit_ctx),
+    .load_valid      (load_valid),
+    .load_ctx        (load_ctx),
     .pending_full    (pending_full)
 );
 

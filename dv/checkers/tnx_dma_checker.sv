@@ -385,7 +385,6 @@ module tnx_dma_checker #(
             logic          err_done_last;
             logic          reset_last;
             logic          halted_last;
-            logic          take_last;
             int            inflight_last;
             int            settle;
             logic [HW-1:0] room;
@@ -396,7 +395,6 @@ module tnx_dma_checker #(
                 err_done_last <= err_done;
                 reset_last    <= i_ring_reset[g] || !rst_n;
                 halted_last   <= o_ring_halted[g];
-                take_last     <= i_ring_take_valid && (i_ring_take_ctx == g);
                 inflight_last <= inflight;
                 settle        <= (!rst_n || i_ring_reset[g]) ? 6 : (settle > 0) ? settle - 1 : 0;
             end
@@ -434,16 +432,10 @@ module tnx_dma_checker #(
             logic          done_hit_last;
             logic          run_last;
             logic [HW-1:0] room_last;
-            logic [HW-1:0] room_back;
-            logic          overrun;
 
             assign discard_hit     = discard_valid && (discard_ctx == g);
             assign done_hit        = o_rec_done_valid && (o_rec_done_ctx == g);
             assign pending_zero[g] = (pending == 0);
-
-            // A tail write that lands on a slot already held by a point
-            assign room_back = (tail + ~head_last) & mask;
-            assign overrun   = (tail != tail_last[g*HW+:HW]) && (int'(room_back) < inflight_last + int'(take_last));
 
             always_ff @(posedge clk) begin
                 if (!rst_n) begin
@@ -469,12 +461,32 @@ module tnx_dma_checker #(
             // A ring with room gets its credit whatever the other rings hold.
             // Room that the tail or a restart takes away is withheld from the
             // cycle the new tail shows, room it adds is offered a cycle later.
-            // An overrun is left out, because the head may have moved onto
-            // the new tail while the credit unit still measures from the old.
+            // This holds also for a tail written onto the slot past the head
+            // in the cycle the head moves there, which empties the ring.
             a_credit_own: assert property (
-                run_last && !o_ring_halted[g] && !i_ring_reset[g] && !overrun
+                run_last && !o_ring_halted[g] && !i_ring_reset[g]
                 && (int'(room_last) > inflight + int'(done_hit_last)) && (int'(room) > inflight)
                 |-> o_ring_credit[g]);
+
+            // Tail writes that met the head on the slot it moved to, for the run's log
+            int meets;
+
+            initial meets = 0;
+
+            always @(posedge clk) begin
+                if (run_last && ok_done_last && (head != head_last) && (tail == head)
+                    && (tail != tail_last[g*HW+:HW])) begin
+                    meets <= meets + 1;
+                    if (meets < 4)
+                        $display("tnx_dma_checker: ctx %0d, tail write landed on the slot the head moved to at %0t",
+                                 g, $time);
+                end
+            end
+
+            final begin
+                if (meets > 0)
+                    $display("tnx_dma_checker: ctx %0d, %0d tail writes landed on the slot the head moved to", g, meets);
+            end
 
             // Two quiet cycles after the last record left, every ring with room has credit
             a_drain_offer: assert property (
@@ -484,9 +496,28 @@ module tnx_dma_checker #(
             a_take_credit: assert property (
                 i_ring_take_valid && (i_ring_take_ctx == g) |-> o_ring_credit[g]);
 
+            // Tail written back onto slots that points in flight hold
+            // Such a write counts records that were never written as read, so
+            // the occupancy from head and tail is not the ring's content
+            // until the head has caught up with the tail again.
+            logic tail_overrun;
+            logic overfull;
+            logic overfull_by_tail;
+
+            assign overfull         = (int'(occupancy) + inflight) > int'(mask);
+            assign overfull_by_tail = tail_overrun || (overfull && (tail != tail_last[g*HW+:HW]));
+
+            always_ff @(posedge clk) begin
+                if (!rst_n || i_ring_reset[g] || !overfull) begin
+                    tail_overrun <= 1'b0;
+                end else if (tail != tail_last[g*HW+:HW]) begin
+                    tail_overrun <= 1'b1;
+                end
+            end
+
             // The ring never holds more than size - 1 records with those in flight
             a_no_overflow: assert property (
-                !o_ring_halted[g] |-> (int'(occupancy) + inflight) <= int'(mask));
+                !o_ring_halted[g] && !overfull_by_tail |-> !overfull);
         end
     endgenerate
 

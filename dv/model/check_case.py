@@ -25,6 +25,7 @@ ABORT_GUARD       = 16
 READ_SLACK        = 32
 SEARCH_CHUNK      = 1024
 MIN_START_GAP     = 64
+START_BOUND       = 1147
 MAX_LISTED        = 40
 
 
@@ -263,6 +264,7 @@ class Checker:
             for epoch in self.model.epochs:
                 quad_checks.check_tone_overlap(self, epoch)
         self.check_counters()
+        self.check_start_bound()
         for number, words in self.model.directives:
             self.directive(number, words)
 
@@ -795,6 +797,66 @@ class Checker:
                 allowed = {h % ring.size for h in range(low, high + 1)}
                 if data & 0xFFFF not in allowed:
                     self.fail(f"{name}: RING_HEAD {data}, expected one of {sorted(allowed)}")
+
+    # -------------------------------------------------------------------------
+    # Sweep start after a submit to an idle context
+    # -------------------------------------------------------------------------
+    def check_start_bound(self):
+        """A STATUS read taken more than START_BOUND cycles after the response
+        of a submit to an idle context no longer counts that descriptor as
+        queued. The response lies before the first logged event after the
+        submit, and the read is taken after the last event before it."""
+        positions = {}
+        for position, command_index in self.read_command.items():
+            positions.setdefault(command_index, []).append(position)
+        idle, armed = {}, {}
+        last_event = self.resets[0][0] if self.resets else 0
+        checked = 0
+        for command in self.model.commands:
+            op, args = command.op, command.args
+            if op in ("reset", "resetwr", "resetrd"):
+                idle, armed = {}, {}
+                last_event = self.reset_cycles.get(command.index, last_event)
+                continue
+            if op == "wr":
+                ctx, offset = tm.decode_context_address(tm.parse_number(args[0]) & ~3)
+                okay = len(args) < 3 or args[2].lower() == "okay"
+                key = (command.inst, ctx)
+                if ctx is None or not okay:
+                    continue
+                if offset == tm.CR_DESC7:
+                    for entry in armed.get(key, []):
+                        entry[1] += 1
+                    if idle.get(key, True):
+                        armed.setdefault(key, []).append([command.index, 0])
+                    idle[key] = False
+                elif offset == tm.CR_CTRL and tm.parse_number(args[1]) & 1:
+                    idle[key] = True
+                continue
+            for position in sorted(positions.get(command.index, [])):
+                inst, cycle, addr, data, okay = self.reads[position]
+                ctx, offset = tm.decode_context_address(addr & ~3)
+                if ctx is not None and offset == tm.CR_STATUS and okay:
+                    key = (inst, ctx)
+                    for entry in list(armed.get(key, [])):
+                        high = self.bracket(entry[0])[1]
+                        if high is None or last_event < high + START_BOUND:
+                            continue
+                        armed[key].remove(entry)
+                        checked += 1
+                        queued = (data >> 1) & 7
+                        if queued > entry[1]:
+                            line = self.model.commands[entry[0]].line
+                            self.fail(f"inst {inst} ctx {ctx}: STATUS read at cycle {cycle} shows {queued} queued, "
+                                      f"but the sweep submitted at line {line} to the idle context should have "
+                                      f"started within {START_BOUND} cycles of its response, before cycle "
+                                      f"{high + START_BOUND}, leaving at most {entry[1]} later submits queued")
+                    if data & 0xF == 0:
+                        idle[key] = True
+                last_event = cycle
+        if checked:
+            self.notes.append(f"start bound: {checked} STATUS reads taken over {START_BOUND} cycles after "
+                              f"a submit to an idle context")
 
     def check_overflows(self, name, context, data, records, cycle, command_index, cleared):
         ceiling = 0

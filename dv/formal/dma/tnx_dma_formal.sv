@@ -236,7 +236,6 @@ module tnx_dma_formal #(
     reg                hold_reg;
     reg  [     CW-1:0] hold_ctx_reg;
     reg  [     CN-1:0] restart_reg;
-    reg  [     CN-1:0] overrun_last_reg;
     reg  [     CN-1:0] overrun_seen_reg;
 
     wire [     CN-1:0] restart_req;
@@ -346,11 +345,9 @@ module tnx_dma_formal #(
                     size_reg            <= size_pick;
                     tail_reg            <= {HW{1'b0}};
                     restart_reg[g]      <= 1'b0;
-                    overrun_last_reg[g] <= 1'b0;
                     overrun_seen_reg[g] <= 1'b0;
                 end else begin
                     restart_reg[g]      <= restart_req[g];
-                    overrun_last_reg[g] <= !restart_req[g] && overrun;
                     overrun_seen_reg[g] <= !restart_req[g] && (overrun_seen_reg[g] || overrun);
                     if (restart_req[g]) begin
                         size_reg <= size_pick;
@@ -579,20 +576,17 @@ module tnx_dma_formal #(
 
             // A credit only with room, and always with room, from the own ring
             // alone. Room taken away by the tail or a restart counts from the
-            // cycle the new tail shows, room added from the cycle after. The
-            // cycle after an overrun is left out, because the head may have
-            // moved onto the new tail and emptied the ring while the credit
-            // unit still measures from the old head.
+            // cycle the new tail shows, room added from the cycle after.
             credit_room_0: assert (!ring_credit[0] || restart_reg[0]
                                    || ({1'b0, room_flat[0+:HW]} > taken_reg[0] + pend_reg[0]));
             credit_room_1: assert (!ring_credit[1] || restart_reg[1]
                                    || ({1'b0, room_flat[HW+:HW]} > taken_reg[1] + pend_reg[1]));
-            credit_own_0: assert (!(ran_last_reg[0] && !ring_halted[0] && !restart_reg[0] && !overrun_last_reg[0]
+            credit_own_0: assert (!(ran_last_reg[0] && !ring_halted[0] && !restart_reg[0]
                                     && ({1'b0, room_last_reg[0]}
                                         > taken_reg[0] + pend_reg[0] + {4'd0, done_last_reg[0]})
                                     && ({1'b0, room_flat[0+:HW]} > taken_reg[0] + pend_reg[0]))
                                   || ring_credit[0]);
-            credit_own_1: assert (!(ran_last_reg[1] && !ring_halted[1] && !restart_reg[1] && !overrun_last_reg[1]
+            credit_own_1: assert (!(ran_last_reg[1] && !ring_halted[1] && !restart_reg[1]
                                     && ({1'b0, room_last_reg[1]}
                                         > taken_reg[1] + pend_reg[1] + {4'd0, done_last_reg[1]})
                                     && ({1'b0, room_flat[HW+:HW]} > taken_reg[1] + pend_reg[1]))

@@ -580,6 +580,120 @@ task automatic test_cal();
     d = linear_desc(2, 0, 48'd30, 48'd40, 3, 256, 64);
     submit_linear(2, d);
     drain(100000);
+
+    start_delay();
+endtask
+
+// ----------------------------------------------------------------------------
+// Start of a sweep submitted to an idle context
+// ----------------------------------------------------------------------------
+// Contexts 1 to 7 wait for their starts ahead of context 0 in round-robin
+// order, and a calibration load is accepted whenever the last one has
+// finished, so the shared divider computes a reciprocal between the starts.
+// Context 0 must still start within 1,147 cycles of its submit's response.
+localparam int START_BOUND = 1147;
+
+task automatic start_delay();
+    desc_t      d[CN];
+    logic [1:0] resp;
+    longint     response_cycle;
+    longint     load_cycle;
+    int         cal_starts;
+    int         loads;
+    int         ahead;
+    bit         timing;
+    bit         watching;
+
+    take_enable = 1'b0;
+    axi_gap     = 0;
+    cal_program(48'd0, 48'd1000, 2, 40'h200);
+
+    // A start of context 0 leaves the round robin just past it
+    d[0] = linear_desc(0, 0, 48'd100, 48'd900, 5, 256, 64);
+    submit(0, d[0], resp);
+    check(resp == `TNX_RESP_OKAY, "first submit to context 0");
+    wait_started(0, 0);
+    wr(creg(0, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort context 0");
+
+    // Staging words first, so that every submit below is a single write
+    for (int c = 0; c < CN; c++) begin
+        d[c] = linear_desc(c, 0, 48'd1000 * (c + 1), 48'd1000 * (c + 1) + 48'd700, 9, 256, 64);
+        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), d[c][w], `TNX_RESP_OKAY, "staging");
+    end
+
+    // Load starts, the submit response and the start of context 0
+    response_cycle = -1;
+    load_cycle     = -1;
+    cal_starts     = 0;
+    ahead          = 0;
+    timing         = 1'b0;
+    watching       = 1'b1;
+    fork
+        begin
+            bit bvalid_last;
+            bvalid_last = 1'b1;
+            while (watching) begin
+                @(posedge clk);
+                if (cal_load_start) cal_starts++;
+                if (timing && (response_cycle < 0) && bvalid && !bvalid_last) response_cycle = cycle;
+                if ((response_cycle >= 0) && (load_cycle < 0) && dut.load_valid) begin
+                    if (dut.load_ctx == 3'd0) load_cycle = cycle;
+                    else ahead++;
+                end
+                bvalid_last = bvalid;
+            end
+        end
+    join_none
+
+    // A reciprocal holds the divider while contexts 1 to 7 submit
+    wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_OKAY, "calibration load");
+    loads = 1;
+    for (int c = 1; c < CN; c++) begin
+        axi_write(creg(c, `TNX_CR_DESC7), d[c][7], resp);
+        check(resp == `TNX_RESP_OKAY, $sformatf("submit to context %0d", c));
+    end
+    timing = 1'b1;
+    axi_write(creg(0, `TNX_CR_DESC7), d[0][7], resp);
+    check(resp == `TNX_RESP_OKAY, "submit to the idle context 0");
+
+    // One load after another until context 0 has started
+    for (int n = 0; (n < 20000) && (load_cycle < 0); n++) begin
+        @(negedge clk);
+        if (cal_starts == loads) begin
+            cal_load_done = 1'b1;
+            @(negedge clk);
+            cal_load_done = 1'b0;
+            model_bank_valid[!model_active_bank] = 1'b1;
+            if (load_cycle < 0) begin
+                wr(`TNX_REG_CAL_CTRL, 32'd1, `TNX_RESP_OKAY, "calibration load between starts");
+                loads++;
+            end
+        end
+    end
+    check(load_cycle >= 0, "context 0 never started");
+    check((load_cycle > response_cycle) && (load_cycle - response_cycle <= START_BOUND),
+          $sformatf("context 0 started %0d cycles after its submit response, bound %0d",
+                    load_cycle - response_cycle, START_BOUND));
+    $display("start %0d cycles after the submit response (bound %0d), %0d starts ahead, %0d calibration loads",
+             load_cycle - response_cycle, START_BOUND, ahead, loads);
+
+    // Finish the last load and idle every context
+    for (int n = 0; (n < 2000) && (cal_starts < loads); n++) @(negedge clk);
+    check(cal_starts == loads, "last calibration load never started");
+    cal_load_done = 1'b1;
+    @(negedge clk);
+    cal_load_done = 1'b0;
+    watching = 1'b0;
+    for (int c = 0; c < CN; c++) wr(creg(c, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort");
+    axi_gap     = 3;
+    take_enable = 1'b1;
+    repeat (20) @(negedge clk);
+    for (int c = 0; c < CN; c++) begin
+        int q;
+        bit r;
+        queue_status(c, q, r);
+        check(q == 0 && !r, $sformatf("ctx %0d: busy after the aborts (queued %0d running %0d)", c, q, r));
+    end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1032,4 +1146,42 @@ task automatic test_guard();
           $sformatf("%0d guard write flags for %0d accepted guard writes", guard_flags, guard_accepted));
     $display("guard writes %0d accepted %0d refused, flags %0d, value changes %0d, race %0d accepted %0d refused",
              guard_accepted, guard_refused, guard_flags, guard_changes, race_okay, race_refused);
+
+    guard_response();
+endtask
+
+// The new settings and the write flag come in the cycle before the write
+// response rises, with and without a delay of BREADY
+task automatic guard_response();
+    logic [1:0] resp;
+    int         measured;
+
+    measured = 0;
+    for (int k = 0; k < 24; k++) begin
+        longint flag_cycle;
+        longint response_cycle;
+        bit     bvalid_last;
+        flag_cycle     = -1;
+        response_cycle = -1;
+        axi_gap        = (k % 3 == 0) ? 0 : 3;
+        fork
+            axi_write((k % 2 == 0) ? `TNX_REG_GUARD_MIN : `TNX_REG_GUARD_BINS, $urandom, resp);
+            begin
+                bvalid_last = 1'b1;
+                while (response_cycle < 0) begin
+                    @(posedge clk);
+                    if (guard_write && (flag_cycle < 0)) flag_cycle = cycle;
+                    if (bvalid && !bvalid_last) response_cycle = cycle;
+                    bvalid_last = bvalid;
+                end
+            end
+        join
+        check(resp == `TNX_RESP_OKAY, "guard write for the response timing");
+        check((flag_cycle >= 0) && (response_cycle - flag_cycle == 1),
+              $sformatf("guard write flag in cycle %0d, write response rose in cycle %0d", flag_cycle,
+                        response_cycle));
+        if (response_cycle - flag_cycle == 1) measured++;
+    end
+    axi_gap = 3;
+    $display("guard writes with the new settings one cycle before the response %0d of 24", measured);
 endtask

@@ -36,6 +36,7 @@ module tb_dma;
     bit     reset_mode;
     bit     rate_mode;
     bit     shrink_mode;
+    bit     answer_mode;
     bit     traffic_on;
     longint cycle;
     int     errors;
@@ -451,7 +452,7 @@ module tb_dma;
         int tail_before [CN];
         bit expected;
 
-        if (rst_n && shrink_mode && (cycle > 8)) begin
+        if (rst_n && (shrink_mode || answer_mode) && (cycle > 8)) begin
             for (int c = 0; c < CN; c++) begin
                 expected = !ring_halted[c] && (inflight_of[c] < room_at(c, tail_before[c]))
                         && (inflight_of[c] < room_of(c));
@@ -498,7 +499,7 @@ module tb_dma;
             end
 
             if (pick >= 0) begin
-                if (shrink_mode && (inflight_of[pick] >= room_of(pick))) begin
+                if ((shrink_mode || answer_mode) && (inflight_of[pick] >= room_of(pick))) begin
                     beyond_room = beyond_room + 1;
                     fail($sformatf("ctx %0d: take accepted with %0d in flight and room %0d (tail %0d head %0d)",
                                    pick, inflight_of[pick], room_of(pick), ring_tail[pick*HW+:HW],
@@ -508,11 +509,11 @@ module tb_dma;
                 take_valid  = 1'b1;
                 take_ctx    = CW'(pick);
                 takes_total = takes_total + 1;
-                if (!rate_mode && !shrink_mode && chance(60)) begin
+                if (!rate_mode && !shrink_mode && !answer_mode && chance(60)) begin
                     withdraws.push_back('{ctx: pick, due: cycle + 1 + $urandom_range(30)});
                 end else begin
                     p.ctx      = pick;
-                    p.ready_at = shrink_mode ? cycle + 8 + $urandom_range(directed_delay)
+                    p.ready_at = (shrink_mode || answer_mode) ? cycle + 8 + $urandom_range(directed_delay)
                                : rate_mode ? cycle + 2 : cycle + 8 + $urandom_range(stall_mode ? 40 : 150);
                     if ((pipe.size() != 0) && (p.ready_at < pipe[pipe.size()-1].ready_at))
                         p.ready_at = pipe[pipe.size()-1].ready_at;
@@ -989,6 +990,63 @@ module tb_dma;
         hold_tail[c] = 1'b0;
     endtask
 
+    // ------------------------------------------------------------------------
+    // Tail writes onto the slot of the record being answered
+    // ------------------------------------------------------------------------
+    int answer_hits;
+    int answer_misses;
+
+    // The tail is written onto the slot past the head, timed on the response
+    // report, so that it lands in the cycle in which the head moves there.
+    // The ring then reads back empty and keeps its credit. The tail is given
+    // back a few cycles later and the records are read as usual.
+    task automatic answer_round(input int c);
+        int     mask;
+        int     tail_true;
+        int     fill;
+        longint limit;
+
+        mask  = (1 << size_log2_of[c]) - 1;
+        limit = cycle + 20000;
+        while (((inflight_of[c] != 0) || (int'(ring_head[c*HW+:HW]) != tail_of[c])
+                || (int'(ring_tail[c*HW+:HW]) != tail_of[c])) && (cycle < limit))
+            @(negedge clk);
+        if (cycle >= limit) fail($sformatf("ctx %0d: ring did not drain", c));
+        hold_tail[c] = 1'b1;
+        tail_true    = tail_of[c];
+
+        // Unread records, then points in flight
+        fill = $urandom_range(3);
+        take_points(c, fill, 10);
+        while ((inflight_of[c] != 0) && (cycle < limit)) @(negedge clk);
+        take_points(c, 1 + $urandom_range(3), 60);
+
+        // Tail write timed on the first answer
+        while (!(rec_done_valid && (int'(rec_done_ctx) == c) && !rec_done_err) && (cycle < limit))
+            @(negedge clk);
+        if (cycle >= limit) begin
+            fail($sformatf("ctx %0d: no record answered", c));
+        end else begin
+            tail_of[c] = (int'(ring_head[c*HW+:HW]) + 1) & mask;
+            @(negedge clk);
+            if ((int'(ring_head[c*HW+:HW]) == tail_of[c]) && (int'(ring_tail[c*HW+:HW]) == tail_of[c])) begin
+                answer_hits = answer_hits + 1;
+                if (!ring_credit[c])
+                    fail($sformatf("ctx %0d: no credit with the ring empty at head and tail %0d, %0d in flight",
+                                   c, tail_of[c], inflight_of[c]));
+            end else begin
+                answer_misses = answer_misses + 1;
+                fail($sformatf("ctx %0d: head %0d and tail %0d did not move together onto %0d", c,
+                               ring_head[c*HW+:HW], ring_tail[c*HW+:HW], tail_of[c]));
+            end
+            repeat (1 + $urandom_range(3)) @(negedge clk);
+        end
+
+        // Give the tail back
+        tail_of[c]   = tail_true;
+        hold_tail[c] = 1'b0;
+    endtask
+
     initial begin
         int     resets_done;
         longint next_reset;
@@ -1002,6 +1060,7 @@ module tb_dma;
         reset_mode         = 1'b0;
         rate_mode          = 1'b0;
         shrink_mode        = 1'b0;
+        answer_mode        = 1'b0;
         case (test_name)
             "errors": begin
                 write_err_permille = 15;
@@ -1011,6 +1070,7 @@ module tb_dma;
             "reset": reset_mode = 1'b1;
             "rate": rate_mode = 1'b1;
             "shrink": shrink_mode = 1'b1;
+            "tail_answer": answer_mode = 1'b1;
             default: ;
         endcase
 
@@ -1033,20 +1093,26 @@ module tb_dma;
         window_takes    = 0;
         beyond_room     = 0;
         credit_mismatches = 0;
+        answer_hits     = 0;
+        answer_misses   = 0;
         directed_on     = 1'b0;
         for (int c = 0; c < CN; c++) place_ring(c);
 
         rst_n = 1'b0;
         repeat (4) @(posedge clk);
         #0.2 rst_n = 1'b1;
-        traffic_on = !shrink_mode;
+        traffic_on = !shrink_mode && !answer_mode;
 
         while (shrink_mode && (cycle < run_cycles)) begin
             shrink_round($urandom_range(CN - 1), 1'($urandom_range(1)), $urandom_range(2));
         end
 
+        while (answer_mode && (cycle < run_cycles)) begin
+            answer_round($urandom_range(CN - 1));
+        end
+
         next_reset = cycle + 3000 + $urandom_range(6000);
-        while (!shrink_mode && (cycle < run_cycles)) begin
+        while (!shrink_mode && !answer_mode && (cycle < run_cycles)) begin
             @(posedge clk);
             if (reset_mode && (cycle >= next_reset)) begin
                 #0.2 rst_n = 1'b0;
@@ -1071,10 +1137,14 @@ module tb_dma;
         if ((test_name == "errors") && (halts_total == 0)) fail("no ring halted");
         if (reset_mode && (resets_done == 0)) fail("no reset was applied");
 
-        if (!rate_mode && (full_seen == 0)) fail("no ring was ever full");
+        if (!rate_mode && !answer_mode && (full_seen == 0)) fail("no ring was ever full");
+        if (answer_mode && (answer_hits == 0)) fail("no tail write landed with the head on the answered slot");
         if (shrink_mode && (tail_writes == 0)) fail("no tail write took the room away");
         if (rate_mode && (delivered_total * 64 <= run_cycles)) fail($sformatf("%0d records in %0d cycles, fewer than one per 64 cycles", delivered_total, run_cycles));
-        if (shrink_mode)
+        if (answer_mode)
+            $display("figures: tail writes onto the answered slot %0d, missed %0d, credit mismatches %0d, records %0d checked %0d",
+                     answer_hits, answer_misses, credit_mismatches, delivered_total, consumed_total);
+        else if (shrink_mode)
             $display("figures: tail writes %0d, takes beyond the room %0d, credit mismatches %0d, records %0d checked %0d",
                      tail_writes, beyond_room, credit_mismatches, delivered_total, consumed_total);
         else

@@ -1331,6 +1331,105 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Guard write accepted in the cycle a claim is raised
+    // ------------------------------------------------------------------------
+    // The register block accepts a guard write in cycle t and presents the
+    // new value with the write flag in cycle t + 1. Here that write is placed
+    // in the cycle in which the claim of a lone head is raised, so the claim
+    // shows on the sideband in the first cycle of the new settings. It must
+    // carry the guard of the old settings, and the claim of the next round
+    // that of the new ones. Writes are accepted only with no credit held and
+    // no take, as in the register block.
+    task automatic test_guard_edge(input int rounds);
+        logic [31:0] gmin_set [4] = '{32'h0004_0000, 32'h0180_0000, 32'h0300_0000, 32'h0600_0000};
+        logic [7:0]  bins_set [4] = '{8'd1, 8'd2, 8'd5, 8'd9};
+        int          hits = 0;
+        int          skipped = 0;
+        int          min_writes = 0;
+        clear_config();
+        enable[0] = 1'b1;
+        guard_min[0]  = gmin_set[0];
+        guard_bins[0] = bins_set[0];
+        reset_all(4);
+        for (int r = 0; r < rounds; r++) begin
+            bit          busy_before;
+            bit          take_before;
+            bit          claim_before;
+            int          c;
+            longint      limit;
+            logic [24:0] inc;
+            logic [31:0] guard_old;
+            logic [31:0] guard_new;
+            logic [31:0] min_old;
+            logic [7:0]  bins_old;
+            bit          to_min;
+
+            // One head on a quiet instance
+            limit = cycle + 5000;
+            while ((busy[0] || head_valid[0] != '0 || claim_valid[0]) && cycle < limit) @(negedge clk);
+            c = $urandom_range(CN - 1);
+            cfg_dwell[0][c]     = 256 << $urandom_range(3);
+            cfg_remaining[0][c] = 1;
+
+            // Cycle t is the last one before the claim shows
+            busy_before  = 1'b1;
+            take_before  = 1'b1;
+            claim_before = claim_valid[0];
+            while (cycle < limit) begin
+                @(negedge clk);
+                if (claim_valid[0] && !claim_before) break;
+                busy_before  = busy[0];
+                take_before  = (take[0] != '0);
+                claim_before = claim_valid[0];
+            end
+            if (cycle >= limit) begin
+                fail($sformatf("round %0d: no claim rose", r));
+                break;
+            end
+            if (busy_before || take_before) begin
+                skipped++;
+                continue;
+            end
+
+            // The claim carries the guard of the settings in force in cycle t
+            inc       = window_inc(cfg_dwell[0][c]);
+            guard_old = guard_of(inc, guard_min[0], guard_bins[0]);
+            if (claim_guard[0+:TW] != guard_old)
+                fail($sformatf("round %0d ctx %0d: claim guard %h, settings before the write give %h", r, c,
+                               claim_guard[0+:TW], guard_old));
+
+            // New settings from cycle t + 1, as for a write accepted in cycle t.
+            // One register per write, whichever moves the guard of this head.
+            min_old  = guard_min[0];
+            bins_old = guard_bins[0];
+            to_min   = $urandom_range(1);
+            for (int k = 0; k < 8; k++) begin
+                guard_min[0]  = to_min ? gmin_set[(k + r) % 4] : min_old;
+                guard_bins[0] = to_min ? bins_old : bins_set[(k + r) % 4];
+                guard_new     = guard_of(inc, guard_min[0], guard_bins[0]);
+                if (guard_new != guard_old) break;
+                if (k == 3) to_min = !to_min;
+            end
+            if (guard_new == guard_old) fail($sformatf("round %0d: no write moves the guard %h", r, guard_old));
+            if (to_min) min_writes++;
+            guard_write[0] = 1'b1;
+            #0.1;
+            if (claim_guard[0+:TW] != guard_old)
+                fail($sformatf("round %0d ctx %0d: claim guard %h moved to %h with the write", r, c,
+                               guard_old, claim_guard[0+:TW]));
+            hits++;
+            @(negedge clk);
+            guard_write[0] = 1'b0;
+        end
+        wait_cycles(1000);
+        figures.push_back($sformatf("claims raised in the cycle of an accepted guard write %0d (%0d GUARD_MIN, %0d GUARD_BINS), rounds skipped with a credit held %0d",
+                                    hits, min_writes, hits - min_writes, skipped));
+        figures.push_back($sformatf("claims that rose after a settings change %0d", claims_after_change));
+        if (hits < rounds / 2) fail($sformatf("only %0d of %0d rounds placed the write in the claim cycle", hits, rounds));
+        if (claims_after_change < hits - 1) fail("the claims after the writes were not all checked");
+    endtask
+
+    // ------------------------------------------------------------------------
     // Conflicts of one instance that end at different times
     // ------------------------------------------------------------------------
     // Six contexts of instance 0 sit on six tones. The neighbours play those
@@ -1507,6 +1606,7 @@ module tb_sched;
                     "staggered":  test_staggered(300000);
                     "ring_drop":  test_ring_drop();
                     "settings":   test_settings(200000);
+                    "guard_edge": test_guard_edge(300);
                     default:      fail({"unknown test ", test_name});
                 endcase
             end

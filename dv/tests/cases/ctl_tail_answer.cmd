@@ -1,0 +1,342 @@
+# RING_TAIL writes onto the slot past the head, stepped one cycle at a time
+# across the response of the record at the head, so that some land in the
+# cycle in which the head moves onto that slot and the ring reads back empty
+seed 43
+timeout 400000
+axilat 4 4
+
+# Ring of 16 records, one-point sweeps at 150 MHz
+wr 0x1020 0x00100000
+wr 0x1028 4
+wr 0x0004 1
+wr 0x1000 0x01000100
+wr 0x1004 0x00010000
+wr 0x1008 0x55555555
+wr 0x100C 0x00001555
+wr 0x1010 0x00000000
+wr 0x1014 0x00000000
+wr 0x1018 256
+
+# Each record is answered about 240 cycles after the read behind its submit.
+# Waits of 230 to 250 cycles step the tail write across that answer, and three
+# passes meet the host's write skew in different rounds.
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 230
+wr 0x1030 1
+waitrec 0 0 1 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 231
+wr 0x1030 2
+waitrec 0 0 2 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 232
+wr 0x1030 3
+waitrec 0 0 3 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 233
+wr 0x1030 4
+waitrec 0 0 4 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 234
+wr 0x1030 5
+waitrec 0 0 5 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 235
+wr 0x1030 6
+waitrec 0 0 6 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 236
+wr 0x1030 7
+waitrec 0 0 7 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 237
+wr 0x1030 8
+waitrec 0 0 8 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 238
+wr 0x1030 9
+waitrec 0 0 9 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 239
+wr 0x1030 10
+waitrec 0 0 10 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 240
+wr 0x1030 11
+waitrec 0 0 11 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 241
+wr 0x1030 12
+waitrec 0 0 12 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 242
+wr 0x1030 13
+waitrec 0 0 13 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 243
+wr 0x1030 14
+waitrec 0 0 14 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 244
+wr 0x1030 15
+waitrec 0 0 15 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 245
+wr 0x1030 0
+waitrec 0 0 16 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 246
+wr 0x1030 1
+waitrec 0 0 17 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 247
+wr 0x1030 2
+waitrec 0 0 18 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 248
+wr 0x1030 3
+waitrec 0 0 19 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 249
+wr 0x1030 4
+waitrec 0 0 20 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 250
+wr 0x1030 5
+waitrec 0 0 21 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 230
+wr 0x1030 6
+waitrec 0 0 22 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 231
+wr 0x1030 7
+waitrec 0 0 23 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 232
+wr 0x1030 8
+waitrec 0 0 24 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 233
+wr 0x1030 9
+waitrec 0 0 25 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 234
+wr 0x1030 10
+waitrec 0 0 26 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 235
+wr 0x1030 11
+waitrec 0 0 27 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 236
+wr 0x1030 12
+waitrec 0 0 28 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 237
+wr 0x1030 13
+waitrec 0 0 29 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 238
+wr 0x1030 14
+waitrec 0 0 30 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 239
+wr 0x1030 15
+waitrec 0 0 31 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 240
+wr 0x1030 0
+waitrec 0 0 32 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 241
+wr 0x1030 1
+waitrec 0 0 33 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 242
+wr 0x1030 2
+waitrec 0 0 34 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 243
+wr 0x1030 3
+waitrec 0 0 35 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 244
+wr 0x1030 4
+waitrec 0 0 36 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 245
+wr 0x1030 5
+waitrec 0 0 37 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 246
+wr 0x1030 6
+waitrec 0 0 38 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 247
+wr 0x1030 7
+waitrec 0 0 39 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 248
+wr 0x1030 8
+waitrec 0 0 40 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 249
+wr 0x1030 9
+waitrec 0 0 41 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 250
+wr 0x1030 10
+waitrec 0 0 42 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 230
+wr 0x1030 11
+waitrec 0 0 43 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 231
+wr 0x1030 12
+waitrec 0 0 44 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 232
+wr 0x1030 13
+waitrec 0 0 45 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 233
+wr 0x1030 14
+waitrec 0 0 46 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 234
+wr 0x1030 15
+waitrec 0 0 47 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 235
+wr 0x1030 0
+waitrec 0 0 48 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 236
+wr 0x1030 1
+waitrec 0 0 49 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 237
+wr 0x1030 2
+waitrec 0 0 50 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 238
+wr 0x1030 3
+waitrec 0 0 51 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 239
+wr 0x1030 4
+waitrec 0 0 52 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 240
+wr 0x1030 5
+waitrec 0 0 53 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 241
+wr 0x1030 6
+waitrec 0 0 54 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 242
+wr 0x1030 7
+waitrec 0 0 55 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 243
+wr 0x1030 8
+waitrec 0 0 56 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 244
+wr 0x1030 9
+waitrec 0 0 57 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 245
+wr 0x1030 10
+waitrec 0 0 58 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 246
+wr 0x1030 11
+waitrec 0 0 59 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 247
+wr 0x1030 12
+waitrec 0 0 60 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 248
+wr 0x1030 13
+waitrec 0 0 61 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 249
+wr 0x1030 14
+waitrec 0 0 62 20000
+wr 0x101C 64
+rd 0x0000 0x544E5801
+wait 250
+wr 0x1030 15
+waitrec 0 0 63 20000
+
+rd 0x102C 0x0000000F 0x0000FFFF
+rd 0x1030 0x0000000F 0x0000FFFF
+poll 0x1038 0x00000000 0x0000000F 2000
+poll 0x0008 0x00000000 0x00000001 2000
