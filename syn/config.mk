@@ -11,7 +11,8 @@ export REPO_ROOT             := $(abspath $(SYN_ROOT)/..)
 # Design selection
 # UNIT empty builds the full instance, whose VERILOG_FILES the top Makefile
 # passes from rtl/tnx_top.f. UNIT=dma (ctx, sched, dds, demod, vec, db) builds
-# one unit on its own from rtl/tnx_<unit>.f.
+# one unit on its own from rtl/tnx_<unit>.f, and UNIT=dtf the distance-to-fault
+# engine from rtl/tnx_dtf.f.
 UNIT                         ?=
 
 ifeq ($(UNIT),)
@@ -35,7 +36,9 @@ export ADDER_MAP_FILE        :=
 # The demodulator shares the sine generator listed under the synthesizer,
 # so it is added to its own list.
 UNIT_FILE_LIST                = $(shell awk '!/^[+-]/{print}' $(REPO_ROOT)/rtl/tnx_$(UNIT).f)
-UNIT_SHARED                   = rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_ram_macro.v
+UNIT_SHARED                   = $(or $(UNIT_SHARED_$(UNIT)),rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_ram_macro.v)
+# The distance-to-fault engine lists its shared cells in its own file list
+UNIT_SHARED_dtf               = rtl/tnx_ram_macro.v
 UNIT_EXTRA_demod              = rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
 
 # SRAM macros per unit
@@ -46,6 +49,7 @@ MACROS_demod                  =
 MACROS_vec                    = fakeram7_2048x39
 MACROS_db                     = fakeram7_2048x39
 MACROS_dma                    =
+MACROS_dtf                    = fakeram7_2048x39
 
 ifneq ($(UNIT),)
 export VERILOG_FILES          = $(addprefix $(REPO_ROOT)/,$(UNIT_FILE_LIST) $(UNIT_EXTRA_$(UNIT)) $(UNIT_SHARED))
@@ -110,5 +114,8 @@ export POST_FINAL_REPORT_TCL  = $(SYN_ROOT)/pnr_corners.tcl
 
 # The generated sine, window and log tables are inferred as read-only memories
 # and mapped to logic. Every RAM array above 4,096 bits is a macro already
-# (tnx_ram_macro), so only these tables pass the raised limit.
-export SYNTH_MEMORY_MAX_BITS  = 32768
+# (tnx_ram_macro), so only these tables pass the raised limit. The window
+# table of the distance-to-fault engine holds three windows in one ROM of
+# 67,584 bits.
+SYNTH_MEMORY_MAX_BITS_dtf     = 69632
+export SYNTH_MEMORY_MAX_BITS  = $(or $(SYNTH_MEMORY_MAX_BITS_$(UNIT)),32768)

@@ -1,11 +1,12 @@
 # ============================================================================
 # sta.tcl
-# Pre-placement timing of the synthesized instance
+# Pre-placement timing of a synthesized block
 # ============================================================================
 
 set work     $::env(SYN_WORK)
 set platform $::env(FLOW_HOME)/platforms/asap7
-set netlist  $work/results/asap7/tnx_top/base/1_2_yosys.v
+set top      [expr {[info exists ::env(TOP)] ? $::env(TOP) : "tnx_top"}]
+set netlist  $work/results/asap7/$top/base/1_2_yosys.v
 
 set libs {
     asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
@@ -20,7 +21,7 @@ foreach lib $libs {
     read_liberty $platform/lib/NLDM/$lib
 }
 read_verilog $netlist
-link_design tnx_top
+link_design $top
 read_sdc [file dirname [info script]]/constraint.sdc
 
 # Resets are unbuffered before placement, so only data pins are timed here
