@@ -153,3 +153,60 @@ IR-10 A guard settings write reached the      medium   The register block flags 
       cycle took the guard of the old                  restarts in that cycle
       settings
 ===== ======================================= ======== ==================================== ================================
+
+5 Distance-to-Fault Engine Plan Review
+======================================
+
+The plan of the distance-to-fault engine was reviewed in the same way, by one
+reviewer who had no part in it and was given only the requirements and the
+plan. The reviewer worked cases through it with a double-precision model of
+the stated widths. The review found these sound: the Bluestein terms and the
+kernel layout, the transform orders without a reordering pass, the buffer
+alternation for odd and even log2 L, the bank parity scheme for every L from
+64 to 4,096, about 76,300 cycles for the throughput case against 100,000,
+the read bandwidth (about 6,500 cycles for 1,601 entries, hidden under the
+kernel pass), twelve 2,048 x 39 macros, and errors of 0.0007 dB and 0.003
+degree with a floor 113 dB down in ordinary cases. The findings are listed
+in the following table, and the plan carries each fix.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+DTF-1 An output address ending in 0xFC0 with  high     The output address must be 256-byte  ``test-dtf-submit_errors``,
+      M = 2,048: the first 256-byte burst              aligned, and a submit with any       ``test-dtf-regs-checks``, the
+      runs to 0x10BF and crosses a 4 KB                other is refused. The last burst is  page assertions of the AXI4
+      page, and so does one burst on every             shorter when M is not a multiple of  checkers in every ``test-dtf-*``
+      later page                                       32                                   case
+DTF-2 N = 1,601, M = 2,048, reflections at    high     The dB-to-linear conversion makes    ``test-dtf-level_20db``,
+      -40 dB (bin 300) and -80 dB (bin 900):           an 18-bit mantissa from the          ``test-dtf-level_40db``,
+      an 18-bit fixed-point dB-to-linear               fraction of the exponent and shifts  ``test-dtf-level_60db``,
+      result gives spurs 81.7 dB below the             it by the integer part into the      ``test-dtf-level_40_80db``,
+      peak against 85 dB, and 0.044 dB and             24-bit word                          ``test-dtf-prep-tables``
+      0.17 degree at bin 900. A single
+      -60 dB reflection leaves a floor only
+      56 dB down
+DTF-3 N = 1,601, M = 2,048, Kaiser beta 13,   high     The targets are referred to P, the   ``test-dtf-zoom_open_end``
+      a span over the first half of the                sum of w_k abs(G_k) and the largest
+      range, an open end (r = 0.3) outside             value any bin can take
+      it and a fault (r = 0.001) inside. The
+      open end sets the block exponents, so
+      the floor is only 68 dB below the
+      largest evaluated bin and the fault's
+      phase is 0.38 degree off (0.51 dB and
+      3.7 degree at r = 0.0003)
+DTF-4 Largest input component 0.40 of full    medium   Shift limits from a growth of        ``test-dtf-fft-growth``,
+      scale, a = 0.4 (1 + j), b = -a and               2 sqrt 2 in forward stages and       ``test-dtf-fft-extremes``,
+      W = exp(-j pi / 4): a forward                    1 + sqrt 2 in inverse ones, so no    ``a_no_saturation`` in every
+      butterfly forms (a - b) W = 1.131 and            stage can overflow whatever the      FFT unit and top-level run
+      overflows, while a 1 + sqrt 2 rule               data
+      takes no shift
+DTF-5 r = 0.5 at 300.5 bins: with a           medium   The peak is the lowest bin among     ``test-dtf-half_bin_window0``
+      symmetric window bins 300 and 301 are            equal codes, and the target accepts  to ``test-dtf-half_bin_window3``,
+      equal, and the design and reference              a peak whose reference code is       ``test-dtf-single_between``,
+      break the tie differently in 16 of 20            within 0.05 dB of the largest        ``test-dtf-double_between``
+      cases                                            reference code
+===== ======================================= ======== ==================================== ================================
+
+The plan also checked that N + M - 1 is at most 4,096. With N and M at most
+2,048 the sum is at most 4,095, so the check could never fire and was
+removed.

@@ -135,12 +135,15 @@ demodulator forms
   y = sum over k of x(k) x w(k) x L x exp(-j 2 pi phi(S + k) / 2^48)
 
 where L = 2^17 - 1 and w(k) = W((k + 0.5) / D) is a Kaiser window with
-beta = 14, W(x) = I0(14 sqrt(1 - (2x - 1)^2)) / I0(14). The product of
-window and LO is rounded to 18 bits per sample, so y is exact within that
-rounding. Its leakage is below -110 dB for tones six or more bins
-(bin = fs / D) away. A tone A_x cos(2 pi phi / 2^48 + theta) at the ADC gives
-y close to A_x L CG D / 2 x exp(j theta), where CG = 0.33187 is the window's
-coherent gain. The real and imaginary parts are held in 56-bit accumulators,
+beta = 16, W(x) = I0(16 sqrt(1 - (2x - 1)^2)) / I0(16). The window is formed
+to 22 bits, and its product with the LO is rounded to 18 bits per sample, so
+y is exact within that rounding. At every dwell the window samples leak at
+most -130 dB, relative to the response at their own frequency, for tones
+eight or more bins (bin = fs / D) away. The 18-bit rounding of the LO and of
+its product with the window is not part of this limit. A tone
+A_x cos(2 pi phi / 2^48 + theta) at the ADC gives y close to
+A_x L CG D / 2 x exp(j theta), where CG = 0.31081 is the window's coherent
+gain. The real and imaginary parts are held in 56-bit accumulators,
 which never overflow at D = 1,048,576 with full-scale input.
 
 An overrange bit of a channel's stream in any cycle that holds at least one
@@ -166,7 +169,7 @@ NEXT, pair p in the mask, standard NONE  b           a x N_p
 any other channel, or a standard sweep   b           a
 ======================================== =========== =======================
 
-KFS = 44,520,763 = round(2047 x 131071 x CG / 2), so a full-scale tone on
+KFS = 41,695,364 = round(2047 x 131071 x CG / 2), so a full-scale tone on
 channel 0 reads about 0 dB. The first two corrected rows apply only when the
 sweep's bound calibration bank was valid. Without a valid bank those channels
 are reported as b / a with the uncorrected flag. Corrected channels are the
@@ -203,9 +206,10 @@ its value is (re + j im) x 2^exp.
 A sweep binds to the bank that is active in the cycle in which it starts, and
 every point of the sweep uses that bank, whatever swaps follow. A sweep
 starts when its descriptor leaves the queue (STATUS[3:1] of the context
-drops), which is when the previous sweep of the context ends, or shortly after
-the submit's OKAY response when the context is idle. Firmware that needs a
-new table for a sweep must therefore swap before it submits the sweep. For a point of tuning word F, with e the bit length of step
+drops), which is when the previous sweep of the context ends, or within the
+bound of section 8.3 after the submit's OKAY response when the context is
+idle. Firmware that needs a new table for a sweep must therefore swap before
+it submits the sweep. For a point of tuning word F, with e the bit length of step
 and m = floor((2^(e+31) - 1) / step), the grid position is
 x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
 A point below f0 uses k = 0 with fraction 0 and sets the clamped flag. A
@@ -236,10 +240,16 @@ and L[127] for g = 127. Limits and margins are in 1/1024 dB.
 
 Each instance drives an active tone and a claim tone. Each is a valid bit, a
 word and a guard. The word is F[47:16] of the point. The guard of a point is
-max(GUARD_MIN, GUARD_BINS x floor(2^32 / D)), saturated to 32 bits, taken
-when the point's claim rises. A GUARD_MIN or GUARD_BINS write accepted while
-a claim is up applies to the next claim, so a point keeps the guard of its
-claim on the sideband until its last sample. Two tones
+max(GUARD_MIN, GUARD_BINS x floor(2^32 / D)), saturated to 32 bits, computed
+from the settings in force in the cycle before the point's claim rises on
+``m_tone_claim_valid``. A GUARD_MIN or GUARD_BINS write is in force from the
+cycle after the one in which it is accepted, which is the cycle before its
+write response (``s_axil_bvalid``) rises. A claim that rises in that first
+cycle of the new value was raised in the cycle in which the write was
+accepted, and it carries the guard of the old settings. A claim that rises in
+any later cycle carries the guard of the new settings until the next write.
+A write accepted while a claim is up applies to the next claim, so a point
+keeps the guard of its claim on the sideband until its last sample. Two tones
 conflict when the absolute difference of their words is below the larger of
 their two guards. The active tone is valid from the cycle in which the point's
 first sample enters the synthesizer pipeline until its last ramp-down sample
@@ -288,13 +298,13 @@ the last column.
 ======= ============ ========== ====================
 R       GUARD_MIN    MHz        GUARD_MIN, two edges
 ======= ============ ========== ====================
-16      0x42D10000   469.8      0x53660000
-32      0x29760000   291.5      0x31EA0000
-64      0x18F20000   175.4      0x20BE0000
-128     0x105E0000   115.1      0x14660000
-256     0x0A320000   71.7       0x0D280000
-512     0x068E0000   46.1       0x08150000
-1024    0x03C40000   26.5       0x04C30000
+16      0x43310000   472.4      0x53BB0000
+32      0x29A50000   292.8      0x386D0000
+64      0x1C230000   197.8      0x20D70000
+128     0x106B0000   115.4      0x16240000
+256     0x0B0B0000   77.6       0x0D2F0000
+512     0x06920000   46.2       0x08840000
+1024    0x03C40000   26.5       0x048D0000
 ======= ============ ========== ====================
 
 GUARD_MIN resets to 0, so firmware must set it from this table before two
@@ -420,6 +430,10 @@ flight, so every RAMP write is refused until its record is written. The
 submit check of section 8.2 compares S with R as it
 is at the submit. Together the two rules ensure that no point is ever played
 with S below R. Lowering R is refused only while a point is in flight.
+
+A GUARD_MIN or GUARD_BINS write is in force from the cycle before its write
+response rises. A claim raised in the cycle in which the write is accepted
+still carries the guard of the old settings (section 6.1).
 
 The interrupt output is high while any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.
@@ -573,10 +587,19 @@ number of records never depends on memory timing. The error code is set, the
 error interrupt is raised, and the next queued descriptor then starts as
 usual.
 
-A context runs its descriptors in submission order. The point index counts
-from 0 within each sweep. The last flag marks the record of point P - 1 of a
-sweep, also when that point is cut by an abort. A sweep ended early by an
-abort or an error has no other record with the last flag.
+A context runs its descriptors in submission order. A descriptor submitted to
+an idle context (STATUS[3:0] = 0) starts, that is leaves the queue and binds
+its calibration bank (section 5.3), 1 to 1,147 cycles after the cycle in
+which the write response of its DESC7 write rises. The bound holds for linear
+and list sweeps and while calibration and limit loads run. It covers the
+start of a sweep on each of the seven other contexts and a calibration load
+accepted before each of those starts. A list sweep reads its first entries
+after its start, so list reads delay its first point but not its start.
+
+The point index counts from 0 within each sweep. The last flag marks the
+record of point P - 1 of a sweep, also when that point is cut by an abort. A
+sweep ended early by an abort or an error has no other record with the last
+flag.
 
 9 Abort
 =======
@@ -687,8 +710,12 @@ selected, and every other context keeps running. A RING_TAIL write may move
 the tail either way. A write that leaves less room applies to the selection
 from the first cycle in which RING_TAIL reads back the new value, so no
 context is selected in that cycle on the room of the old tail. Room that a
-write adds can be used from the cycle after. Each point that finds its ring
-full when it would have been selected is counted once in OVERFLOWS.
+write adds can be used from the cycle after. A write that puts the tail on
+the slot just past the head, and reads back in the cycle in which the head
+moves onto that slot because the record at the head is answered, leaves the
+ring empty in that cycle. It takes no room away, and the room of the old tail
+stays offered in that cycle. Each point that finds its ring full when it
+would have been selected is counted once in OVERFLOWS.
 
 An error response on a record write halts the context: STATUS[4] is set, the
 head stays at the failed record, the error code is 14, the error interrupt is
@@ -734,7 +761,7 @@ tail write and head update                both take effect; room that the
                                           the first cycle in which RING_TAIL
                                           reads back the new value, and room
                                           it adds is offered from the cycle
-                                          after
+                                          after (section 10.3)
 status or counter read and an update      the read returns the earlier value
 counter clear and an event                the event is counted after the clear
 interrupt clear and an event              the bit stays set
@@ -762,6 +789,8 @@ waits for its first point                 sweep keeps the bank it started
                                           with
 global-setting write and a selection in   SLVERR, no effect
 one cycle
+guard setting write and a claim raised    the claim carries the guard of the
+in the cycle the write is accepted        old settings (section 6.1)
 limit load and a submit naming the line   the first accepted wins: the submit
                                           is then rejected with code 11, or the
                                           load with SLVERR
@@ -796,3 +825,435 @@ fairness            within two points of the weighted share over any 256
 deferral            no point deferred for more than three points
 back end            one point every 64 cycles
 =================== ===========================================================
+
+14 Distance-to-Fault Engine
+===========================
+
+14.1 Design
+-----------
+
+The distance-to-fault engine ``tnx_dtf`` turns one swept return-loss
+measurement into a reflection profile along the cable. It reads N complex
+reflection coefficients taken at uniformly spaced frequencies from memory,
+applies a window, evaluates the inverse chirp-Z transform at M distance bins
+of any start and spacing, and writes one entry per bin back to memory. It is
+a block of its own. It needs no measurement engine instance and shares no
+port or state with one, but its input entry is the channel entry of the
+engine's record (section 10.1), so firmware can point it at one channel of a
+result ring.
+
+Firmware stages a job in registers and submits it. Jobs run one at a time in
+submit order, and one more can wait behind the running job. The engine needs
+no knowledge of distance: firmware derives the four chirp words of section
+14.4 from the velocity factor, the frequency grid and the distance span.
+
+14.2 Clock and Reset
+--------------------
+
+The engine has one clock, ``clk``, nominally 450 MHz, and one synchronous
+active-low reset ``rst_n`` covering the whole block. There is no other clock
+domain. From the first clock edge at which ``rst_n`` is low until it rises,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``irq`` are low.
+Reset discards the running and the waiting job and every outstanding AXI4
+transaction, so the interconnect must be reset with the engine. After reset
+every register holds its reset value, no job runs or waits, and the result
+registers read as after reset (end code 0). The first transfer may be
+presented in the first cycle after ``rst_n`` rises.
+
+14.3 Ports
+----------
+
+The ports of ``tnx_dtf`` are listed in the following table. The AXI4 address
+width is the parameter ``AXI_ADDR_W`` (default 40, at least 33).
+
+=============================== ====== =====================================
+Port                            Dir    Description
+=============================== ====== =====================================
+clk                             in     clock
+rst_n                           in     synchronous reset, active low
+s_axil_aw/w/b/ar/r              slave  AXI4-Lite, 12-bit address, 32-bit data
+m_axi_aw/w/b/ar/r               master AXI4, 128-bit data, 4-bit ID
+irq                             out    level interrupt
+=============================== ====== =====================================
+
+The AXI4-Lite port has the signals of the engine's port (section 3) with a
+12-bit ``s_axil_awaddr`` and ``s_axil_araddr``. ``AWPROT``, ``ARPROT`` and
+``WSTRB`` are ignored, so every register write is a whole-word write. The
+AXI4 master has ``awvalid``, ``awready``, ``awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awcache``, ``awprot``, ``wvalid``, ``wready``,
+``wdata``, ``wstrb``, ``wlast``, ``bvalid``, ``bready``, ``bid``, ``bresp``,
+``arvalid``, ``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``arcache``, ``arprot``, ``rvalid``, ``rready``, ``rid``,
+``rdata``, ``rresp`` and ``rlast``, with the widths of the engine's master.
+Every request carries ID 0, INCR bursts, cache 0b0011 and protection 0b000.
+``bid`` and ``rid`` are ignored.
+
+14.4 Transform
+--------------
+
+14.4.1 Definition
+~~~~~~~~~~~~~~~~~
+
+The job reads input entries E_k for k = 0 to N - 1 (section 14.6.1). Each
+entry is the engine's 64-bit channel entry: a signed magnitude code c_k in
+[19:0] in 1/1024 dB, an unsigned phase code p_k in [35:20] in 1/65536 turn
+and flags in [63:56]. Bits [55:36] are ignored. The reflection coefficient is
+
+G_k = 10^(c_k / 20480) x exp(j 2 pi p_k / 65536)
+
+with two exceptions. An entry with any flag set in the job's flag mask is
+substituted: G_k = 0, and it counts in RESULT_SUBST. An entry that is not
+substituted and has c_k above 6144 (+6 dB, full scale of the transform
+input) is clipped: c_k is taken as 6144, and it counts in RESULT_CLIP.
+
+The window w_k is evaluated at u_k = 2 (k + 1) / (N + 1) - 1, which runs
+symmetrically inside (-1, 1), so no window value is zero and a window is
+defined for every N from 2. The windows are listed in the following table,
+where I0 is the modified Bessel function of the first kind of order zero.
+
+====== ================== ==========================================
+Code   Window             w_k
+====== ================== ==========================================
+0      rectangular        1
+1      Hann               cos^2(pi u_k / 2)
+2      Kaiser, beta 6     I0(6 sqrt(1 - u_k^2)) / I0(6)
+3      Kaiser, beta 13    I0(13 sqrt(1 - u_k^2)) / I0(13)
+====== ================== ==========================================
+
+The chirp words are fractions of a turn: a = CHIRP_A / 2^32, g0 = PHASE_G0 /
+2^32 and g1 = PHASE_G1 / 2^32 are unsigned, and b = CHIRP_B / 2^32 is signed
+two's complement, so b lies in [-1/2, 1/2). The sign of b matters because
+b k^2 / 2 is not periodic in b with period 1. The profile bin m, for m = 0 to
+M - 1, is
+
+X_m = exp(j 2 pi (g0 + g1 m)) x sum over k of w_k G_k exp(j 2 pi (a k + b k m))
+
+With f_k = f0 + k df the frequency of entry k and tau_m = tau0 + m dtau the
+round-trip delay of bin m, firmware sets a = df tau0, b = df dtau, g0 = f0
+tau0 and g1 = f0 dtau, each reduced to the word's range, and X_m is then the
+inverse transform of the windowed coefficients at delay tau_m.
+
+The window sum is W = sum over k of w_k, over every entry including the
+substituted ones.
+
+14.4.2 Output Values
+~~~~~~~~~~~~~~~~~~~~
+
+Bin m is a zero result when the engine's value of X_m is exactly zero, as it
+is when every entry is substituted. For any other bin the magnitude code is
+
+mag_m = sat(round(1024 x 20 log10(abs(X_m) / W)) + LOSS_START + m x LOSS_STEP)
+
+where sat limits the sum to [-524287, 524287], and the phase code is
+round(65536 x arg(X_m) / (2 pi)) mod 65536. A zero result has magnitude code
+-524288, phase code 0, the zero flag, and never the threshold flag. A single
+lossless reflection of magnitude r that falls exactly on a bin reads 20 log10
+r there.
+
+The threshold flag of a bin is set when the bin is not a zero result and
+mag_m is at least THRESHOLD (signed compare). The peak bin is the bin with the
+largest mag_m, the lowest such bin where several share the largest code; zero
+results take part with -524288. The first bin is the lowest bin with the
+threshold flag, or none.
+
+14.4.3 Accuracy
+~~~~~~~~~~~~~~~
+
+The engine computes the transform in fixed point with block floating point,
+so its codes differ from the exact values of section 14.4.2 within the
+following limits. They are set against a double-precision evaluation of
+section 14.4.1 from the same entries with the window from its formula. The
+reference level is P = sum over k of w_k abs(G_k), the largest value that any
+abs(X_m) can take.
+
+- Every bin with abs(X_m) at least P / 100 (within 40 dB of P) has mag_m within
+  0.05 dB (51 codes) and its phase within 0.3 degree of the reference.
+- Every bin has a complex error abs(X'_m - X_m) of at most 10^(-85/20) P +
+  1.05e-4 abs(X_m), where X'_m is rebuilt from the output codes as W x
+  10^((mag_m - loss_m) / 20480) x exp(j 2 pi phase_m / 65536) and loss_m =
+  LOSS_START + m x LOSS_STEP. The second term is the rounding of the output
+  codes themselves (half a code in magnitude and in phase).
+- When the largest reference magnitude over the M bins is within 40 dB of P,
+  the reference code (section 14.4.2, before rounding, with the loss
+  compensation) at the reported peak bin is within 0.05 dB of the largest
+  reference code.
+  Below that band the bins are bounded only by the error floor above, and
+  the peak may be any bin whose code is the largest.
+- A bin whose reference code is more than 51 codes from THRESHOLD has the
+  threshold flag of the reference, and so does the first bin. A bin whose
+  reference code saturates is checked against the saturated code.
+
+14.5 Registers
+--------------
+
+14.5.1 Access Rules
+~~~~~~~~~~~~~~~~~~~
+
+Registers are 32 bits wide at 12-bit byte addresses. The slave handles one
+write and one read at a time, and its write and read channels are
+independent. AW and W may arrive in either order or in the same cycle, and
+writes take effect in the order in which they are accepted. A read returns
+the register values of the cycle in which its address is accepted. A write
+that receives SLVERR has no effect, except that a refused submit sets
+SUBMIT_ERR. A write to an unmapped address or to a read-only register
+receives SLVERR. A read of an unmapped address returns 0 with SLVERR, and a
+read of CTRL returns 0 with OKAY. Bits outside a register's fields read 0
+and are ignored on write, and so are address bits [1:0]. Signed fields read
+as stored, with zeros above the field.
+
+14.5.2 Register Map
+~~~~~~~~~~~~~~~~~~~
+
+The registers are listed in the following table. The staging registers
+(0x040 to 0x084) can be written at any time, also while a job runs. A submit
+copies them, so later writes never change a submitted job.
+
+======= =============== ====== =========== ===================================
+Offset  Name            Access Reset       Fields
+======= =============== ====== =========== ===================================
+0x000   ID              RO     0x54444601  block identifier
+0x004   CTRL            WO     0           [0] submit, [1] abort
+0x008   STATUS          RO     0           [0] running, [1] waiting, [6:4]
+                                           pass of the running job
+0x00C   SUBMIT_ERR      RO     0           [3:0] code of the last submit
+0x010   IRQ_STATUS      W1C    0           [0] done, [1] error, [2] aborted
+0x014   IRQ_ENABLE      RW     0           same bits as IRQ_STATUS
+0x018   JOB_COUNT       RO     0           [15:0] submits accepted, mod 2^16
+0x040   IN_ADDR_LO      RW     0           [31:0] input address bits 31:0
+0x044   IN_ADDR_HI      RW     0           [7:0] input address bits 39:32
+0x048   IN_STRIDE       RW     8           [12:0] entry stride in bytes
+0x04C   IN_RING         RW     0           [4:0] log2 ring size in entries,
+                                           0 for no wrap
+0x050   IN_START        RW     0           [15:0] start index
+0x054   IN_COUNT        RW     2           [11:0] N
+0x058   IN_MASK         RW     0           [7:0] flag mask
+0x05C   JOB_CTRL        RW     0           [2:0] window, [8] interrupt on
+                                           done
+0x060   CHIRP_A         RW     0           [31:0] a
+0x064   CHIRP_B         RW     0           [31:0] b, signed
+0x068   PHASE_G0        RW     0           [31:0] g0
+0x06C   PHASE_G1        RW     0           [31:0] g1
+0x070   OUT_ADDR_LO     RW     0           [31:0] output address bits 31:0
+0x074   OUT_ADDR_HI     RW     0           [7:0] output address bits 39:32
+0x078   OUT_COUNT       RW     1           [11:0] M
+0x07C   LOSS_START      RW     0           [19:0] signed, 1/1024 dB
+0x080   LOSS_STEP       RW     0           [15:0] signed, 1/1024 dB per bin
+0x084   THRESHOLD       RW     0           [19:0] signed, 1/1024 dB
+0x0C0   RESULT_CODE     RO     0           [2:0] end code, [31:16] job number
+0x0C4   RESULT_PEAK     RO     0           [10:0] peak bin
+0x0C8   RESULT_PEAK_MAG RO     0           [19:0] peak magnitude code, signed
+0x0CC   RESULT_FIRST    RO     0           [10:0] first bin, [31] none
+0x0D0   RESULT_SUBST    RO     0           [11:0] entries substituted
+0x0D4   RESULT_CLIP     RO     0           [11:0] entries clipped
+0x0D8   RESULT_WRITTEN  RO     0           [11:0] entries written
+0x0DC   RESULT_CYCLES   RO     0           [31:0] cycles from start to end
+======= =============== ====== =========== ===================================
+
+Address bits above ``AXI_ADDR_W`` - 1 in
+IN_ADDR_HI and OUT_ADDR_HI are stored and read back but not driven.
+
+STATUS[6:4] gives the pass of the running job as listed in the following
+table. It reads 0 while no job runs.
+
+==== ====================================================================
+Pass Meaning
+==== ====================================================================
+0    no job running
+1    kernel transform and input load, until both have finished
+2    forward transform of the input
+3    product and inverse transform
+4    output, until the last bin has been read from its buffer
+5    ending: after the output pass the write side issues its remaining
+     bursts and waits for their responses, and after an error or an abort
+     the job waits for its outstanding responses
+==== ====================================================================
+
+Passes run in the order of the table and may be skipped by an abort or an
+error, which go to pass 5 at once.
+
+14.6 Jobs
+---------
+
+14.6.1 Staged Fields and Checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job reads its N entries from the input address. With IN_RING = r from 1 to
+16 the input is a ring of R = 2^r entries, and entry k is read at
+
+IN_ADDR + ((IN_START + k) mod R) x IN_STRIDE
+
+With IN_RING = 0 there is no wrap and entry k is read at IN_ADDR + (IN_START +
+k) x IN_STRIDE. Addresses are taken modulo 2^AXI_ADDR_W. Output entry m is
+written at OUT_ADDR + 8 m. The output entry layout is that of the input entry:
+the magnitude code in [19:0], the phase code in [35:20], zero in [55:36], and
+flags in [63:56], with bit 56 the threshold flag and bit 57 the zero flag.
+
+A write to CTRL with bit 0 set submits the staged job. The submit is checked
+in the cycle in which its write is accepted, and it is refused with SLVERR
+when any check of the following table fails. SUBMIT_ERR takes the lowest code
+that applies, or 0 for an accepted submit. A refused submit queues nothing and
+does not change JOB_COUNT.
+
+==== =========================== ===============================================
+Code Check                       Refused when
+==== =========================== ===============================================
+1    queue full                  a job runs and another waits
+2    abort                       the same write sets CTRL[1]
+3    N                           IN_COUNT outside 2 to 2,048
+4    M                           OUT_COUNT outside 1 to 2,048
+5    input alignment             IN_ADDR_LO[2:0] not zero
+6    output alignment            OUT_ADDR_LO[7:0] not zero
+7    stride                      IN_STRIDE outside 8 to 4,096 or not a
+                                 multiple of 8
+8    ring size                   IN_RING above 16
+9    start index                 IN_RING not zero and IN_START at least 2^IN_RING
+10   window                      JOB_CTRL[2:0] above 3
+==== =========================== ===============================================
+
+An accepted submit takes job number JOB_COUNT, after which JOB_COUNT
+increments. The transform length is L, the smallest power of two at least N +
+M - 1 and at least 64, so L runs from 64 to 4,096.
+
+14.6.2 Start, End and Results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted submit while no job runs starts its job, which then shows in
+STATUS[0]. A submit while a job runs makes its job wait (STATUS[1]), and the
+waiting job starts when the running one ends. A job starts at most 64 cycles
+after the OKAY response of its submit, or after the end of the job before it.
+
+A job ends in one of the codes listed in the following table.
+
+==== =========== =============================================================
+Code End         Cause
+==== =========== =============================================================
+0    none        no job has ended since reset
+1    done        every output entry was written with an OKAY response
+2    aborted     an abort ended the job
+3    read error  an input read received SLVERR or DECERR
+4    write error an output write received SLVERR or DECERR
+==== =========== =============================================================
+
+In the cycle in which a job ends, STATUS[0] falls (unless the waiting job
+starts in the same cycle, in which case STATUS[1] falls), the result
+registers take the ended job's values, and IRQ_STATUS sets the bit of the end.
+The results are then held until the next job ends. A job ends at most 64
+cycles after the later of its last write response, its last read response and
+the cause of its end.
+
+The result registers are listed in section 14.5.2. RESULT_CODE holds the end
+code and the job number. RESULT_WRITTEN counts the entries of the job's
+bursts that received OKAY, so it is M for a done job. RESULT_CYCLES counts the
+cycles from the job's start to its end. For a done job RESULT_PEAK,
+RESULT_PEAK_MAG and RESULT_FIRST give the peak bin, its magnitude code and the
+first bin (section 14.4.2), and RESULT_SUBST and RESULT_CLIP the counts of
+section 14.4.1. For any other end the peak fields read 0 and RESULT_FIRST
+reads none (bit 31 set, bin 0). For a write error RESULT_SUBST and RESULT_CLIP
+hold the full counts. For an abort or a read error they hold the counts of
+the entries prepared before the end, which depend on timing and never exceed
+the full counts.
+
+14.6.3 Abort
+~~~~~~~~~~~~
+
+A write to CTRL with bit 1 set aborts. The running job issues no new AXI4
+request, sends the W beats of bursts whose AW was accepted, waits for every
+outstanding response, and ends with the aborted code. The waiting job is
+discarded: it never starts, produces no result and raises no interrupt, but
+its job number stays used. An abort accepted before the running job ends
+always ends it with the aborted code, even when every entry has already been
+written. An abort while no job runs has no effect. An abort
+is answered OKAY. A submit accepted after the abort is queued normally, behind
+the aborted job if that has not ended yet.
+
+14.6.4 Interrupt
+~~~~~~~~~~~~~~~~
+
+IRQ_STATUS[0] sets when a job with JOB_CTRL[8] set in its submit ends done.
+IRQ_STATUS[1] sets when a job ends with a read or write error, and
+IRQ_STATUS[2] when a job ends aborted. A write of one to an IRQ_STATUS bit
+clears it. ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+14.7 Memory Transactions
+------------------------
+
+14.7.1 Reads
+~~~~~~~~~~~~
+
+Entries are read in order of k. With IN_STRIDE = 8 the entries between ring
+ends are contiguous and are read as INCR bursts of 16-byte beats (ARSIZE 4,
+ARLEN at most 15) at 16-byte aligned addresses. An entry at an address with
+bit 3 set is the upper half of its beat. No burst crosses a 4 KB boundary or
+continues past the ring's last entry, and no burst covers a 16-byte word that
+holds no entry of the job. With any other stride every entry is read as a
+single 8-byte beat (ARSIZE 3, ARLEN 0) at the entry's address, and its data
+is RDATA[63:0] for an address with bit 3 clear and RDATA[127:64] otherwise.
+
+At most 16 read beats are requested and not yet received at any time.
+``m_axi_rready`` may be held low while the engine cannot take an entry. A read
+beat with RRESP SLVERR or DECERR is a read error. After a read error, or an
+abort, no new read is requested, every outstanding beat is accepted and
+dropped, and nothing is written.
+
+14.7.2 Writes
+~~~~~~~~~~~~~
+
+Output entries are written in bin order as INCR bursts of 16-byte beats
+(AWSIZE 4). Burst j starts at OUT_ADDR + 256 j and holds entries 32 j to 32 j
++ 31, 16 beats, except that the last burst of a job holds the remaining
+entries in ceil(remaining / 2) beats. Beat i of a burst carries entry 2i of the
+burst in WDATA[63:0] and entry 2i + 1 in WDATA[127:64], and WSTRB is all ones,
+except that the last beat of a job with odd M has WSTRB 0x00FF and zero in
+WDATA[127:64]. Because OUT_ADDR is 256-byte aligned, no burst crosses a 4 KB
+boundary.
+
+The W beats of a burst are presented only after its AW has been accepted, in
+burst order. At most four bursts have their AW accepted and their response
+not yet received. A response with BRESP SLVERR or DECERR is a write error.
+After a write error, or an abort, no new AW is issued, the W beats of every
+accepted AW are still sent, and the job ends once every response has
+arrived.
+
+14.8 Where Requests Meet
+------------------------
+
+The cases in which two requests or events meet on one register or resource
+are listed in the following table with their outcome.
+
+====================================== =========================================
+Case                                   Outcome
+====================================== =========================================
+Submit and abort in one CTRL write     the abort takes effect, the submit is
+                                       refused with code 2
+Staging write and submit               writes are accepted one at a time, so a
+                                       staging write accepted before the submit
+                                       belongs to the job and one accepted after
+                                       it does not
+Submit while a job runs and one waits  refused with code 1
+Submit in the cycle a job ends         the queue before the end decides, so a
+                                       full queue refuses the submit
+Abort and an error response            the earlier sets the end code, and
+                                       when they meet within the end bound of
+                                       section 14.6.2 either code is allowed
+IRQ_STATUS clear and a new bit         the new bit stays set
+Result read in the cycle a job ends    returns the values before the end
+Register access in the first cycle     accepted, with the reset values of
+after reset                            section 14.5.2
+====================================== =========================================
+
+The end of a job is not seen at the ports closer than the bound of section
+14.6.2, so a test that submits to a full queue, or aborts near an error
+response, within 64 cycles of a job's last response must accept either
+outcome.
+
+14.9 Performance
+----------------
+
+With N = 1,601 and M = 2,048 (L = 4,096) and memory answering reads after 64
+cycles without backpressure, a job takes at most 100,000 cycles from its start
+to its last write response, so its RESULT_CYCLES, which also counts the few
+cycles to the end, is at most 100,000.
+The output values meet the accuracy limits of section 14.4.3 for every N, M,
+window and chirp word.
