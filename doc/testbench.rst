@@ -212,8 +212,10 @@ hexadecimal digits. A word or guard may change while its valid bit is low.
 ``make test-<case>`` runs ``dv/tests/cases/<case>.cmd`` on the build for its
 instance count (``build/tb/obj_n1`` or ``build/tb/obj_n4``), which compiles
 the RTL, every bound checker in ``dv/checkers`` and the bench with assertions
-on, random initial state and the case's seed as the simulator seed. It then
-runs ``dv/model/check_case.py`` on the logs where that checker exists. The
+on, random initial state, coverage instrumentation and the case's seed as the
+simulator seed. It then runs ``dv/model/check_case.py`` on the logs where that
+checker exists. The run is kept and is made again only when the build, the
+case file or ``dv/tb/tb.mk`` changes (Verification Plan, section 15.1). The
 case passes only if the bench printed ``PASS`` and exited with 0 and the
 checker passed. The first line of ``build/results/<case>.txt`` is ``PASS`` or
 ``FAIL``, followed by the reason and the run's cycle and transfer counts.
@@ -458,3 +460,245 @@ reordered responses of different IDs is not exercised. The record monitor
 checks placement and numbering only; frequencies, flags and channel values
 are left to the record checker. Register side effects are known to the bench
 only for the ring registers.
+
+10 Distance-to-Fault Engine Bench
+=================================
+
+10.1 Design
+-----------
+
+The bench ``tnx_dtf_tb_top`` holds one ``tnx_dtf`` with the engine's
+AXI4-Lite host model and AXI4 memory model. The host model has a 16-bit
+address, of which the engine takes the low 12 bits, and the command layer
+refuses a register address of 0x1000 or above. The memory model is shared
+with the engine's bench. Two package settings serve this bench and keep their
+defaults there: ``record_tracking`` switches off the record checks of
+completed bursts, and ``error_resp`` selects SLVERR or DECERR for the error
+windows. A port trace
+records every transfer at both buses, and a Python checker compares it with
+the reference model after the run. Clock, reset, watchdog and verdict follow
+sections 2 and 6.
+
+The files are listed in the following table.
+
+============================================ ==================================
+File                                         Content
+============================================ ==================================
+``dv/dtf/tb/tnx_dtf_tb_top.sv``              clock, reset, engine, host,
+                                             memory, trace
+``dv/dtf/tb/tnx_dtf_tb_commands.svh``        case file parser and commands
+``dv/dtf/tb/tnx_dtf_tb_trace.sv``            port trace for the checker
+``dv/dtf/tb/tb.mk``                          builds and case targets
+``dv/dtf/checkers/tnx_dtf_axi_checker.sv``   port assertions, bound to
+                                             ``tnx_dtf``
+``dv/dtf/model/dtf_model.py``                reference model and accuracy
+                                             checks
+``dv/dtf/model/check_dtf.py``                trace checker
+``dv/dtf/model/gen_dtf_cases.py``            generator of the committed cases
+``dv/tests/cases/dtf/*.cmd``                 case files
+============================================ ==================================
+
+10.2 Reference Model
+--------------------
+
+The model works job by job from the staging registers copied at an accepted
+submit and from the memory seen at that time. It computes every input
+address (ring, stride and the wrap at 2^AXI_ADDR_W), decodes the entries,
+substitutes masked entries, clips codes above 6,144, forms the window from
+its formula (``numpy.i0`` for the Kaiser windows) and evaluates X_m of
+section 14.4.1 as a direct double-precision sum. The phase word of every
+term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers, so the
+direct sum carries no phase rounding beyond the final conversion. A second
+evaluation uses ``scipy.signal.czt``, and a job whose two evaluations differ
+by more than 1e-8 P fails. The largest difference in the committed cases is
+2.2e-10 P (``make test-dtf-random_jobs_66``).
+
+From X_m the model derives the reference codes, flags, peak bin and first bin
+of section 14.4.2, the substitution and clip counts, the read requests of
+section 14.7.1 and the burst layout of section 14.7.2. The checks of section
+14.4.3 are made on every written entry as listed in the following table.
+
+======================== ======================================================
+Check                    Limit
+======================== ======================================================
+band                     where \|X_m\| >= P / 100: magnitude code within 51
+                         codes of the saturated reference code, phase within
+                         0.3 degree
+complex error            \|X'_m - X_m\| <= 10^(-85/20) P + 1.05e-4 \|X_m\|, with
+                         X'_m rebuilt from the output codes
+saturated codes          a code of +524,287 or -524,287 must be reachable by a
+                         value within the complex error limit of X_m
+peak                     RESULT_PEAK is the lowest largest written code, and
+                         the reference value there (loss and saturation
+                         included) is within 0.05 dB of the reference maximum
+threshold                the flag of every bin whose reference code is more
+                         than 51 codes from THRESHOLD equals the reference flag;
+                         every flag equals (code >= THRESHOLD) of its own code
+first bin                RESULT_FIRST is the lowest flagged written bin
+zero result              exactly where every entry is substituted
+entry fields             bits [55:36] and flags [63:58] zero
+======================== ======================================================
+
+10.3 Commands
+-------------
+
+The case commands are listed in the following table. Numbers, defaults,
+``seed``, ``timeout``, ``reset``, ``wr``, ``rd``, ``rdlog``, ``poll``,
+``wait``, ``mem``, ``mem64``, ``axibp``, ``axilat`` and ``axierr`` behave as
+in section 4, and the commands of the plant and of several instances do not
+exist here.
+
+============================================ ==================================================
+Command                                      Action
+============================================ ==================================================
+``addrw 33``                                 the case runs on the build with a 33-bit address
+``wr ADDR DATA any``                         write whose response is not compared
+``resetwr CYCLES ADDR DATA [okay|slverr]``   reset, then a write presented in the first cycle
+``resetrd CYCLES ADDR EXP [MASK]``           reset, then a read presented in the first cycle
+``waitend JOB TIMEOUT``                      read RESULT_CODE until it names JOB with an end
+                                             code, then every result register and
+                                             IRQ_STATUS
+``waitpass PASS TIMEOUT``                    read STATUS until its pass field is PASS
+``waitidle TIMEOUT``                         read STATUS until no job runs or waits
+``waitirq TIMEOUT``                          wait for ``irq`` high
+``irq LEVEL``                                compare ``irq`` now
+``dump ADDR BYTES``                          write memory lines into the trace
+``axierrresp slverr|decerr``                 response of later error windows (slverr)
+``expect end JOB CODE``                      for the checker: the job's end code
+``expect either JOB CODE CODE``              for the checker: either end code is accepted
+``expect discard JOB``                       for the checker: the waiting job is discarded
+``expect throughput``                        for the checker: measure and check section 14.9
+============================================ ==================================================
+
+Job numbers in ``expect`` lines count from the last reset command before
+them. The default watchdog is 400,000 cycles.
+
+10.4 Trace
+----------
+
+``trace.log`` holds one line per event with a tag and the cycle of the edge
+that took it. The lines are listed in the following table. A request line
+carries the address, AxLEN, AxSIZE, AxBURST, AxID, AxCACHE, AxPROT and the
+cycle in which its valid rose.
+
+=============================================== ======================================
+Line                                            Event
+=============================================== ======================================
+``X <cycle> <rst_n>``                           reset level at the start and on change
+``I <cycle> <irq>``                             interrupt level at the start and on
+                                                change
+``LW <cycle> <addr> <data> <resp> <accept>``    register write at its B transfer, with
+                                                the later of its AW and W transfers
+``LR <cycle> <addr> <data> <resp> <accept>``    register read at its R transfer
+``AR <cycle> <addr> <fields> <rise>``           read request
+``R <cycle> <resp> <last>``                     read beat
+``AW <cycle> <addr> <fields> <rise>``           write request
+``W <cycle> <data> <strb> <last>``              write beat
+``B <cycle> <resp>``                            write response
+``M <cycle> <addr> <data64>``                   memory preload by the case
+``E <cycle> <job>``                             start of the results of ``waitend``
+``D <cycle> <addr> <data128>``                  memory dump
+``F <cycle> <errors>``                          end of the run
+=============================================== ======================================
+
+10.5 Checker
+------------
+
+``check_dtf.py`` replays the register writes to know the staging registers,
+the JOB_COUNT value, the IRQ_ENABLE value and the codes that a submit may
+leave in SUBMIT_ERR, and checks every register read against them (with
+``irq`` against IRQ_STATUS AND IRQ_ENABLE in the cycle of a read of
+IRQ_STATUS), the response of every write against the access rules, and reads
+of unmapped addresses. STATUS must keep its field rules and never fall back
+to an earlier pass except to 0 or 1, and every RESULT_CODE read must show 0
+or the end of a reported job.
+
+The checker gives every read request and write burst to a job in submit
+order. A job's requests stop at its cut, which is the abort that ended it,
+its first error response or a reset. A request whose valid rose more than
+one cycle after the cut fails the case when it rose before the next submit
+and belongs to the next job otherwise. Read requests must follow section
+14.7.1 (with stride 8, bursts that cover exactly the 16-byte lines of each
+run between ring ends, in order, within one 4 KB page; with any other
+stride, one 8-byte read per entry), and write bursts section 14.7.2
+(address, length, WSTRB, odd tail, WLAST, ID, cache and protection).
+
+For every reported job the checker compares the end code with the ``expect``
+lines or with the error responses in the trace, RESULT_WRITTEN with the
+entries of bursts answered OKAY, the peak fields after any end other than
+done, the counts (exact for done and write error, no more than the full
+counts otherwise), the accuracy checks of section 10.2 on every written
+entry, and RESULT_CYCLES against the port view: the job starts between its
+submit and 64 cycles after the later of the submit's response and the end
+of the previous job, and ends between its last response and 64 cycles after
+the later of that and the abort. A submitted job that neither reports an end
+nor is named as discarded, and a trace without its closing line, fail the
+case. Memory dumps are compared with the memory that the trace implies.
+
+The checker prints one ``figure`` line per job with the worst band errors,
+the worst complex error relative to P (over all bins and outside the band),
+the largest share of the complex error limit used, the peak error, the
+number of threshold flags left unchecked in the ambiguity band, the
+disagreement of the two model evaluations and RESULT_CYCLES.
+
+10.6 Port Assertions
+--------------------
+
+``tnx_dtf_axi_checker`` is bound to ``tnx_dtf`` and asserts the rules listed
+in the following table.
+
+=============== ===============================================================
+Group           Rule
+=============== ===============================================================
+reset           the outputs of section 14.2 low in every cycle in which
+                ``rst_n`` stays low after an edge that took it low
+AXI4-Lite       BVALID and RVALID held with stable response and data; a
+                response only after its request; OKAY or SLVERR; at most one
+                write and one read in progress
+AXI4 requests   valid held and payload stable until ready; ID 0, INCR, cache
+                0b0011, protection 0; write bursts of 16-byte beats, at most
+                16 beats, 256-byte aligned; reads as 16-byte bursts of at most
+                16 beats or single 8-byte beats; no 4 KB crossing
+AXI4 flow       at most 16 read beats and four write bursts outstanding; W only
+                after its AW; WLAST on the last beat of its burst; WSTRB all
+                ones, or 0x00FF with zero upper data on a last beat
+=============== ===============================================================
+
+10.7 Cases and Running
+----------------------
+
+``make test-dtf-<case>`` builds ``build/dtf_tb/obj_a40`` (or ``obj_a33``)
+from ``rtl/tnx_dtf.f``, every checker in ``dv/dtf/checkers`` and the bench,
+runs ``dv/tests/cases/dtf/<case>.cmd`` and then the checker, and writes
+``build/results/dtf-<case>.txt`` with ``PASS`` or ``FAIL`` on its first line
+followed by the reason and the ``figure`` lines. ``make test-dtf`` runs every
+case. The cases are written by ``gen_dtf_cases.py`` and cover single and
+double reflections on and between bins, open and short ends, random
+coefficients with every window, reflections at half-bin positions with every
+window, the zoomed span with the open end outside it, single reflections at
+-20, -40 and -60 dB and the -40 and -80 dB pair, N = 2 with M = 1, L = 64,
+L = 128 and L = 4,096, N + M - 1 at and above the powers of two, chirp words
+at zero, one half and all ones, full-scale inputs, ring wrap across the ring
+end and a 4 KB page, strides 8 to 4,096, substituted and clipped entries,
+every submit error code, the queue, submits and aborts racing a job's end or
+error, aborts in every pass, read and write errors, resets, interrupts,
+address bits above the AXI4 address, random jobs on six seeds and randomly
+timed aborts on two seeds.
+
+``test-dtf-throughput`` runs N = 1,601 and M = 2,048 with reads answered
+after 64 cycles and no backpressure. It fails when both the cycles from the
+submit's B transfer to the last write response and RESULT_CYCLES exceed
+100,000, because each of them is an upper bound on the cycles from the job's
+start to its last write response.
+
+10.8 Limitations
+----------------
+
+The bench does not time a submit, an IRQ_STATUS clear or a result read to
+the cycle in which a job ends, so those rows of section 14.8 are exercised
+only by submits repeated around a job's end (``queue_end_race``). STATUS
+and IRQ_STATUS are compared only where a case names their values. The pass
+at which an abort lands is known from STATUS a few cycles earlier, not from
+the ports. The start of a job and the end latency are bounded from the ports
+only to within 64 cycles each. The memory model answers in order, with one
+latency range for reads and writes.

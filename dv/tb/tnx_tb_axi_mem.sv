@@ -169,7 +169,7 @@ module tnx_tb_axi_mem
                 response.resp    = RESP_OKAY;
                 if (write_error_on && window_hit(response.request.address, response.request.beats,
                                                  write_error_low, write_error_high))
-                    response.resp = RESP_SLVERR;
+                    response.resp = error_resp;
                 response.due = due_cycle(b_last_due);
                 b_queue.push_back(response);
             end
@@ -206,7 +206,7 @@ module tnx_tb_axi_mem
                 job.resp            = RESP_OKAY;
                 if (read_error_on && window_hit(job.request.address, job.request.beats,
                                                 read_error_low, read_error_high))
-                    job.resp = RESP_SLVERR;
+                    job.resp = error_resp;
                 job.due = due_cycle(r_last_due);
                 r_queue.push_back(job);
                 if (show_requests)

@@ -25,6 +25,7 @@ package tnx_tb_pkg;
 
     localparam bit [1:0] RESP_OKAY   = 2'b00;
     localparam bit [1:0] RESP_SLVERR = 2'b10;
+    localparam bit [1:0] RESP_DECERR = 2'b11;
 
     // ------------------------------------------------------------------------
     // Run state
@@ -44,6 +45,9 @@ package tnx_tb_pkg;
     bit              sideband_fresh = 1'b0;
     longint unsigned burst_count   = 0;
     longint unsigned read_count    = 0;
+
+    // Benches of other blocks turn off the record checks of completed bursts
+    bit              record_tracking = 1'b1;
 
     function automatic void tb_error(string message);
         error_count++;
@@ -124,6 +128,7 @@ package tnx_tb_pkg;
     bit              write_error_on    = 1'b0;
     longint unsigned write_error_low   = 0;
     longint unsigned write_error_high  = 0;
+    bit [1:0]        error_resp        = RESP_SLVERR;
     bit              read_error_on     = 1'b0;
     longint unsigned read_error_low    = 0;
     longint unsigned read_error_high   = 0;
@@ -216,6 +221,7 @@ package tnx_tb_pkg;
         line = $sformatf("W %0d %0d %0h %0d %0d", inst, cycle, address, beats, resp);
         foreach (data[b]) line = {line, $sformatf(" %032h", data[b])};
         if (records_fd != 0) $fdisplay(records_fd, "%s", line);
+        if (!record_tracking) return;
 
         if (id != 0) tb_error($sformatf("inst %0d: record write with AWID %0d", inst, id));
         if (beats != RECORD_BEATS || address[5:0] != 0) begin

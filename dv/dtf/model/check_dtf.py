@@ -1,0 +1,659 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_dtf.py
+# Checks a distance-to-fault bench trace against the model
+# =============================================================================
+
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import dtf_model as dm  # noqa: E402
+
+END_BOUND       = 64
+START_BOUND     = 64
+THROUGHPUT_MAX  = 100000
+MAX_LISTED      = 30
+PAGE            = 4096
+
+
+# =============================================================================
+# Case expectations
+# =============================================================================
+@dataclass
+class Expectations:
+    ends: dict = field(default_factory=dict)
+    discards: set = field(default_factory=set)
+    either: dict = field(default_factory=dict)
+    throughput: bool = False
+    addr_w: int = 40
+
+
+def read_case(path):
+    expect = Expectations()
+    epoch = 0
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            if words[0] in ("reset", "resetwr", "resetrd"):
+                epoch += 1
+            if words[0] == "addrw":
+                expect.addr_w = int(words[1], 0)
+            if words[0] != "expect":
+                continue
+            if words[1] == "end" and len(words) == 4:
+                expect.ends[(epoch, int(words[2], 0))] = int(words[3], 0)
+            elif words[1] == "either" and len(words) >= 5:
+                expect.either[(epoch, int(words[2], 0))] = {int(w, 0) for w in words[3:]}
+            elif words[1] == "discard" and len(words) == 3:
+                expect.discards.add((epoch, int(words[2], 0)))
+            elif words[1] == "throughput" and len(words) == 2:
+                expect.throughput = True
+            else:
+                raise SystemExit(f"{path}:{number}: unknown expectation '{text.strip()}'")
+    return expect
+
+
+# =============================================================================
+# Trace
+# =============================================================================
+@dataclass
+class Read:
+    cycle: int
+    addr: int
+    length: int
+    size: int
+    burst: int
+    ident: int
+    cache: int
+    prot: int
+    rise: int
+    epoch: int
+    beats: list = field(default_factory=list)
+
+
+@dataclass
+class Write:
+    cycle: int
+    addr: int
+    length: int
+    size: int
+    burst: int
+    ident: int
+    cache: int
+    prot: int
+    rise: int
+    epoch: int
+    beats: list = field(default_factory=list)
+    resp: int = None
+    resp_cycle: int = None
+
+
+@dataclass
+class JobRun:
+    epoch: int
+    number: int
+    accept: int
+    response: int
+    job: dm.Job
+    memory: dict
+    results: list = None
+    end_marker: int = None
+    reads: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+
+
+class Checker:
+    def __init__(self, case_path, out_dir):
+        self.case_path = case_path
+        self.out_dir = out_dir
+        self.expect = read_case(case_path)
+        self.errors = []
+        self.figures = []
+        self.memory = {}
+        self.staging = dm.Staging()
+        self.irq_enable = 0
+        self.epoch = -1
+        self.job_count = 0
+        self.jobs = []
+        self.aborts = []
+        self.resets = []
+        self.reads = []
+        self.writes = []
+        self.open_reads = []
+        self.open_writes = []
+        self.w_pending = []
+        self.b_pending = []
+        self.submit_codes = None
+        self.finished = False
+        self.pending_results = None
+        self.dumps = []
+        self.irq_changes = []
+        self.code_reads = []
+
+    def error(self, text):
+        self.errors.append(text)
+
+    # -------------------------------------------------------------------------
+    # Trace parsing
+    # -------------------------------------------------------------------------
+    def parse(self):
+        path = os.path.join(self.out_dir, "trace.log")
+        if not os.path.exists(path):
+            self.error(f"no trace at {path}")
+            return
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                words = text.split()
+                if not words:
+                    continue
+                try:
+                    self.event(words)
+                except (ValueError, IndexError) as problem:
+                    self.error(f"trace line {number} unparsed ({problem}): {text.strip()}")
+        if not self.finished:
+            self.error("trace ends without the bench's closing line")
+        if not self.resets or self.resets[0] > 1:
+            self.error("trace does not open with the reset")
+
+    def event(self, words):
+        tag, cycle = words[0], int(words[1])
+        if self.epoch < 0 and tag != "X":
+            raise ValueError("event before the opening reset")
+        if tag == "X":
+            if words[2] == "0":
+                self.epoch += 1
+                self.resets.append(cycle)
+                self.job_count = 0
+                self.staging = dm.Staging()
+                self.irq_enable = 0
+                self.submit_codes = None
+                self.open_reads = []
+                self.open_writes = []
+                self.w_pending = []
+                self.b_pending = []
+        elif tag == "M":
+            self.memory[int(words[2], 16)] = int(words[3], 16)
+        elif tag == "D":
+            self.dumps.append((int(words[2], 16), int(words[3], 16)))
+        elif tag == "LW":
+            self.register_write(cycle, int(words[2], 16), int(words[3], 16), int(words[4]),
+                                int(words[5]))
+        elif tag == "LR":
+            self.register_read(cycle, int(words[2], 16), int(words[3], 16), int(words[4]),
+                               int(words[5]))
+        elif tag == "E":
+            self.pending_results = (cycle, int(words[2]), [])
+        elif tag == "AR":
+            read = Read(cycle, int(words[2], 16), *[int(w) for w in words[3:10]], epoch=self.epoch)
+            self.reads.append(read)
+            self.open_reads.append(read)
+        elif tag == "R":
+            if not self.open_reads:
+                self.error(f"cycle {cycle}: read beat without a request")
+                return
+            read = self.open_reads[0]
+            read.beats.append((cycle, int(words[2]), int(words[3])))
+            if int(words[3]) != (len(read.beats) == read.length + 1):
+                self.error(f"cycle {cycle}: RLAST {words[3]} on beat {len(read.beats)} of "
+                           f"{read.length + 1} (memory model)")
+            if len(read.beats) == read.length + 1:
+                self.open_reads.pop(0)
+        elif tag == "AW":
+            write = Write(cycle, int(words[2], 16), *[int(w) for w in words[3:10]], epoch=self.epoch)
+            self.writes.append(write)
+            self.open_writes.append(write)
+            self.b_pending.append(write)
+        elif tag == "W":
+            if not self.open_writes:
+                self.error(f"cycle {cycle}: write beat without an accepted AW")
+                return
+            write = self.open_writes[0]
+            write.beats.append((cycle, int(words[2], 16), int(words[3], 16), int(words[4])))
+            if int(words[4]):
+                self.open_writes.pop(0)
+        elif tag == "B":
+            if not self.b_pending:
+                self.error(f"cycle {cycle}: write response without a burst")
+                return
+            write = self.b_pending.pop(0)
+            write.resp, write.resp_cycle = int(words[2]), cycle
+            if write.resp == 0:
+                self.apply_write(write)
+        elif tag == "I":
+            self.irq_changes.append((cycle, int(words[2])))
+        elif tag == "F":
+            self.finished = True
+        else:
+            raise ValueError(f"unknown tag {tag}")
+
+    def apply_write(self, write):
+        for index, (_, data, strobe, _) in enumerate(write.beats):
+            line = write.addr + 16 * index
+            for half in range(2):
+                mask = (strobe >> (8 * half)) & 0xFF
+                if not mask:
+                    continue
+                value = self.memory.get(line + 8 * half, 0)
+                word = (data >> (64 * half)) & ((1 << 64) - 1)
+                for byte in range(8):
+                    if mask >> byte & 1:
+                        value = (value & ~(0xFF << (8 * byte))) | (word & (0xFF << (8 * byte)))
+                self.memory[line + 8 * half] = value
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+    def register_write(self, cycle, address, data, resp, accept):
+        offset = address & 0xFFC
+        access = dm.REGISTER_MAP.get(offset, (None, 0))[0]
+        if offset == dm.REG_CTRL:
+            if data & 1:
+                static = dm.static_submit_code(self.staging.values, data)
+                if resp == 0:
+                    if static:
+                        self.error(f"cycle {cycle}: submit accepted although check {static} applies")
+                    self.submit_codes = {0}
+                    job = dm.Job.from_staging(self.staging.values, self.job_count & 0xFFFF,
+                                              self.expect.addr_w)
+                    self.jobs.append(JobRun(self.epoch, self.job_count & 0xFFFF, accept, cycle, job,
+                                            dict(self.memory)))
+                    self.job_count += 1
+                else:
+                    self.submit_codes = {dm.ERR_FULL} | ({static} if static else set())
+            elif resp != 0:
+                self.error(f"cycle {cycle}: CTRL write {data:08x} answered {resp}")
+            if data & 2 and resp == 0 or data & 3 == 3:
+                self.aborts.append((self.epoch, accept))
+            return
+        expected = 0 if access in ("RW", "W1C") else 2
+        if resp != expected:
+            self.error(f"cycle {cycle}: write {address:03x} = {data:08x} answered {resp}, "
+                       f"expected {expected}")
+        if resp == 0:
+            self.staging.write(offset, data)
+            if offset == dm.REG_IRQ_ENABLE:
+                self.irq_enable = data & 0x7
+
+    def irq_level(self, cycle):
+        for change, level in reversed(self.irq_changes):
+            if change <= cycle:
+                return level
+        return 0
+
+    def register_read(self, cycle, address, data, resp, accept):
+        offset = address & 0xFFC
+        if self.pending_results is not None:
+            marker, number, values = self.pending_results
+            if offset == dm.RESULT_REGS[len(values)]:
+                values.append(data)
+                if len(values) == len(dm.RESULT_REGS):
+                    self.attach_results(marker, number, values)
+                    self.pending_results = None
+        if offset not in dm.REGISTER_MAP:
+            if data != 0 or resp != 2:
+                self.error(f"cycle {cycle}: unmapped read {address:03x} gave {data:08x} resp {resp}")
+            return
+        if resp != 0:
+            self.error(f"cycle {cycle}: read {address:03x} answered {resp}")
+        wanted = None
+        if offset == dm.REG_ID:
+            wanted = dm.ID_VALUE
+        elif offset == dm.REG_CTRL:
+            wanted = 0
+        elif offset in dm.STAGING:
+            wanted = self.staging.read(offset)
+        elif offset == dm.REG_IRQ_ENABLE:
+            wanted = self.irq_enable
+        elif offset == dm.REG_JOB_COUNT:
+            wanted = self.job_count & 0xFFFF
+        elif offset == dm.REG_SUBMIT_ERR:
+            allowed = self.submit_codes if self.submit_codes is not None else {0}
+            if data not in allowed:
+                self.error(f"cycle {cycle}: SUBMIT_ERR {data} not in {sorted(allowed)}")
+            return
+        elif offset == dm.REG_STATUS:
+            self.check_status(cycle, data)
+        elif offset == dm.REG_IRQ_STATUS:
+            if data & ~0x7:
+                self.error(f"cycle {cycle}: IRQ_STATUS {data:08x} has bits outside its fields")
+            level = self.irq_level(accept)
+            if level != bool(data & self.irq_enable):
+                self.error(f"cycle {cycle}: irq {level} with IRQ_STATUS {data:x} and "
+                           f"IRQ_ENABLE {self.irq_enable:x}")
+        if wanted is not None and data != wanted:
+            self.error(f"cycle {cycle}: read {address:03x} gave {data:08x}, expected {wanted:08x}")
+        if offset == dm.REG_RESULT_CODE:
+            if data & 0xFFF8 or data & 0x7 > dm.END_WRITE:
+                self.error(f"cycle {cycle}: RESULT_CODE {data:08x}")
+            self.code_reads.append((self.epoch, cycle, data))
+        if offset in dm.RESULT_REGS and not any(run.epoch == self.epoch for run in self.jobs):
+            if data != 0:
+                self.error(f"cycle {cycle}: result {address:03x} reads {data:08x} before any job")
+        if offset == dm.REG_STATUS and not any(run.epoch == self.epoch for run in self.jobs) and data:
+            self.error(f"cycle {cycle}: STATUS {data:08x} before any submit")
+
+    def check_status(self, cycle, data):
+        """Field rules of STATUS, and passes that only rise within a job."""
+        running, waiting, stage = data & 1, data >> 1 & 1, data >> 4 & 0x7
+        if data & ~0x73 or stage > 5 or (waiting and not running) or (running != (stage != 0)):
+            self.error(f"cycle {cycle}: STATUS {data:08x}")
+        last = getattr(self, "last_status", None)
+        if last is not None and last[0] == self.epoch and stage < last[1] and stage not in (0, 1):
+            self.error(f"cycle {cycle}: STATUS pass {stage} after pass {last[1]}")
+        self.last_status = (self.epoch, stage)
+
+    def attach_results(self, marker, number, values):
+        for run in self.jobs:
+            if run.epoch == self.epoch and run.number == number and run.results is None:
+                run.results = values
+                run.end_marker = marker
+                return
+        self.error(f"cycle {marker}: results of job {number}, which was not submitted or was "
+                   f"already reported")
+
+    # -------------------------------------------------------------------------
+    # Attribution of memory transactions to jobs
+    # -------------------------------------------------------------------------
+    def cut_time(self, run):
+        """Earliest cause that stops a job's requests, from the trace."""
+        cut = math.inf
+        code = self.expected_end(run)
+        either = self.expect.either.get((run.epoch, run.number), set())
+        if code == dm.END_ABORTED or dm.END_ABORTED in either:
+            for epoch, accept in self.aborts:
+                if epoch == run.epoch and accept >= run.accept:
+                    cut = min(cut, accept)
+                    break
+        if run.epoch + 1 < len(self.resets):
+            cut = min(cut, self.resets[run.epoch + 1])
+        return cut
+
+    def expected_end(self, run):
+        return self.expect.ends.get((run.epoch, run.number))
+
+    def attribute(self):
+        for epoch in range(len(self.resets)):
+            runs = [run for run in self.jobs
+                    if run.epoch == epoch and (epoch, run.number) not in self.expect.discards]
+            reads = [read for read in self.reads if read.epoch == epoch]
+            writes = [write for write in self.writes if write.epoch == epoch]
+            for index, run in enumerate(runs):
+                run.cut = self.cut_time(run)
+                following = runs[index + 1].accept if index + 1 < len(runs) else math.inf
+                if run.epoch + 1 < len(self.resets):
+                    following = min(following, self.resets[run.epoch + 1])
+                self.take_reads(run, reads, following)
+                self.take_writes(run, writes, following)
+            for read in reads:
+                self.error(f"cycle {read.cycle}: read {read.addr:x} len {read.length} size {read.size} "
+                           f"belongs to no job")
+            for write in writes:
+                self.error(f"cycle {write.cycle}: write burst {write.addr:x} len {write.length} "
+                           f"belongs to no job")
+
+    def late(self, run, request, stop, following, kind):
+        """A request after its job's cut, yet before the next job was submitted."""
+        if request.rise <= stop + 1:
+            return False
+        if request.rise > following:
+            return True
+        self.error(f"job {run.number}: {kind} at cycle {request.cycle} addr {request.addr:x}, "
+                   f"valid from cycle {request.rise}, after the abort or error at cycle {stop}")
+        return False
+
+    def take_reads(self, run, reads, following):
+        job = run.job
+        run.read_error_at = math.inf
+        run.reads_complete = False
+        if job.stride == 8:
+            segments = [list(segment) for segment in dm.read_segments(job)]
+            total = sum(len(segment) for segment in segments)
+        else:
+            singles = dm.read_singles(job)
+            total = len(singles)
+        done = 0
+        while reads:
+            read = reads[0]
+            if done == total:
+                break
+            if self.late(run, read, min(run.cut, run.read_error_at), following, "read"):
+                break
+            if job.stride == 8:
+                segment = segments[0]
+                beats = read.length + 1
+                wanted = [line << 4 for line in segment[:beats]]
+                good = (read.size == 4 and read.addr == wanted[0] and beats <= len(segment)
+                        and (read.addr % PAGE) + 16 * beats <= PAGE and beats <= 16)
+                if good:
+                    del segment[:beats]
+                    if not segment:
+                        segments.pop(0)
+            else:
+                good = read.size == 3 and read.length == 0 and read.addr == singles[done]
+                beats = 1
+            if not good:
+                expected = (f"line {segments[0][0] << 4:x}, {len(segments[0])} left in its run"
+                            if job.stride == 8 else f"entry at {singles[done]:x}")
+                self.error(f"job {run.number}: read at cycle {read.cycle} addr {read.addr:x} "
+                           f"len {read.length} size {read.size}, expected {expected}")
+                reads.pop(0)
+                break
+            done += beats
+            run.reads.append(reads.pop(0))
+            for cycle, resp, _ in read.beats:
+                if resp != 0:
+                    run.read_error_at = min(run.read_error_at, cycle)
+        run.reads_complete = done == total
+        run.read_beats_wanted = total
+
+    def take_writes(self, run, writes, following):
+        job = run.job
+        plan = dm.write_bursts(job)
+        run.write_error_at = math.inf
+        for address, beats, first, entries in plan:
+            if not writes:
+                break
+            write = writes[0]
+            stop = min(run.cut, run.write_error_at, run.read_error_at)
+            if self.late(run, write, stop, following, "write burst"):
+                break
+            if write.addr != address or write.length != beats - 1:
+                self.error(f"job {run.number}: write burst at cycle {write.cycle} addr {write.addr:x} "
+                           f"len {write.length}, expected {address:x} len {beats - 1}")
+                writes.pop(0)
+                break
+            run.writes.append((writes.pop(0), first, entries))
+            if write.resp is not None and write.resp != 0:
+                run.write_error_at = min(run.write_error_at, write.resp_cycle)
+
+    # -------------------------------------------------------------------------
+    # Per-job checks
+    # -------------------------------------------------------------------------
+    def check_job(self, run, previous):
+        job = run.job
+        name = f"job {run.number}" + (f" (after reset {run.epoch})" if run.epoch else "")
+        reset_cut = run.epoch + 1 < len(self.resets)
+
+        # End code from the trace
+        expected = self.expected_end(run)
+        derived = dm.END_DONE
+        if run.read_error_at < math.inf:
+            derived = dm.END_READ
+        elif run.write_error_at < math.inf:
+            derived = dm.END_WRITE
+        if expected is None:
+            expected = derived
+        allowed = self.expect.either.get((run.epoch, run.number), {expected})
+
+        if run.results is None:
+            if reset_cut:
+                return
+            self.error(f"{name}: never reported an end")
+            return
+        code_word = run.results[0]
+        code = code_word & 0x7
+        if code_word >> 16 != run.number or code_word & 0xFFF8:
+            self.error(f"{name}: RESULT_CODE {code_word:08x}")
+        if code not in allowed:
+            self.error(f"{name}: ended {dm.END_NAMES.get(code, code)}, expected "
+                       f"{' or '.join(dm.END_NAMES.get(c, str(c)) for c in sorted(allowed))}")
+        for read in run.reads:
+            for attribute, value in (("burst", 1), ("ident", 0), ("cache", 3), ("prot", 0)):
+                if getattr(read, attribute) != value:
+                    self.error(f"{name}: read at cycle {read.cycle} has {attribute} "
+                               f"{getattr(read, attribute)}")
+        peak, peak_mag, first, subst, clip, written, cycles = run.results[1:]
+
+        # Writes
+        entries = {}
+        okay_entries = 0
+        last_response = max([beat[0] for read in run.reads for beat in read.beats], default=run.accept)
+        for write, first_entry, count in run.writes:
+            for attribute, value in (("burst", 1), ("ident", 0), ("cache", 3), ("prot", 0), ("size", 4)):
+                if getattr(write, attribute) != value:
+                    self.error(f"{name}: write at cycle {write.cycle} has {attribute} "
+                               f"{getattr(write, attribute)}")
+            if len(write.beats) != write.length + 1:
+                self.error(f"{name}: burst {write.addr:x} sent {len(write.beats)} beats")
+            for index, (_, data, strobe, last) in enumerate(write.beats):
+                low = first_entry + 2 * index
+                odd_tail = low + 1 >= job.m
+                wanted_strobe = 0x00FF if odd_tail else 0xFFFF
+                if strobe != wanted_strobe:
+                    self.error(f"{name}: beat {index} of burst {write.addr:x} has WSTRB {strobe:04x}")
+                if odd_tail and data >> 64:
+                    self.error(f"{name}: odd tail beat carries {data >> 64:016x} in WDATA[127:64]")
+                if last != (index == write.length):
+                    self.error(f"{name}: WLAST {last} on beat {index} of burst {write.addr:x}")
+                if low < job.m:
+                    entries[low] = data & ((1 << 64) - 1)
+                if low + 1 < job.m:
+                    entries[low + 1] = data >> 64
+            if write.resp is None:
+                if not reset_cut:
+                    self.error(f"{name}: burst {write.addr:x} got no response")
+            else:
+                last_response = max(last_response, write.resp_cycle)
+                if write.resp == 0:
+                    okay_entries += count
+
+        # Counts and fields
+        if written != okay_entries:
+            self.error(f"{name}: RESULT_WRITTEN {written}, bursts with OKAY hold {okay_entries}")
+        if code == dm.END_DONE and (not run.reads_complete or len(run.writes) != len(dm.write_bursts(job))):
+            self.error(f"{name}: done after {len(run.writes)} of {len(dm.write_bursts(job))} bursts, "
+                       f"reads complete {run.reads_complete}")
+        if code == dm.END_READ and run.writes:
+            self.error(f"{name}: read error job wrote {len(run.writes)} bursts")
+        if code != dm.END_DONE and (peak or peak_mag or first != 1 << 31):
+            self.error(f"{name}: peak fields {peak:08x} {peak_mag:08x} {first:08x} after end {code}")
+
+        # Reference
+        ref = dm.evaluate(job, lambda address: run.memory.get(address, 0))
+        if ref.czt_error > dm.CZT_AGREEMENT:
+            self.error(f"{name}: model disagrees with the chirp-Z evaluation by {ref.czt_error:.2e} P")
+        if code in (dm.END_DONE, dm.END_WRITE):
+            if subst != ref.subst or clip != ref.clip:
+                self.error(f"{name}: RESULT_SUBST {subst} CLIP {clip}, expected {ref.subst} {ref.clip}")
+        elif subst > ref.subst or clip > ref.clip:
+            self.error(f"{name}: RESULT_SUBST {subst} CLIP {clip} above the full counts "
+                       f"{ref.subst} {ref.clip}")
+
+        accuracy = dm.check_entries(ref, entries)
+        if code == dm.END_DONE and len(entries) == job.m:
+            dm.check_results(ref, entries, peak, peak_mag, first, accuracy)
+        for text in accuracy.failures[:MAX_LISTED]:
+            self.error(text)
+        if len(accuracy.failures) > MAX_LISTED:
+            self.error(f"{name}: {len(accuracy.failures) - MAX_LISTED} more accuracy failures")
+
+        # Cycle count against the port view
+        start_low = max(run.accept, previous[0]) if previous else run.accept
+        start_high = max(run.response, (previous[0] + END_BOUND) if previous else 0) + START_BOUND
+        cause = run.cut if run.cut < math.inf else 0
+        end_low = last_response
+        end_high = max(last_response, cause) + END_BOUND
+        if not start_low <= start_high or not end_low - start_high <= cycles <= end_high - start_low:
+            self.error(f"{name}: RESULT_CYCLES {cycles} outside {end_low - start_high}.."
+                       f"{end_high - start_low} from the ports")
+
+        floor_db = accuracy.worst_error_db
+        self.figures.append(
+            f"figure {name} end {code} N {job.n} M {job.m} L {job.length} window {job.window} "
+            f"bins {accuracy.bins} band {accuracy.band_bins} mag {accuracy.worst_mag_db:+.4f}dB@"
+            f"{accuracy.worst_mag_bin} phase {accuracy.worst_phase_deg:+.4f}deg@"
+            f"{accuracy.worst_phase_bin} error {floor_db:.1f}dBP outside_band "
+            f"{accuracy.worst_floor_db:.1f}dBP floor_use "
+            f"{accuracy.worst_floor_ratio:.3f}@{accuracy.worst_floor_bin} peak "
+            f"{accuracy.peak_error_db:.4f}dB flags_in_band {accuracy.band_flags} czt "
+            f"{ref.czt_error:.1e} cycles {cycles}")
+
+        if self.expect.throughput and code == dm.END_DONE:
+            port = last_response - run.response
+            self.figures.append(f"figure throughput {name} submit_response_to_last_write_response "
+                                f"{port} result_cycles {cycles} limit {THROUGHPUT_MAX}")
+            if min(port, cycles) > THROUGHPUT_MAX:
+                self.error(f"{name}: {port} cycles from the submit response to the last write "
+                           f"response and RESULT_CYCLES {cycles}, both above {THROUGHPUT_MAX}")
+        return last_response
+
+    # -------------------------------------------------------------------------
+    # Run
+    # -------------------------------------------------------------------------
+    def run(self):
+        self.parse()
+        if self.pending_results is not None:
+            self.error(f"results of job {self.pending_results[1]} incomplete in the trace")
+        self.attribute()
+        for epoch in range(len(self.resets)):
+            previous = None
+            for run in self.jobs:
+                if run.epoch != epoch:
+                    continue
+                if (epoch, run.number) in self.expect.discards:
+                    if run.results is not None:
+                        self.error(f"job {run.number}: discarded job reported an end")
+                    continue
+                last = self.check_job(run, previous)
+                if last is not None:
+                    previous = (last,)
+        # Every RESULT_CODE read shows no end yet or the end of a reported job
+        for epoch, cycle, data in self.code_reads:
+            ends = {run.results[0] for run in self.jobs if run.epoch == epoch and run.results}
+            if data != 0 and data not in ends:
+                self.error(f"cycle {cycle}: RESULT_CODE {data:08x} matches no reported job end")
+        for address, value in self.dumps:
+            low = self.memory.get(address, 0)
+            high = self.memory.get(address + 8, 0)
+            if value != (high << 64 | low):
+                self.error(f"memory dump at {address:x} reads {value:032x}, expected "
+                           f"{high:016x}{low:016x}")
+        for (epoch, number) in list(self.expect.ends) + list(self.expect.discards):
+            if not any(run.epoch == epoch and run.number == number for run in self.jobs):
+                self.error(f"expectation names job {number} after reset {epoch}, never accepted")
+
+        for line in self.figures:
+            print(line)
+        for text in self.errors[:200]:
+            print(f"error {text}")
+        print(f"{len(self.jobs)} jobs, {len(self.reads)} reads, {len(self.writes)} write bursts, "
+              f"{len(self.errors)} errors")
+        print("PASS" if not self.errors else "FAIL")
+        return 0 if not self.errors else 1
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: check_dtf.py CASE OUT_DIR")
+        print("FAIL")
+        return 2
+    return Checker(sys.argv[1], sys.argv[2]).run()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

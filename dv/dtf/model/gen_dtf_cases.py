@@ -1,0 +1,1061 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_dtf_cases.py
+# Writes the distance-to-fault top-level case files
+# =============================================================================
+
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import dtf_model as dm  # noqa: E402
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "dtf")
+
+IN_BASE  = 0x0010_0000
+OUT_BASE = 0x0080_0000
+OUT_STEP = 0x4000
+FREQ_RATIO = 12.75
+
+
+# =============================================================================
+# Entries
+# =============================================================================
+def pack_entry(gain, flags=0, junk=0):
+    """64-bit entry of one complex coefficient; junk fills the ignored bits."""
+    magnitude = abs(gain)
+    code = -524288 if magnitude == 0 else int(math.floor(20480.0 * math.log10(magnitude) + 0.5))
+    code = max(-524288, min(524287, code))
+    phase = int(math.floor(65536.0 * math.atan2(gain.imag, gain.real) / (2 * math.pi) + 0.5)) & 0xFFFF
+    return (code & 0xFFFFF) | (phase << 20) | ((junk & 0xFFFFF) << 36) | ((flags & 0xFF) << 56)
+
+
+def reflections(n, a, b, items, ratio=FREQ_RATIO):
+    """Coefficients of lossless reflections (magnitude, position in bins)."""
+    k = np.arange(n, dtype=float)
+    gains = np.zeros(n, dtype=complex)
+    for value, position in items:
+        delay = (a + position * dm.signed(b, 32)) / 2.0 ** 32
+        gains += value * np.exp(-2j * np.pi * (ratio + k) * delay)
+    return gains
+
+
+def chirp_words(a, b, ratio=FREQ_RATIO):
+    """Output phase words for a start frequency of ratio x the spacing."""
+    g0 = int(round(ratio * a)) & 0xFFFFFFFF
+    g1 = int(round(ratio * dm.signed(b, 32))) & 0xFFFFFFFF
+    return g0, g1
+
+
+def bin_word(span):
+    """CHIRP_B for a bin spacing of 1/span turn."""
+    return int(round(2.0 ** 32 / span)) & 0xFFFFFFFF
+
+
+# =============================================================================
+# Case writer
+# =============================================================================
+class Case:
+    def __init__(self, name, title, seed=1, timeout=400000):
+        self.name = name
+        self.lines = [f"# {title}", f"seed {seed}", f"timeout {timeout}", ""]
+        self.jobs = 0
+        self.rng = np.random.default_rng(seed)
+
+    def add(self, text=""):
+        self.lines.append(text)
+
+    def comment(self, text):
+        self.lines.append("")
+        self.lines.append(f"# {text}")
+
+    def wr(self, offset, value, resp=None):
+        self.add(f"wr 0x{offset:03X} 0x{value & 0xFFFFFFFF:08X}" + (f" {resp}" if resp else ""))
+
+    def rd(self, offset, value, mask=None, resp=None):
+        text = f"rd 0x{offset:03X} 0x{value & 0xFFFFFFFF:08X}"
+        if mask is not None:
+            text += f" 0x{mask:08X}"
+        if resp:
+            text += f" {resp}"
+        self.add(text)
+
+    def entries(self, staged, words):
+        job = dm.Job.from_staging(staged, 0)
+        table = {}
+        for k, word in enumerate(words):
+            table.setdefault(dm.entry_address(job, k), int(word))
+        self.memory(table)
+
+    def memory(self, table):
+        """Entries as mem64 lines of up to eight consecutive words."""
+        run = []
+        for address in sorted(table):
+            if run and (address != run[-1][0] + 8 or len(run) == 8):
+                self.add_run(run)
+                run = []
+            run.append((address, table[address]))
+        if run:
+            self.add_run(run)
+
+    def add_run(self, run):
+        self.add(f"mem64 0x{run[0][0]:X} " + " ".join(f"0x{word:016X}" for _, word in run))
+
+    def stage(self, fields):
+        for offset in sorted(dm.STAGING):
+            self.wr(offset, fields[offset])
+
+    def submit(self, code=0):
+        if code:
+            self.wr(dm.REG_CTRL, 1, "slverr")
+            self.rd(dm.REG_SUBMIT_ERR, code)
+        else:
+            self.wr(dm.REG_CTRL, 1)
+            self.jobs += 1
+
+    def waitend(self, number, limit):
+        self.add(f"waitend {number} {limit}")
+
+    def save(self):
+        self.add("")
+        self.add("end")
+        os.makedirs(CASE_DIR, exist_ok=True)
+        with open(os.path.join(CASE_DIR, self.name + ".cmd"), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+
+
+def fields(n, m, window=0, a=0, b=None, in_addr=IN_BASE, out_addr=OUT_BASE, stride=8, ring=0,
+           start=0, mask=0, irq=False, loss_start=0, loss_step=0, threshold=-20 * 1024, g=None):
+    if b is None:
+        b = bin_word(2 * n)
+    g0, g1 = chirp_words(a, b) if g is None else g
+    values = dict(dm.Staging().values)
+    values.update({
+        dm.REG_IN_ADDR_LO: in_addr & 0xFFFFFFFF, dm.REG_IN_ADDR_HI: (in_addr >> 32) & 0xFF,
+        dm.REG_IN_STRIDE: stride, dm.REG_IN_RING: ring, dm.REG_IN_START: start,
+        dm.REG_IN_COUNT: n, dm.REG_IN_MASK: mask, dm.REG_JOB_CTRL: window | (0x100 if irq else 0),
+        dm.REG_CHIRP_A: a & 0xFFFFFFFF, dm.REG_CHIRP_B: b & 0xFFFFFFFF,
+        dm.REG_PHASE_G0: g0, dm.REG_PHASE_G1: g1,
+        dm.REG_OUT_ADDR_LO: out_addr & 0xFFFFFFFF, dm.REG_OUT_ADDR_HI: (out_addr >> 32) & 0xFF,
+        dm.REG_OUT_COUNT: m, dm.REG_LOSS_START: loss_start & 0xFFFFF,
+        dm.REG_LOSS_STEP: loss_step & 0xFFFF, dm.REG_THRESHOLD: threshold & 0xFFFFF,
+    })
+    return values
+
+
+def job_cycles(n, m):
+    length = 64
+    while length < n + m - 1:
+        length *= 2
+    return 3 * (length // 2) * int(math.log2(length)) + 2 * m + 4 * n + 2000
+
+
+def run_job(case, values, gains, flags=None, junk=False, limit=None):
+    """Stages, loads and submits one job, then waits for its end."""
+    n = values[dm.REG_IN_COUNT]
+    m = values[dm.REG_OUT_COUNT]
+    flags = flags if flags is not None else [0] * n
+    job = dm.Job.from_staging(values, 0)
+    table = {}
+    for k in range(n):
+        junk_bits = int(case.rng.integers(0, 1 << 20)) if junk else 0
+        table.setdefault(dm.entry_address(job, k), pack_entry(gains[k], flags[k], junk_bits))
+    case.memory(table)
+    case.stage(values)
+    number = case.jobs
+    case.submit()
+    case.waitend(number, limit or 4 * job_cycles(n, m))
+    return number
+
+
+def random_gains(rng, n, low_db=-60.0, high_db=0.0):
+    level = 10.0 ** (rng.uniform(low_db, high_db, n) / 20.0)
+    return level * np.exp(2j * np.pi * rng.uniform(0, 1, n))
+
+
+# =============================================================================
+# Registers and submit checks
+# =============================================================================
+def case_peak_below_band():
+    case = Case("peak_below_band", "Every bin far below P, the reflection outside the span",
+                seed=18, timeout=100000)
+    values = slow_job(case, 1, n=100, m=64, window=3)
+    case.stage(values)
+    case.submit()
+    case.waitend(0, 50000)
+    case.save()
+
+
+def case_registers():
+    case = Case("reg_access", "Reset values, field masks, access rules and unmapped addresses")
+    case.comment("Reset values")
+    for offset, (access, reset) in sorted(dm.REGISTER_MAP.items()):
+        if access != "WO":
+            case.rd(offset, reset)
+    case.rd(dm.REG_CTRL, 0)
+    case.comment("Staging fields keep their own bits")
+    for offset, (mask, _) in sorted(dm.STAGING.items()):
+        case.wr(offset, 0xFFFFFFFF)
+        case.rd(offset, mask)
+        case.wr(offset | 3, 0xA5A5A5A5)
+        case.rd(offset | 2, 0xA5A5A5A5 & mask)
+    case.comment("Read-only and unmapped addresses")
+    for offset in (dm.REG_ID, dm.REG_STATUS, dm.REG_SUBMIT_ERR, dm.REG_JOB_COUNT) + tuple(dm.RESULT_REGS):
+        case.wr(offset, 0xFFFFFFFF, "slverr")
+    for offset in (0x01C, 0x03C, 0x088, 0x0BC, 0x0E0, 0x100, 0xFFC):
+        case.wr(offset, 0x12345678, "slverr")
+        case.rd(offset, 0, resp="slverr")
+    case.rd(dm.REG_ID, dm.ID_VALUE)
+    case.rd(dm.REG_JOB_COUNT, 0)
+    case.rd(dm.REG_SUBMIT_ERR, 0)
+    case.comment("IRQ_ENABLE holds three bits, IRQ_STATUS clears by one")
+    case.wr(dm.REG_IRQ_ENABLE, 0xFFFFFFFF)
+    case.rd(dm.REG_IRQ_ENABLE, 0x7)
+    case.wr(dm.REG_IRQ_STATUS, 0x7)
+    case.rd(dm.REG_IRQ_STATUS, 0)
+    case.add("irq 0")
+    case.wr(dm.REG_IRQ_ENABLE, 0)
+    case.comment("Abort and empty CTRL writes with no job")
+    case.wr(dm.REG_CTRL, 2)
+    case.wr(dm.REG_CTRL, 0)
+    case.rd(dm.REG_STATUS, 0)
+    case.rd(dm.REG_JOB_COUNT, 0)
+    case.save()
+
+
+def case_submit_errors():
+    case = Case("submit_errors", "Every refused submit code, the lowest code first")
+    good = fields(64, 64)
+    bad = [
+        (dm.ERR_ABORT, {}, 3),
+        (dm.ERR_N, {dm.REG_IN_COUNT: 1}, 1),
+        (dm.ERR_N, {dm.REG_IN_COUNT: 2049}, 1),
+        (dm.ERR_N, {dm.REG_IN_COUNT: 0, dm.REG_OUT_COUNT: 0}, 1),
+        (dm.ERR_M, {dm.REG_OUT_COUNT: 0}, 1),
+        (dm.ERR_M, {dm.REG_OUT_COUNT: 2049}, 1),
+        (dm.ERR_IN_ALIGN, {dm.REG_IN_ADDR_LO: IN_BASE + 4}, 1),
+        (dm.ERR_IN_ALIGN, {dm.REG_IN_ADDR_LO: IN_BASE + 1, dm.REG_OUT_ADDR_LO: OUT_BASE + 0x40}, 1),
+        (dm.ERR_OUT_ALIGN, {dm.REG_OUT_ADDR_LO: 0x00800FC0}, 1),
+        (dm.ERR_OUT_ALIGN, {dm.REG_OUT_ADDR_LO: OUT_BASE + 0x80}, 1),
+        (dm.ERR_STRIDE, {dm.REG_IN_STRIDE: 0}, 1),
+        (dm.ERR_STRIDE, {dm.REG_IN_STRIDE: 4}, 1),
+        (dm.ERR_STRIDE, {dm.REG_IN_STRIDE: 12}, 1),
+        (dm.ERR_STRIDE, {dm.REG_IN_STRIDE: 4104}, 1),
+        (dm.ERR_RING, {dm.REG_IN_RING: 17}, 1),
+        (dm.ERR_RING, {dm.REG_IN_RING: 31, dm.REG_IN_START: 0xFFFF}, 1),
+        (dm.ERR_START, {dm.REG_IN_RING: 4, dm.REG_IN_START: 16}, 1),
+        (dm.ERR_START, {dm.REG_IN_RING: 1, dm.REG_IN_START: 2}, 1),
+        (dm.ERR_WINDOW, {dm.REG_JOB_CTRL: 4}, 1),
+        (dm.ERR_WINDOW, {dm.REG_JOB_CTRL: 0x107}, 1),
+    ]
+    for code, changes, ctrl in bad:
+        values = dict(good)
+        values.update(changes)
+        assert dm.static_submit_code(values, ctrl) == code, (code, changes)
+        case.comment(f"Code {code}")
+        case.stage(values)
+        case.wr(dm.REG_CTRL, ctrl, "slverr")
+        case.rd(dm.REG_SUBMIT_ERR, code)
+        case.rd(dm.REG_JOB_COUNT, 0)
+        case.rd(dm.REG_STATUS, 0)
+    case.comment("Limits that are accepted: ring 16 with the last start, stride 4096")
+    values = dict(good)
+    values.update({dm.REG_IN_RING: 16, dm.REG_IN_START: 0xFFFF, dm.REG_IN_STRIDE: 4096,
+                   dm.REG_OUT_ADDR_LO: 0x00800F00})
+    gains = reflections(64, values[dm.REG_CHIRP_A], values[dm.REG_CHIRP_B], [(0.5, 10)])
+    run_job(case, values, gains)
+    case.rd(dm.REG_SUBMIT_ERR, 0)
+    case.rd(dm.REG_JOB_COUNT, 1)
+    case.comment("A refused submit after an accepted one leaves the count")
+    case.wr(dm.REG_OUT_COUNT, 0)
+    case.wr(dm.REG_CTRL, 1, "slverr")
+    case.rd(dm.REG_SUBMIT_ERR, dm.ERR_M)
+    case.rd(dm.REG_JOB_COUNT, 1)
+    case.save()
+
+
+# =============================================================================
+# Transform cases
+# =============================================================================
+def transform_case(name, title, n, m, window, items, span=None, seed=1, a=0, extra=None,
+                   threshold=-20 * 1024, loss_start=0, loss_step=0):
+    case = Case(name, title, seed, timeout=8 * job_cycles(n, m) + 20000)
+    b = bin_word(span or 2 * n)
+    values = fields(n, m, window, a=a, b=b, threshold=threshold, loss_start=loss_start,
+                    loss_step=loss_step)
+    if extra:
+        values.update(extra)
+    gains = reflections(n, a, b, items)
+    run_job(case, values, gains)
+    case.add(f"dump 0x{OUT_BASE:X} {8 * m}")
+    case.save()
+
+
+def case_reflections():
+    transform_case("single_on_bin", "One reflection on a bin, rectangular window",
+                   201, 128, 0, [(0.5, 40)])
+    transform_case("single_between", "One reflection between bins, Hann window",
+                   201, 128, 1, [(0.5, 40.37)])
+    transform_case("double_on_bins", "Two reflections on bins, Kaiser beta 6",
+                   300, 200, 2, [(0.4, 30), (0.1, 150)])
+    transform_case("double_between", "Two reflections between bins, Kaiser beta 13",
+                   300, 200, 3, [(0.4, 30.5), (0.05, 97.25)])
+    transform_case("open_end", "Open end behind cable loss, Hann window, loss compensation",
+                   401, 256, 1, [(0.7, 180.0), (0.02, 60.6)], loss_start=-512, loss_step=12)
+    transform_case("short_end", "Short end, Kaiser beta 6, offset start delay",
+                   401, 256, 2, [(-0.8, 200.25), (0.03, 20)], a=bin_word(2 * 401) * 16)
+    transform_case("close_pair", "Two reflections one bin apart, rectangular window",
+                   128, 96, 0, [(0.5, 50), (0.5, 51)], span=128)
+
+    # Random coefficients, every window
+    for window in range(4):
+        rng = np.random.default_rng(100 + window)
+        n = [150, 333, 517, 260][window]
+        m = [200, 129, 300, 511][window]
+        case = Case(f"random_window{window}", f"Random coefficients, window code {window}",
+                    seed=100 + window, timeout=8 * job_cycles(n, m) + 20000)
+        a = int(rng.integers(0, 1 << 32))
+        b = int(rng.integers(0, 1 << 32))
+        values = fields(n, m, window, a=a, b=b, g=(int(rng.integers(0, 1 << 32)),
+                                                   int(rng.integers(0, 1 << 32))),
+                        threshold=-30 * 1024)
+        run_job(case, values, random_gains(rng, n, -40, 6), junk=True)
+        case.save()
+
+    # Half-bin peaks with each window
+    for window in range(4):
+        transform_case(f"half_bin_window{window}", f"Reflection at 300.5 bins, window code {window}",
+                       401, 512, window, [(0.5, 300.5)], span=1024)
+
+
+def case_accuracy_review():
+    n, m = 1601, 2048
+    span = 4096
+    b = bin_word(span)
+    limit = 3 * job_cycles(n, m)
+
+    # Zoomed span: open end outside, two faults inside
+    case = Case("zoom_open_end", "Zoomed span with the open end outside it, Kaiser beta 13",
+                seed=3, timeout=2 * limit + 20000)
+    values = fields(n, m, 3, b=b, threshold=-70 * 1024)
+    gains = reflections(n, 0, b, [(0.3, 3000.0), (0.001, 700.0), (0.0003, 1500.3)])
+    run_job(case, values, gains, limit=limit)
+    case.save()
+
+    # Low-level single reflections
+    for level in (20, 40, 60):
+        case = Case(f"level_{level}db", f"Single reflection at -{level} dB, N 1601, M 2048",
+                    seed=level, timeout=2 * limit + 20000)
+        values = fields(n, m, 2, b=b, threshold=-(level + 10) * 1024)
+        gains = reflections(n, 0, b, [(10.0 ** (-level / 20.0), 700.0)])
+        run_job(case, values, gains, limit=limit)
+        case.save()
+
+    case = Case("level_40_80db", "Reflections at -40 dB on bin 300 and -80 dB on bin 900",
+                seed=4080, timeout=2 * limit + 20000)
+    values = fields(n, m, 2, b=b, threshold=-90 * 1024)
+    gains = reflections(n, 0, b, [(0.01, 300.0), (0.0001, 900.0)])
+    run_job(case, values, gains, limit=limit)
+    case.save()
+
+    # Throughput
+    case = Case("throughput", "N 1601, M 2048, reads answered after 64 cycles, no backpressure",
+                seed=5, timeout=limit + 20000)
+    case.add("axilat 64 64")
+    case.add("expect throughput")
+    values = fields(n, m, 1, b=b, threshold=-40 * 1024)
+    gains = reflections(n, 0, b, [(0.3, 1200.0), (0.01, 400.5)])
+    run_job(case, values, gains, limit=limit)
+    case.save()
+
+
+def case_limits():
+    case = Case("length_limits", "N 2 with M 1, L 64 edges, L 128, odd M", seed=7, timeout=200000)
+    rng = case.rng
+    for index, (n, m) in enumerate([(2, 1), (33, 32), (33, 33), (64, 1), (2, 63), (40, 25)]):
+        values = fields(n, m, index % 4, a=int(rng.integers(0, 1 << 32)), b=int(rng.integers(0, 1 << 32)),
+                        out_addr=OUT_BASE + index * OUT_STEP, threshold=-10 * 1024)
+        run_job(case, values, random_gains(rng, n, -20, 3))
+        case.add(f"dump 0x{OUT_BASE + index * OUT_STEP:X} {8 * m + 8}")
+    case.save()
+
+    n, m = 2048, 2047
+    case = Case("max_size", "N 2048, M 2047, random coefficients, Kaiser beta 13", seed=8,
+                timeout=3 * job_cycles(n, m) + 20000)
+    rng = case.rng
+    values = fields(n, m, 3, a=int(rng.integers(0, 1 << 32)), b=int(rng.integers(0, 1 << 32)),
+                    threshold=-25 * 1024)
+    run_job(case, values, random_gains(rng, n, -30, 0), limit=3 * job_cycles(n, m))
+    case.add(f"dump 0x{OUT_BASE + 8 * 2040:X} 64")
+    case.save()
+
+
+def case_edges():
+    case = Case("length_boundaries", "N + M - 1 at and just above the powers of two", seed=70,
+                timeout=1500000)
+    rng = case.rng
+    sizes = [(1025, 1024), (1025, 1025), (2048, 1), (2, 2048), (1024, 1), (129, 1920)]
+    for index, (n, m) in enumerate(sizes):
+        values = fields(n, m, index % 4, a=int(rng.integers(0, 1 << 32)), b=int(rng.integers(0, 1 << 32)),
+                        out_addr=OUT_BASE + index * OUT_STEP, in_addr=IN_BASE + index * 0x10000,
+                        threshold=-20 * 1024)
+        run_job(case, values, random_gains(rng, n, -40, 0), limit=4 * job_cycles(n, m))
+    case.save()
+
+    case = Case("chirp_edges", "Chirp words at zero, one half and all ones", seed=71, timeout=400000)
+    rng = case.rng
+    words = [(0, 0), (0x80000000, 0x80000000), (0xFFFFFFFF, 0xFFFFFFFF), (0, 0x80000000),
+             (0x80000000, 0), (0x7FFFFFFF, 0x00000001)]
+    for index, (a, b) in enumerate(words):
+        n, m = 150, 140
+        values = fields(n, m, index % 4, a=a, b=b, g=(a ^ 0x5A5A5A5A, b), out_addr=OUT_BASE + index * OUT_STEP,
+                        threshold=-30 * 1024)
+        run_job(case, values, random_gains(rng, n, -20, 6))
+    case.save()
+
+    case = Case("full_scale", "Full-scale inputs that add up in one bin and at the band edge", seed=72,
+                timeout=600000)
+    rng = case.rng
+    n, m = 2048, 64
+    full = 10.0 ** (6144 / 20480.0)
+    values = fields(n, m, 0, a=0, b=0, g=(0, 0), threshold=0)
+    run_job(case, values, np.full(n, full + 0j), limit=4 * job_cycles(n, m))
+    values = fields(n, m, 0, a=0, b=0x80000000, g=(0, 0), out_addr=OUT_BASE + OUT_STEP, threshold=0)
+    run_job(case, values, full * np.exp(1j * np.pi * np.arange(n)), limit=4 * job_cycles(n, m))
+    values = fields(n, 2048, 0, a=0, b=bin_word(2048), out_addr=OUT_BASE + 2 * OUT_STEP,
+                    threshold=0)
+    run_job(case, values, np.full(n, 1.5 * full + 0j), limit=4 * job_cycles(n, 2048))
+    values = fields(n, m, 3, a=0, b=bin_word(4096), out_addr=OUT_BASE + 3 * OUT_STEP, threshold=0)
+    gains = np.where(np.arange(n) % 2 == 0, full, -full) * np.exp(2j * np.pi * rng.uniform(0, 0.01, n))
+    run_job(case, values, gains.astype(complex), limit=4 * job_cycles(n, m))
+    case.save()
+
+
+def case_input_layout():
+    # Ring wrap across the ring end and a 4 KB page
+    case = Case("ring_wrap", "Rings that wrap, cross 4 KB and start on an upper half", seed=9,
+                timeout=300000)
+    rng = case.rng
+    layouts = [
+        (0x0010_0F80, 6, 50, 100),
+        (0x0010_2008, 4, 3, 40),
+        (0x0010_3000, 1, 1, 9),
+        (0x0010_4FF8, 8, 255, 300),
+    ]
+    for index, (address, ring, start, n) in enumerate(layouts):
+        m = 40 + 16 * index
+        values = fields(n, m, index % 4, in_addr=address, ring=ring, start=start,
+                        out_addr=OUT_BASE + index * OUT_STEP)
+        run_job(case, values, random_gains(rng, n, -30, 0))
+    case.save()
+
+    # Strides
+    case = Case("strides", "Strides 16, 24, 64 and 4096, and an upper-half start", seed=10,
+                timeout=300000)
+    rng = case.rng
+    for index, (stride, address) in enumerate([(16, 0x0020_0000), (24, 0x0020_8008),
+                                               (64, 0x0021_0008), (4096, 0x0030_0000),
+                                               (8, 0x0022_0008)]):
+        n, m = 70, 50
+        values = fields(n, m, index % 4, in_addr=address, stride=stride,
+                        out_addr=OUT_BASE + index * OUT_STEP)
+        run_job(case, values, random_gains(rng, n, -30, 0))
+    case.save()
+
+    # High addresses and the wrap at the top of the address space
+    case = Case("address_high", "Input and output above 4 GB, input wrapping at 2^40", seed=11,
+                timeout=200000)
+    rng = case.rng
+    values = fields(40, 30, 1, in_addr=0xFF_FFFF_FFC0, out_addr=0x7F_0000_0000)
+    run_job(case, values, random_gains(rng, 40, -20, 0))
+    values = fields(50, 70, 2, in_addr=0x12_3456_7008, stride=40, out_addr=0x80_0000_0F00)
+    run_job(case, values, random_gains(rng, 50, -20, 0))
+    case.save()
+
+    # A 33-bit master: address bits above it are stored, read back and not driven
+    case = Case("address_width_33", "33-bit AXI4 address, upper address bits stored only",
+                seed=19, timeout=200000)
+    case.lines.insert(1, "addrw 33")
+    rng = case.rng
+    values = fields(48, 40, 2, in_addr=0xFE_FFFF_FF80, out_addr=0x81_2345_6700)
+    job = dm.Job.from_staging(values, 0, addr_w=33)
+    table = {}
+    gains = random_gains(rng, 48, -20, 0)
+    for k in range(48):
+        table.setdefault(dm.entry_address(job, k), pack_entry(gains[k]))
+    case.memory(table)
+    case.stage(values)
+    case.rd(dm.REG_IN_ADDR_HI, 0xFE)
+    case.rd(dm.REG_OUT_ADDR_HI, 0x81)
+    case.submit()
+    case.waitend(0, 4 * job_cycles(48, 40))
+    case.add(f"dump 0x{job.out_addr:X} {8 * 40}")
+    case.save()
+
+    # Substitution and clipping
+    case = Case("subst_clip", "Masked flags substituted, codes above +6 dB clipped", seed=12,
+                timeout=200000)
+    rng = case.rng
+    n, m = 200, 150
+    gains = random_gains(rng, n, -10, 10)
+    gains[5] = 10.0 ** (6144 / 20480.0)
+    gains[6] = 10.0 ** (6145 / 20480.0)
+    flags = [int(rng.integers(0, 256)) if rng.uniform() < 0.3 else 0 for _ in range(n)]
+    values = fields(n, m, 1, mask=0x85, threshold=-15 * 1024)
+    run_job(case, values, gains, flags=flags, junk=True)
+    values = fields(n, m, 0, mask=0x00, out_addr=OUT_BASE + OUT_STEP)
+    run_job(case, values, gains, flags=flags, junk=True)
+    case.save()
+
+    case = Case("all_subst", "Every entry substituted gives zero results", seed=13, timeout=100000)
+    n, m = 60, 45
+    values = fields(n, m, 2, mask=0x01, threshold=-524287)
+    run_job(case, values, random_gains(case.rng, n), flags=[0x03] * n)
+    case.rd(dm.REG_RESULT_PEAK, 0)
+    case.rd(dm.REG_RESULT_PEAK_MAG, 0x80000)
+    case.rd(dm.REG_RESULT_FIRST, 0x80000000)
+    case.rd(dm.REG_RESULT_SUBST, n)
+    case.save()
+
+    case = Case("loss_threshold", "Loss compensation, threshold flags and saturated codes", seed=14,
+                timeout=200000)
+    rng = case.rng
+    n, m = 256, 300
+    b = bin_word(512)
+    gains = reflections(n, 0, b, [(0.5, 100), (0.05, 220.5)])
+    values = fields(n, m, 1, b=b, loss_start=-3000, loss_step=-40, threshold=-30 * 1024)
+    run_job(case, values, gains)
+    values = fields(n, m, 1, b=b, loss_start=524000, loss_step=300, threshold=524287,
+                    out_addr=OUT_BASE + OUT_STEP)
+    run_job(case, values, gains)
+    values = fields(n, m, 1, b=b, loss_start=-524000, loss_step=-300, threshold=-524288,
+                    out_addr=OUT_BASE + 2 * OUT_STEP)
+    run_job(case, values, gains)
+    case.save()
+
+
+# =============================================================================
+# Queue, abort, errors, reset and interrupts
+# =============================================================================
+def slow_job(case, index, n=400, m=300, window=1):
+    values = fields(n, m, window, out_addr=OUT_BASE + index * OUT_STEP, in_addr=IN_BASE + index * 0x10000)
+    gains = reflections(n, 0, values[dm.REG_CHIRP_B], [(0.5, 100 + 10 * index)])
+    words = [pack_entry(g) for g in gains]
+    case.entries(values, words)
+    return values
+
+
+def case_queue():
+    case = Case("queue_second", "A job submitted while another runs waits, then starts", seed=15,
+                timeout=300000)
+    first = slow_job(case, 0)
+    second = slow_job(case, 1, n=100, m=64, window=3)
+    case.stage(first)
+    case.submit()
+    case.add("poll 0x008 0x1 0x1 200")
+    case.stage(second)
+    case.submit()
+    case.rd(dm.REG_STATUS, 0x3, 0x3)
+    case.rd(dm.REG_JOB_COUNT, 2)
+    case.comment("Staging writes during the run belong to no submitted job")
+    case.wr(dm.REG_OUT_COUNT, 7)
+    case.wr(dm.REG_IN_COUNT, 3)
+    case.waitend(0, 100000)
+    case.waitend(1, 100000)
+    case.add("waitidle 1000")
+    case.rd(dm.REG_RESULT_WRITTEN, 64)
+    case.save()
+
+    case = Case("queue_end_race", "Submits to a full queue around the end of the running job",
+                seed=17, timeout=300000)
+    first = slow_job(case, 0, n=100, m=300)
+    second = slow_job(case, 1, n=300, m=200)
+    third = slow_job(case, 2, n=64, m=40)
+    case.stage(first)
+    case.submit()
+    case.stage(second)
+    case.submit()
+    case.stage(third)
+    case.add("waitpass 4 100000")
+    case.comment("Each submit may be refused as full or taken once the first job has ended")
+    for _ in range(300):
+        case.add("wr 0x004 0x00000001 any")
+    case.waitend(0, 100000)
+    case.waitend(1, 100000)
+    case.waitend(2, 100000)
+    case.rd(dm.REG_JOB_COUNT, 3)
+    case.save()
+
+    case = Case("queue_full", "A submit while one job runs and one waits is refused", seed=16,
+                timeout=300000)
+    case.add("axilat 20 60")
+    first = slow_job(case, 0, n=900, m=800)
+    second = slow_job(case, 1)
+    third = slow_job(case, 2)
+    case.stage(first)
+    case.submit()
+    case.stage(second)
+    case.submit()
+    case.stage(third)
+    case.submit(code=dm.ERR_FULL)
+    case.rd(dm.REG_JOB_COUNT, 2)
+    case.rd(dm.REG_STATUS, 0x3, 0x3)
+    case.waitend(0, 200000)
+    case.comment("Room again once the first has ended")
+    case.submit()
+    case.rd(dm.REG_JOB_COUNT, 3)
+    case.waitend(1, 100000)
+    case.waitend(2, 100000)
+    case.save()
+
+
+def case_aborts():
+    for number in range(1, 6):
+        case = Case(f"abort_pass{number}", f"Abort in pass {number} with a waiting job", seed=20 + number,
+                    timeout=400000)
+        if number == 1:
+            case.add("axilat 200 300")
+        if number == 4:
+            case.add("axibp w 60")
+        n, m = (400, 620) if number != 4 else (200, 1800)
+        running = slow_job(case, 0, n=n, m=m)
+        waiting = slow_job(case, 1, n=80, m=40)
+        again = slow_job(case, 2, n=90, m=50, window=2)
+        case.stage(running)
+        case.submit()
+        case.stage(waiting)
+        case.submit()
+        if number == 5:
+            case.add("waitpass 4 100000")
+            case.add("axilat 1500 1500")
+        case.add(f"waitpass {number} 100000")
+        if number == 4:
+            case.add("wait 600")
+        case.wr(dm.REG_CTRL, 2)
+        case.add("expect end 0 2")
+        case.add("expect discard 1")
+        case.waitend(0, 20000)
+        case.rd(dm.REG_IRQ_STATUS, 0x4)
+        case.rd(dm.REG_STATUS, 0)
+        if number == 5:
+            case.add("axilat 0 0")
+        case.comment("A new submit runs with the next job number")
+        case.stage(again)
+        case.submit()
+        case.waitend(2, 100000)
+        case.rd(dm.REG_JOB_COUNT, 3)
+        case.wr(dm.REG_IRQ_STATUS, 0x4)
+        case.rd(dm.REG_IRQ_STATUS, 0)
+        case.save()
+
+    case = Case("abort_error_race", "An abort close to a read error response", seed=27,
+                timeout=200000)
+    case.add("axilat 100 100")
+    failing = slow_job(case, 0, n=100, m=60)
+    job = dm.Job.from_staging(failing, 0)
+    case.add(f"axierr rd 0x{job.in_addr:X} 0x{job.in_addr + 16:X}")
+    case.stage(failing)
+    for number, delay in enumerate(range(96, 160, 4)):
+        case.comment(f"Abort {delay} cycles after the submit")
+        case.submit()
+        case.add(f"wait {delay}")
+        case.wr(dm.REG_CTRL, 2)
+        case.add(f"expect either {number} 2 3")
+        case.waitend(number, 50000)
+    case.add("axierr off")
+    case.save()
+
+    case = Case("abort_then_submit", "Submits right after an abort wait behind the aborted job",
+                seed=28, timeout=300000)
+    case.add("axilat 2000 2000")
+    running = slow_job(case, 0, n=400, m=300)
+    waiting = slow_job(case, 1, n=80, m=40)
+    again = slow_job(case, 2, n=90, m=50, window=2)
+    case.stage(running)
+    case.submit()
+    case.stage(waiting)
+    case.submit()
+    case.add("waitpass 1 10000")
+    case.add("wait 100")
+    case.wr(dm.REG_CTRL, 2)
+    case.add("expect end 0 2")
+    case.add("expect discard 1")
+    case.stage(again)
+    case.submit()
+    case.rd(dm.REG_STATUS, 0x3, 0x3)
+    case.submit(code=dm.ERR_FULL)
+    case.waitend(0, 20000)
+    case.add("axilat 0 0")
+    case.waitend(2, 100000)
+    case.rd(dm.REG_JOB_COUNT, 3)
+    case.rd(dm.REG_IRQ_STATUS, 0x4)
+    case.save()
+
+    case = Case("abort_read_stream", "Aborts while single-beat reads stream out", seed=29,
+                timeout=400000)
+    streaming = fields(2000, 48, 1, stride=24, in_addr=0x0040_0000)
+    case.entries(streaming, [pack_entry(g) for g in random_gains(case.rng, 2000, -20, 0)])
+    case.stage(streaming)
+    for number in range(12):
+        case.comment(f"Abort {7 * number} cycles into the load")
+        case.submit()
+        case.add("waitpass 1 1000")
+        case.add(f"wait {7 * number}")
+        case.wr(dm.REG_CTRL, 2)
+        case.add(f"expect end {number} 2")
+        case.waitend(number, 20000)
+    case.comment("The same with read latency and AR backpressure")
+    case.add("axilat 20 150")
+    case.add("axibp ar 50")
+    case.add("axibp r 30")
+    for number in range(12, 40):
+        case.submit()
+        case.add("waitpass 1 1000")
+        case.add(f"wait {int(case.rng.integers(0, 400))}")
+        case.wr(dm.REG_CTRL, 2)
+        case.add(f"expect end {number} 2")
+        case.waitend(number, 20000)
+    case.save()
+
+    case = Case("abort_submit_same_write", "Submit and abort in one write while a job runs", seed=26,
+                timeout=200000)
+    running = slow_job(case, 0)
+    case.stage(running)
+    case.submit()
+    case.add("waitpass 2 50000")
+    case.wr(dm.REG_CTRL, 3, "slverr")
+    case.rd(dm.REG_SUBMIT_ERR, dm.ERR_ABORT)
+    case.add("expect end 0 2")
+    case.waitend(0, 20000)
+    case.rd(dm.REG_JOB_COUNT, 1)
+    case.save()
+
+
+def case_errors():
+    case = Case("read_error", "A read error ends the job, the waiting one then runs", seed=30,
+                timeout=300000)
+    failing = slow_job(case, 0, n=500, m=300)
+    after = slow_job(case, 1, n=120, m=100)
+    job = dm.Job.from_staging(failing, 0)
+    line = dm.entry_address(job, 333) & ~0xF
+    case.add(f"axierr rd 0x{line:X} 0x{line + 16:X}")
+    case.wr(dm.REG_IRQ_ENABLE, 0x7)
+    case.stage(failing)
+    case.submit()
+    case.stage(after)
+    case.submit()
+    case.add("expect end 0 3")
+    case.waitend(0, 100000)
+    case.rd(dm.REG_RESULT_WRITTEN, 0)
+    case.rd(dm.REG_IRQ_STATUS, 0x2, 0x2)
+    case.add("irq 1")
+    case.waitend(1, 100000)
+    case.add("axierr off")
+    case.wr(dm.REG_IRQ_STATUS, 0x2)
+    case.rd(dm.REG_IRQ_STATUS, 0)
+    case.add("irq 0")
+    case.save()
+
+    case = Case("decode_errors", "DECERR on a read and on a write", seed=34, timeout=300000)
+    case.add("axierrresp decerr")
+    failing = slow_job(case, 0, n=200, m=100)
+    job = dm.Job.from_staging(failing, 0)
+    line = dm.entry_address(job, 20) & ~0xF
+    case.add(f"axierr rd 0x{line:X} 0x{line + 16:X}")
+    case.stage(failing)
+    case.submit()
+    case.add("expect end 0 3")
+    case.waitend(0, 100000)
+    case.add("axierr off")
+    burst = OUT_BASE + 256 * 1
+    case.add(f"axierr wr 0x{burst:X} 0x{burst + 256:X}")
+    case.submit()
+    case.add("expect end 1 4")
+    case.waitend(1, 100000)
+    case.rd(dm.REG_IRQ_STATUS, 0x2)
+    case.add("axierr off")
+    case.save()
+
+    case = Case("read_error_single", "A read error on a single-beat stride", seed=31, timeout=200000)
+    failing = fields(150, 100, 0, stride=24, in_addr=0x0040_0008)
+    gains = random_gains(case.rng, 150)
+    case.entries(failing, [pack_entry(g) for g in gains])
+    job = dm.Job.from_staging(failing, 0)
+    line = dm.entry_address(job, 149) & ~0xF
+    case.add(f"axierr rd 0x{line:X} 0x{line + 16:X}")
+    case.stage(failing)
+    case.submit()
+    case.add("expect end 0 3")
+    case.waitend(0, 100000)
+    case.add("axierr off")
+    case.save()
+
+    case = Case("write_error", "A write error stops new bursts and counts the written entries",
+                seed=32, timeout=300000)
+    case.add("axilat 5 40")
+    case.add("axibp b 30")
+    failing = slow_job(case, 0, n=300, m=700)
+    after = slow_job(case, 1, n=64, m=33)
+    burst = OUT_BASE + 256 * 9
+    case.add(f"axierr wr 0x{burst:X} 0x{burst + 256:X}")
+    case.wr(dm.REG_IRQ_ENABLE, 0x2)
+    case.stage(failing)
+    case.submit()
+    case.add("expect end 0 4")
+    case.waitend(0, 100000)
+    case.rd(dm.REG_IRQ_STATUS, 0x2)
+    case.add("irq 1")
+    case.add("axierr off")
+    case.stage(after)
+    case.submit()
+    case.waitend(1, 100000)
+    case.save()
+
+    case = Case("write_error_last", "A write error on the last, odd burst", seed=33, timeout=200000)
+    failing = slow_job(case, 0, n=100, m=95)
+    burst = OUT_BASE + 256 * 2
+    case.add(f"axierr wr 0x{burst:X} 0x{burst + 256:X}")
+    case.stage(failing)
+    case.submit()
+    case.add("expect end 0 4")
+    case.waitend(0, 100000)
+    case.rd(dm.REG_RESULT_WRITTEN, 64)
+    case.add("axierr off")
+    case.save()
+
+
+def case_resets():
+    case = Case("reset_idle", "Reset alone, with a register access in the first cycle after it",
+                seed=40, timeout=100000)
+    case.wr(dm.REG_IN_COUNT, 100)
+    case.wr(dm.REG_IRQ_ENABLE, 5)
+    case.add("resetrd 4 0x054 0x2")
+    case.rd(dm.REG_IRQ_ENABLE, 0)
+    case.add("resetwr 1 0x078 0x123")
+    case.rd(dm.REG_OUT_COUNT, 0x123)
+    case.add("resetrd 16 0x000 0x54444601")
+    case.add("resetwr 2 0x004 0x2")
+    values = fields(64, 40, 1)
+    gains = reflections(64, 0, values[dm.REG_CHIRP_B], [(0.5, 7)])
+    run_job(case, values, gains)
+    case.comment("A submit in the first cycle runs the reset values: N 2, M 1, address 0")
+    case.add("mem64 0x0 0x0000000000000000")
+    case.add("mem64 0x8 0x0000000008000C00")
+    case.add("resetwr 3 0x004 0x1")
+    case.waitend(0, 20000)
+    case.rd(dm.REG_RESULT_WRITTEN, 1)
+    case.add("dump 0x0 16")
+    case.save()
+
+    case = Case("reset_mid_job", "Reset in mid-job and in mid-write, access in the first cycle",
+                seed=41, timeout=300000)
+    running = slow_job(case, 0)
+    waiting = slow_job(case, 1, n=80, m=40)
+    case.stage(running)
+    case.submit()
+    case.stage(waiting)
+    case.submit()
+    case.add("waitpass 3 100000")
+    case.add("resetrd 3 0x008 0x0")
+    case.rd(dm.REG_RESULT_CODE, 0)
+    case.rd(dm.REG_JOB_COUNT, 0)
+    case.rd(dm.REG_IN_COUNT, 2)
+    case.comment("Reset with write bursts outstanding")
+    again = slow_job(case, 2, n=100, m=1500)
+    case.add("axilat 100 200")
+    case.stage(again)
+    case.submit()
+    case.add("waitpass 4 100000")
+    case.add("wait 150")
+    case.add("resetwr 1 0x014 0x7")
+    case.rd(dm.REG_IRQ_ENABLE, 7)
+    case.rd(dm.REG_STATUS, 0)
+    case.add("axilat 0 0")
+    case.comment("A full job after the resets")
+    last = slow_job(case, 3, n=120, m=90)
+    case.stage(last)
+    case.submit()
+    case.waitend(0, 100000)
+    case.rd(dm.REG_RESULT_CODE, 0x00000001)
+    case.save()
+
+
+def case_reset_every_pass():
+    case = Case("reset_every_pass", "One-cycle reset in every pass, access in the first cycle",
+                seed=42, timeout=400000)
+    job_values = slow_job(case, 0, n=300, m=700)
+    for number in range(1, 6):
+        case.comment(f"Reset in pass {number}")
+        case.stage(job_values)
+        case.submit()
+        if number == 5:
+            case.add("waitpass 4 100000")
+            case.add("axilat 1500 1500")
+        case.add(f"waitpass {number} 100000")
+        case.add("resetrd 1 0x0C0 0x0")
+        case.add("axilat 0 0")
+        case.rd(dm.REG_STATUS, 0)
+    case.comment("A full job after the resets")
+    case.stage(job_values)
+    case.submit()
+    case.waitend(0, 100000)
+    case.save()
+
+
+def case_interrupts():
+    case = Case("interrupts", "Done, error and abort bits, enables, clears and the irq level",
+                seed=50, timeout=400000)
+    quiet = slow_job(case, 0, n=64, m=40)
+    case.stage(quiet)
+    case.submit()
+    case.waitend(0, 50000)
+    case.rd(dm.REG_IRQ_STATUS, 0)
+    case.add("irq 0")
+    loud = fields(64, 40, 0, irq=True, out_addr=OUT_BASE + OUT_STEP)
+    case.stage(loud)
+    case.submit()
+    case.waitend(1, 50000)
+    case.rd(dm.REG_IRQ_STATUS, 1)
+    case.add("irq 0")
+    case.wr(dm.REG_IRQ_ENABLE, 1)
+    case.add("wait 2")
+    case.add("irq 1")
+    case.wr(dm.REG_IRQ_ENABLE, 6)
+    case.add("wait 2")
+    case.add("irq 0")
+    case.comment("Abort adds bit 2, a clear of bit 0 leaves it")
+    long_job = slow_job(case, 2, n=300, m=200)
+    case.stage(long_job)
+    case.submit()
+    case.add("waitpass 2 50000")
+    case.wr(dm.REG_CTRL, 2)
+    case.add("expect end 2 2")
+    case.waitend(2, 30000)
+    case.rd(dm.REG_IRQ_STATUS, 5)
+    case.add("irq 1")
+    case.wr(dm.REG_IRQ_STATUS, 1)
+    case.rd(dm.REG_IRQ_STATUS, 4)
+    case.add("irq 1")
+    case.wr(dm.REG_IRQ_STATUS, 4)
+    case.rd(dm.REG_IRQ_STATUS, 0)
+    case.add("wait 2")
+    case.add("irq 0")
+    case.comment("Interrupt on done with the done bit enabled")
+    case.wr(dm.REG_IRQ_ENABLE, 1)
+    loud = fields(64, 40, 0, irq=True, out_addr=OUT_BASE + 3 * OUT_STEP)
+    case.stage(loud)
+    case.submit()
+    case.add("waitirq 50000")
+    case.waitend(3, 1000)
+    case.rd(dm.REG_IRQ_STATUS, 1)
+    case.wr(dm.REG_IRQ_STATUS, 7)
+    case.add("wait 2")
+    case.add("irq 0")
+    case.save()
+
+
+def case_random():
+    for seed in (61, 62, 63, 64, 65, 66):
+        large = seed >= 65
+        case = Case(f"random_jobs_{seed}", "Random jobs with random latency and backpressure"
+                    + (", N and M from 1,000" if large else ""), seed=seed, timeout=1500000)
+        rng = case.rng
+        case.add(f"axilat {int(rng.integers(0, 10))} {int(rng.integers(10, 120))}")
+        for channel in ("aw", "w", "b", "ar", "r"):
+            case.add(f"axibp {channel} {int(rng.integers(0, 50))}")
+        pending = []
+        jobs = 3 if large else 5
+        for index in range(jobs):
+            n = int(rng.integers(1000, 2049)) if large else int(rng.integers(2, 700))
+            m = int(rng.integers(1000, 2049)) if large else int(rng.integers(1, 700))
+            stride = int(rng.choice([8, 8, 8, 16, 40, 128]))
+            ring = int(rng.choice([0, 0, 6, 9, 12]))
+            start = int(rng.integers(0, 1 << ring)) if ring else int(rng.integers(0, 64))
+            in_addr = IN_BASE + index * 0x100000 + 8 * int(rng.integers(0, 600))
+            values = fields(n, m, int(rng.integers(0, 4)), a=int(rng.integers(0, 1 << 32)),
+                            b=int(rng.integers(0, 1 << 32)), in_addr=in_addr, stride=stride,
+                            ring=ring, start=start, out_addr=OUT_BASE + index * OUT_STEP,
+                            mask=int(rng.choice([0, 0x80, 0x0F])),
+                            loss_start=int(rng.integers(-5000, 5000)),
+                            loss_step=int(rng.integers(-50, 50)),
+                            threshold=int(rng.integers(-40, 0)) * 1024,
+                            g=(int(rng.integers(0, 1 << 32)), int(rng.integers(0, 1 << 32))))
+            kind = rng.uniform()
+            if kind < 0.5:
+                gains = random_gains(rng, n, -50, 8)
+            else:
+                gains = reflections(n, values[dm.REG_CHIRP_A], values[dm.REG_CHIRP_B],
+                                    [(rng.uniform(0.01, 1.0), rng.uniform(0, m)),
+                                     (rng.uniform(0.001, 0.1), rng.uniform(0, m))])
+            flags = [int(rng.integers(0, 256)) if rng.uniform() < 0.05 else 0 for _ in range(n)]
+            job = dm.Job.from_staging(values, 0)
+            table = {}
+            for k in range(n):
+                table.setdefault(dm.entry_address(job, k),
+                                 pack_entry(gains[k], flags[k], int(rng.integers(0, 1 << 20))))
+            case.memory(table)
+            case.stage(values)
+            number = case.jobs
+            case.submit()
+            pending.append((number, n, m))
+            if len(pending) == 2 or index == jobs - 1:
+                for waiting_number, waiting_n, waiting_m in pending:
+                    case.waitend(waiting_number, 6 * job_cycles(waiting_n, waiting_m) + 20000)
+                pending = []
+        case.rd(dm.REG_JOB_COUNT, jobs)
+        case.save()
+
+
+def case_random_aborts():
+    for seed in (81, 82):
+        case = Case(f"random_aborts_{seed}", "Random jobs aborted at random times, one at a time",
+                    seed=seed, timeout=1500000)
+        rng = case.rng
+        case.add(f"axilat {int(rng.integers(0, 20))} {int(rng.integers(20, 200))}")
+        for channel in ("aw", "w", "b", "ar", "r"):
+            case.add(f"axibp {channel} {int(rng.integers(0, 40))}")
+        for index in range(8):
+            n = int(rng.integers(2, 900))
+            m = int(rng.integers(1, 900))
+            values = fields(n, m, int(rng.integers(0, 4)), a=int(rng.integers(0, 1 << 32)),
+                            b=int(rng.integers(0, 1 << 32)), in_addr=IN_BASE + index * 0x10000,
+                            stride=int(rng.choice([8, 8, 24])), out_addr=OUT_BASE + index * OUT_STEP,
+                            threshold=-30 * 1024)
+            gains = random_gains(rng, n, -40, 3)
+            case.entries(values, [pack_entry(g) for g in gains])
+            case.stage(values)
+            number = case.jobs
+            case.submit()
+            case.add(f"wait {int(rng.integers(0, job_cycles(n, m)))}")
+            case.wr(dm.REG_CTRL, 2)
+            case.add(f"expect either {number} 1 2")
+            case.waitend(number, 6 * job_cycles(n, m) + 20000)
+            case.add("waitidle 2000")
+        case.rd(dm.REG_JOB_COUNT, 8)
+        case.save()
+
+
+def main():
+    case_registers()
+    case_submit_errors()
+    case_reflections()
+    case_accuracy_review()
+    case_limits()
+    case_edges()
+    case_input_layout()
+    case_queue()
+    case_peak_below_band()
+    case_aborts()
+    case_errors()
+    case_resets()
+    case_reset_every_pass()
+    case_interrupts()
+    case_random()
+    case_random_aborts()
+
+
+if __name__ == "__main__":
+    main()
