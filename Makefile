@@ -29,6 +29,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/mutants/mutants.mk
 -include dv/gate/gate.mk
 -include syn/pnr.mk
+-include dv/dtf/dtf.mk
 
 .PHONY: all lint elab test tests-run clean
 
