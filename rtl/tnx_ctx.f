@@ -1,6 +1,7 @@
 rtl/tnx_ctx_axil.v
 rtl/tnx_ctx_check.v
 rtl/tnx_ctx_regs.v
+rtl/tnx_ctx_regmap.v
 rtl/tnx_ctx_div.v
 rtl/tnx_ctx_engine.v
 rtl/tnx_ctx_sweep.v

@@ -1,6 +1,6 @@
 // ============================================================================
 // tnx_ctx_regs.v
-// Register file, write execution and read mux
+// Register file, write execution and checks
 // ============================================================================
 
 `include "tnx_defs.vh"
@@ -34,15 +34,15 @@ module tnx_ctx_regs #(
     output wire                    o_guard_write,
 
     // Pipeline and context state
-    input wire                      i_busy,
-    input wire                      i_take_any,
-    input wire [               1:0] i_bank_busy,
-    input wire [`TNX_LIM_LINES-1:0] i_line_busy,
-    input wire [  `TNX_CTX_N*3-1:0] i_queue_count,
-    input wire [`TNX_LIM_LINES-1:0] i_queue_line_used,
-    input wire [    `TNX_CTX_N-1:0] i_running,
-    input wire [               1:0] i_sweep_bank_used,
-    input wire [`TNX_LIM_LINES-1:0] i_sweep_line_used,
+    input wire                        i_busy,
+    input wire                        i_take_any,
+    input wire [                 1:0] i_bank_busy,
+    input wire [  `TNX_LIM_LINES-1:0] i_line_busy,
+    input wire [    `TNX_CTX_N*3-1:0] i_queue_count,
+    input wire [  `TNX_LIM_LINES-1:0] i_queue_line_used,
+    input wire [      `TNX_CTX_N-1:0] i_running,
+    input wire [                 1:0] i_sweep_bank_used,
+    input wire [  `TNX_LIM_LINES-1:0] i_sweep_line_used,
     input wire [`TNX_RAMP_LOG2_MAX:0] i_queue_settle_below,
     input wire [`TNX_RAMP_LOG2_MAX:0] i_sweep_settle_below,
 
@@ -115,52 +115,17 @@ module tnx_ctx_regs #(
 
     localparam CN = `TNX_CTX_N;
     localparam CW = `TNX_CTX_W;
-    localparam [CW:0] CTX_LIMIT = CONTEXTS;
     localparam FW = `TNX_FCW_W;
     localparam HW = `TNX_HEAD_W;
     localparam LN = `TNX_LIM_LINES;
     localparam CPW = `TNX_CAL_POINTS_W;
     localparam HI_W = AXI_ADDR_W - 32;
-    localparam IRQ_N = 20;
     localparam CHECK_WAIT = 2'd3;
 
-    // Register identifiers
-    localparam [5:0] R_NONE = 6'd0;
-    localparam [5:0] R_ID = 6'd1;
-    localparam [5:0] R_CTRL = 6'd2;
-    localparam [5:0] R_STATUS = 6'd3;
-    localparam [5:0] R_RAMP = 6'd4;
-    localparam [5:0] R_LATENCY = 6'd5;
-    localparam [5:0] R_GUARD_MIN = 6'd6;
-    localparam [5:0] R_GUARD_BINS = 6'd7;
-    localparam [5:0] R_IRQ_STATUS = 6'd8;
-    localparam [5:0] R_IRQ_ENABLE = 6'd9;
-    localparam [5:0] R_CAL_ADDR_LO = 6'd10;
-    localparam [5:0] R_CAL_ADDR_HI = 6'd11;
-    localparam [5:0] R_CAL_F0_LO = 6'd12;
-    localparam [5:0] R_CAL_F0_HI = 6'd13;
-    localparam [5:0] R_CAL_STEP_LO = 6'd14;
-    localparam [5:0] R_CAL_STEP_HI = 6'd15;
-    localparam [5:0] R_CAL_POINTS = 6'd16;
-    localparam [5:0] R_CAL_CTRL = 6'd17;
-    localparam [5:0] R_CAL_STATUS = 6'd18;
-    localparam [5:0] R_LIM_ADDR_LO = 6'd19;
-    localparam [5:0] R_LIM_ADDR_HI = 6'd20;
-    localparam [5:0] R_LIM_CTRL = 6'd21;
-    localparam [5:0] R_LIM_STATUS = 6'd22;
-    localparam [5:0] R_LIM_INUSE = 6'd23;
-    localparam [5:0] C_DESC = 6'd24;
-    localparam [5:0] C_RING_BASE_LO = 6'd25;
-    localparam [5:0] C_RING_BASE_HI = 6'd26;
-    localparam [5:0] C_RING_SIZE = 6'd27;
-    localparam [5:0] C_RING_HEAD = 6'd28;
-    localparam [5:0] C_RING_TAIL = 6'd29;
-    localparam [5:0] C_CTRL = 6'd30;
-    localparam [5:0] C_STATUS = 6'd31;
-    localparam [5:0] C_POINTS_DONE = 6'd32;
-    localparam [5:0] C_DEFERRALS = 6'd33;
-    localparam [5:0] C_OVERFLOWS = 6'd34;
-    localparam [5:0] C_WORST_MARGIN = 6'd35;
+    // The write side uses only some of the register identifiers.
+    // verilator lint_off UNUSEDPARAM
+    `include "tnx_ctx_regs.vh"
+    // verilator lint_on UNUSEDPARAM
 
     // Write states
     localparam [2:0] WS_IDLE = 3'd0;
@@ -171,87 +136,6 @@ module tnx_ctx_regs #(
     localparam [2:0] WS_ABORT = 3'd5;
 
     // ------------------------------------------------------------------------
-    // Address decode
-    // ------------------------------------------------------------------------
-    // Byte address bits [1:0] are ignored, so every access is a whole word.
-    // verilator lint_off UNUSEDSIGNAL
-    function automatic [11:0] decode;
-        input [15:0] addr;
-        reg [15:0] word_addr;
-        reg [ 7:0] offset;
-        reg [ 5:0] id;
-        begin
-            word_addr = {addr[15:2], 2'b00};
-            offset    = word_addr[7:0];
-            id        = R_NONE;
-            if (word_addr[15:8] == 8'h00) begin
-                case (word_addr)
-                    `TNX_REG_ID:          id = R_ID;
-                    `TNX_REG_CTRL:        id = R_CTRL;
-                    `TNX_REG_STATUS:      id = R_STATUS;
-                    `TNX_REG_RAMP:        id = R_RAMP;
-                    `TNX_REG_LATENCY:     id = R_LATENCY;
-                    `TNX_REG_GUARD_MIN:   id = R_GUARD_MIN;
-                    `TNX_REG_GUARD_BINS:  id = R_GUARD_BINS;
-                    `TNX_REG_IRQ_STATUS:  id = R_IRQ_STATUS;
-                    `TNX_REG_IRQ_ENABLE:  id = R_IRQ_ENABLE;
-                    `TNX_REG_CAL_ADDR_LO: id = R_CAL_ADDR_LO;
-                    `TNX_REG_CAL_ADDR_HI: id = R_CAL_ADDR_HI;
-                    `TNX_REG_CAL_F0_LO:   id = R_CAL_F0_LO;
-                    `TNX_REG_CAL_F0_HI:   id = R_CAL_F0_HI;
-                    `TNX_REG_CAL_STEP_LO: id = R_CAL_STEP_LO;
-                    `TNX_REG_CAL_STEP_HI: id = R_CAL_STEP_HI;
-                    `TNX_REG_CAL_POINTS:  id = R_CAL_POINTS;
-                    `TNX_REG_CAL_CTRL:    id = R_CAL_CTRL;
-                    `TNX_REG_CAL_STATUS:  id = R_CAL_STATUS;
-                    `TNX_REG_LIM_ADDR_LO: id = R_LIM_ADDR_LO;
-                    `TNX_REG_LIM_ADDR_HI: id = R_LIM_ADDR_HI;
-                    `TNX_REG_LIM_CTRL:    id = R_LIM_CTRL;
-                    `TNX_REG_LIM_STATUS:  id = R_LIM_STATUS;
-                    `TNX_REG_LIM_INUSE:   id = R_LIM_INUSE;
-                    default:              id = R_NONE;
-                endcase
-            end else if (word_addr[15:11] == 5'b00010 && {1'b0, word_addr[10:8]} < CTX_LIMIT) begin
-                if (offset <= `TNX_CR_DESC7) begin
-                    id = C_DESC;
-                end else begin
-                    case (offset)
-                        `TNX_CR_RING_BASE_LO: id = C_RING_BASE_LO;
-                        `TNX_CR_RING_BASE_HI: id = C_RING_BASE_HI;
-                        `TNX_CR_RING_SIZE:    id = C_RING_SIZE;
-                        `TNX_CR_RING_HEAD:    id = C_RING_HEAD;
-                        `TNX_CR_RING_TAIL:    id = C_RING_TAIL;
-                        `TNX_CR_CTRL:         id = C_CTRL;
-                        `TNX_CR_STATUS:       id = C_STATUS;
-                        `TNX_CR_POINTS_DONE:  id = C_POINTS_DONE;
-                        `TNX_CR_DEFERRALS:    id = C_DEFERRALS;
-                        `TNX_CR_OVERFLOWS:    id = C_OVERFLOWS;
-                        `TNX_CR_WORST_MARGIN: id = C_WORST_MARGIN;
-                        default:              id = R_NONE;
-                    endcase
-                end
-            end
-            decode = {id, word_addr[10:8], offset[4:2]};
-        end
-    endfunction
-
-    // Defined bits of each staging word; reserved bits read 0
-    function automatic [31:0] desc_mask;
-        input [2:0] word;
-        begin
-            case (word)
-                3'd0:    desc_mask = 32'h0F0F_7F1F;
-                3'd3:    desc_mask = 32'h0000_FFFF;
-                3'd5:    desc_mask = 32'h0000_FFFF;
-                3'd6:    desc_mask = 32'h001F_FFFF;
-                3'd7:    desc_mask = 32'h001F_FFFF;
-                default: desc_mask = 32'hFFFF_FFFF;
-            endcase
-        end
-    endfunction
-    // verilator lint_on UNUSEDSIGNAL
-
-    // ------------------------------------------------------------------------
     // Registers
     // ------------------------------------------------------------------------
     reg enable_reg;
@@ -260,9 +144,7 @@ module tnx_ctx_regs #(
     reg [`TNX_GUARD_W-1:0] guard_min_reg;
     reg [7:0] guard_bins_reg;
     reg guard_write_reg;
-    reg [IRQ_N-1:0] irq_status_reg;
     reg [IRQ_N-1:0] irq_enable_reg;
-    reg irq_reg;
 
     reg [31:4] cal_addr_lo_reg;
     reg [HI_W-1:0] cal_addr_hi_reg;
@@ -321,7 +203,7 @@ module tnx_ctx_regs #(
     reg abort_valid_reg;
     reg [CW-1:0] abort_ctx_reg;
 
-    wire [11:0] wr_decoded = decode(i_wr_addr);
+    wire [11:0] wr_decoded;
     wire [`TNX_ERR_W-1:0] check_code;
     wire [`TNX_ERR_W-1:0] submit_code;
     wire [2:0] wqueue_count = i_queue_count[wctx_reg*3+:3];
@@ -513,7 +395,7 @@ module tnx_ctx_regs #(
                 bank_shift_reg[c]  <= 6'd0;
             end
         end else begin
-            cal_job_reg   <= accept_cal_load;
+            cal_job_reg <= accept_cal_load;
             cal_start_reg <= i_cal_job_done;
             lim_start_reg <= accept_lim_load;
 
@@ -695,126 +577,87 @@ module tnx_ctx_regs #(
     end
 
     // ------------------------------------------------------------------------
-    // Interrupts
+    // Register map
     // ------------------------------------------------------------------------
-    reg [IRQ_N-1:0] irq_event;
-    reg [IRQ_N-1:0] irq_clear;
+    wire [IRQ_N-1:0] irq_clear = (accept && wid_reg == R_IRQ_STATUS) ? wdata_reg[IRQ_N-1:0] : {IRQ_N{1'b0}};
 
-    always @(*) begin
-        irq_event = {IRQ_N{1'b0}};
-        if (i_rec_done_valid && !i_rec_done_err && i_rec_done_last && i_rec_done_irq)
-            irq_event[{2'b00, i_rec_done_ctx}] = 1'b1;
-        if (i_rec_done_valid && i_rec_done_err) irq_event[CN+{2'b00, i_rec_done_ctx}] = 1'b1;
-        if (i_list_err_valid) irq_event[CN+{2'b00, i_list_err_ctx}] = 1'b1;
-        irq_event[`TNX_IRQ_CAL_DONE] = i_cal_load_done;
-        irq_event[`TNX_IRQ_CAL_ERROR] = i_cal_load_err;
-        irq_event[`TNX_IRQ_LIM_DONE] = i_lim_load_done;
-        irq_event[`TNX_IRQ_LIM_ERROR] = i_lim_load_err;
-        irq_clear = (accept && wid_reg == R_IRQ_STATUS) ? wdata_reg[IRQ_N-1:0] : {IRQ_N{1'b0}};
-    end
+    wire [CONTEXTS*8*32-1:0] staging_all;
+    wire [CONTEXTS*26-1:0] ring_lo_all;
+    wire [CONTEXTS*HI_W-1:0] ring_hi_all;
+    wire [CONTEXTS*`TNX_RSIZE_W-1:0] ring_size_all;
+    wire [CONTEXTS*HW-1:0] ring_tail_all;
+    wire [CONTEXTS*`TNX_ERR_W-1:0] err_code_all;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            irq_status_reg <= {IRQ_N{1'b0}};
-            irq_reg        <= 1'b0;
-        end else begin
-            irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_event;
-            irq_reg        <= (irq_status_reg & irq_enable_reg) != {IRQ_N{1'b0}};
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Read mux
-    // ------------------------------------------------------------------------
-    reg           rd_stage_reg;
-    reg  [   5:0] rid_reg;
-    reg  [CW-1:0] rctx_reg;
-    reg  [   2:0] rword_reg;
-    reg           rdone_reg;
-    reg  [  31:0] rdata_reg;
-    reg  [   1:0] rresp_reg;
-    reg  [  31:0] rvalue;
-
-    wire [  11:0] rd_decoded = decode(i_rd_addr);
-
-    always @(*) begin
-        rvalue = 32'd0;
-        case (rid_reg)
-            R_ID: rvalue = `TNX_ID_VALUE;
-            R_CTRL: rvalue = {31'd0, enable_reg};
-            R_STATUS:
-            rvalue = {26'd0, i_instance_id, 1'b0, lim_running_reg, cal_running_reg, point_in_flight};
-            R_RAMP: rvalue = {{32 - `TNX_RAMP_W{1'b0}}, ramp_reg};
-            R_LATENCY: rvalue = {{32 - `TNX_LAT_W{1'b0}}, lat_reg};
-            R_GUARD_MIN: rvalue = guard_min_reg;
-            R_GUARD_BINS: rvalue = {24'd0, guard_bins_reg};
-            R_IRQ_STATUS: rvalue = {{32 - IRQ_N{1'b0}}, irq_status_reg};
-            R_IRQ_ENABLE: rvalue = {{32 - IRQ_N{1'b0}}, irq_enable_reg};
-            R_CAL_ADDR_LO: rvalue = {cal_addr_lo_reg, 4'd0};
-            R_CAL_ADDR_HI: rvalue = {{32 - HI_W{1'b0}}, cal_addr_hi_reg};
-            R_CAL_F0_LO: rvalue = cal_f0_reg[31:0];
-            R_CAL_F0_HI: rvalue = {{64 - FW{1'b0}}, cal_f0_reg[FW-1:32]};
-            R_CAL_STEP_LO: rvalue = cal_step_reg[31:0];
-            R_CAL_STEP_HI: rvalue = {{64 - FW{1'b0}}, cal_step_reg[FW-1:32]};
-            R_CAL_POINTS: rvalue = {{32 - CPW{1'b0}}, cal_points_reg};
-            R_CAL_STATUS:
-            rvalue = {26'd0, bank_used_reg, cal_running_reg, bank_valid_reg, active_bank_reg};
-            R_LIM_ADDR_LO: rvalue = {lim_addr_lo_reg, 4'd0};
-            R_LIM_ADDR_HI: rvalue = {{32 - HI_W{1'b0}}, lim_addr_hi_reg};
-            R_LIM_STATUS: rvalue = {14'd0, lim_failed_reg, lim_running_reg, line_valid_reg};
-            R_LIM_INUSE: rvalue = {{32 - LN{1'b0}}, line_used_reg};
-            C_DESC: rvalue = staging_reg[{rctx_reg, rword_reg}] & desc_mask(rword_reg);
-            C_RING_BASE_LO: rvalue = {ring_lo_reg[rctx_reg], 6'd0};
-            C_RING_BASE_HI: rvalue = {{32 - HI_W{1'b0}}, ring_hi_reg[rctx_reg]};
-            C_RING_SIZE: rvalue = {{32 - `TNX_RSIZE_W{1'b0}}, ring_size_reg[rctx_reg]};
-            C_RING_HEAD: rvalue = {{32 - HW{1'b0}}, i_ring_head[rctx_reg*HW+:HW]};
-            C_RING_TAIL: rvalue = {{32 - HW{1'b0}}, ring_tail_reg[rctx_reg]};
-            C_STATUS:
-            rvalue = {
-                16'd0,
-                err_code_reg[rctx_reg],
-                3'd0,
-                i_ring_halted[rctx_reg],
-                i_queue_count[rctx_reg*3+:3],
-                i_running[rctx_reg]
-            };
-            C_POINTS_DONE: rvalue = i_points_done[rctx_reg*32+:32];
-            C_DEFERRALS: rvalue = i_deferrals[rctx_reg*32+:32];
-            C_OVERFLOWS: rvalue = i_overflows[rctx_reg*32+:32];
-            C_WORST_MARGIN:
-            rvalue = {
-                {32 - `TNX_MARGIN_W{i_worst_margin[rctx_reg*`TNX_MARGIN_W+`TNX_MARGIN_W-1]}},
-                i_worst_margin[rctx_reg*`TNX_MARGIN_W+:`TNX_MARGIN_W]
-            };
-            default: rvalue = 32'd0;
-        endcase
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rd_stage_reg <= 1'b0;
-            rdone_reg    <= 1'b0;
-        end else begin
-            rd_stage_reg <= i_rd_valid;
-            rdone_reg    <= rd_stage_reg;
-        end
-        if (i_rd_valid) begin
-            rid_reg   <= rd_decoded[11:6];
-            rctx_reg  <= rd_decoded[5:3];
-            rword_reg <= rd_decoded[2:0];
-        end
-        rdata_reg <= rvalue;
-        rresp_reg <= (rid_reg == R_NONE) ? `TNX_RESP_SLVERR : `TNX_RESP_OKAY;
-    end
+    tnx_ctx_regmap #(
+        .AXI_ADDR_W(AXI_ADDR_W),
+        .CONTEXTS  (CONTEXTS)
+    ) u_regmap (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .i_instance_id    (i_instance_id),
+        .i_wr_addr        (i_wr_addr),
+        .o_wr_decoded     (wr_decoded),
+        .i_rd_valid       (i_rd_valid),
+        .i_rd_addr        (i_rd_addr),
+        .o_rd_done        (o_rd_done),
+        .o_rd_data        (o_rd_data),
+        .o_rd_resp        (o_rd_resp),
+        .i_enable         (enable_reg),
+        .i_ramp_log2      (ramp_reg),
+        .i_lat            (lat_reg),
+        .i_guard_min      (guard_min_reg),
+        .i_guard_bins     (guard_bins_reg),
+        .i_point_in_flight(point_in_flight),
+        .i_cal_addr_lo    (cal_addr_lo_reg),
+        .i_cal_addr_hi    (cal_addr_hi_reg),
+        .i_cal_f0         (cal_f0_reg),
+        .i_cal_step       (cal_step_reg),
+        .i_cal_points     (cal_points_reg),
+        .i_cal_running    (cal_running_reg),
+        .i_bank_used      (bank_used_reg),
+        .i_bank_valid     (bank_valid_reg),
+        .i_active_bank    (active_bank_reg),
+        .i_lim_addr_lo    (lim_addr_lo_reg),
+        .i_lim_addr_hi    (lim_addr_hi_reg),
+        .i_lim_running    (lim_running_reg),
+        .i_lim_failed     (lim_failed_reg),
+        .i_line_valid     (line_valid_reg),
+        .i_line_used      (line_used_reg),
+        .i_staging        (staging_all),
+        .i_ring_base_lo   (ring_lo_all),
+        .i_ring_base_hi   (ring_hi_all),
+        .i_ring_size_log2 (ring_size_all),
+        .i_ring_tail      (ring_tail_all),
+        .i_err_code       (err_code_all),
+        .i_ring_head      (i_ring_head),
+        .i_ring_halted    (i_ring_halted),
+        .i_queue_count    (i_queue_count),
+        .i_running        (i_running),
+        .i_points_done    (i_points_done),
+        .i_deferrals      (i_deferrals),
+        .i_overflows      (i_overflows),
+        .i_worst_margin   (i_worst_margin),
+        .i_irq_enable     (irq_enable_reg),
+        .i_irq_clear      (irq_clear),
+        .i_rec_done_valid (i_rec_done_valid),
+        .i_rec_done_ctx   (i_rec_done_ctx),
+        .i_rec_done_last  (i_rec_done_last),
+        .i_rec_done_irq   (i_rec_done_irq),
+        .i_rec_done_err   (i_rec_done_err),
+        .i_list_err_valid (i_list_err_valid),
+        .i_list_err_ctx   (i_list_err_ctx),
+        .i_cal_load_done  (i_cal_load_done),
+        .i_cal_load_err   (i_cal_load_err),
+        .i_lim_load_done  (i_lim_load_done),
+        .i_lim_load_err   (i_lim_load_err),
+        .o_irq            (o_irq)
+    );
 
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
     assign o_wr_done = wdone_reg;
     assign o_wr_resp = wresp_reg;
-    assign o_rd_done = rdone_reg;
-    assign o_rd_data = rdata_reg;
-    assign o_rd_resp = rresp_reg;
 
     assign o_enable = enable_reg;
     assign o_ramp_log2 = ramp_reg;
@@ -837,6 +680,17 @@ module tnx_ctx_regs #(
             assign o_ring_size_log2[g*`TNX_RSIZE_W+:`TNX_RSIZE_W] = ring_size_reg[g];
             assign o_ring_tail[g*HW+:HW] = ring_tail_reg[g];
             assign o_ring_reset[g] = ring_reset_reg[g];
+
+            // Register map view
+            assign ring_lo_all[g*26+:26] = ring_lo_reg[g];
+            assign ring_hi_all[g*HI_W+:HI_W] = ring_hi_reg[g];
+            assign ring_size_all[g*`TNX_RSIZE_W+:`TNX_RSIZE_W] = ring_size_reg[g];
+            assign ring_tail_all[g*HW+:HW] = ring_tail_reg[g];
+            assign err_code_all[g*`TNX_ERR_W+:`TNX_ERR_W] = err_code_reg[g];
+        end
+
+        for (g = 0; g < CONTEXTS * 8; g = g + 1) begin : g_staging
+            assign staging_all[g*32+:32] = staging_reg[g];
         end
 
         // Contexts not built
@@ -871,7 +725,5 @@ module tnx_ctx_regs #(
     assign o_clear_valid     = clear_valid_reg;
     assign o_clear_ctx       = wctx_reg;
     assign o_clear_sel       = clear_sel_reg;
-
-    assign o_irq             = irq_reg;
 
 endmodule

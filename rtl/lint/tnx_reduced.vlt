@@ -7,7 +7,7 @@
 // Context numbers keep their full width in a reduced context unit while its
 // per-context arrays shrink, so an index is wider than the array it selects
 lint_off -rule WIDTHTRUNC -file "*/tnx_ctx_*.v" -match "Bit extraction of *"
-lint_off -rule WIDTHTRUNC -file "*/tnx_ctx_regs.v" -match "*'CTX_LIMIT'*"
+lint_off -rule WIDTHTRUNC -file "*/tnx_ctx_regmap.v" -match "*'CTX_LIMIT'*"
 
 // Ports and buses keep the bits of contexts and lanes that are not built
 lint_off -rule UNUSEDSIGNAL -file "*/tnx_ctx_sweep.v" -match "*'i_take'*"

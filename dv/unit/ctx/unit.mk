@@ -28,10 +28,14 @@ UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
 .PHONY: $(addprefix test-ctx-,$(CTX_CASES)) ctx-build-force
 
-# One build serves every case, and a failed build turns each case into FAIL
+# One build serves every case, and a failed build turns each case into FAIL.
+# The bench's test program is one coroutine that takes minutes to compile
+# with optimization, while every case runs in about a second, so the model
+# is compiled without it.
 $(CTX_STAMP): ctx-build-force
 	@mkdir -p $(CTX_DIR)
 	@if $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --x-initial unique \
+	    -MAKEFLAGS "OPT_FAST=-O0" \
 	    --timescale 1ns/1ps +incdir+rtl +incdir+dv/unit/ctx $(CTX_SOURCES) --top-module tb_ctx \
 	    --Mdir $(CTX_DIR)/obj -o tb_ctx > $(CTX_DIR)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
