@@ -17,21 +17,32 @@ from summary import known_failures
 RTL = pathlib.Path("rtl")
 COVER_FILE = "dv/checkers/tnx_cover.sv"
 MEASURES = ("line", "branch")
+SHARED = "shared"
 
 
 # ----------------------------------------------------------------------------
 # Inputs
 # ----------------------------------------------------------------------------
-def unit_map():
-    # Units from the rtl file lists, shared cells from tnx_top.f
+def unit_map(file_list=None, count=None):
+    # Engine: units from the file lists that tnx_top.f includes, shared cells
+    # from tnx_top.f itself
     units = {}
+    if file_list:
+        # A block's own list: counted files by name, the rest as shared cells
+        for line in pathlib.Path(file_list).read_text().split():
+            if line.endswith(".v"):
+                counted = fnmatch.fnmatch(line, count) if count else True
+                units.setdefault(line, pathlib.Path(line).stem if counted else SHARED)
+        return units
+    top = (RTL / "tnx_top.f").read_text().split()
+    included = {pathlib.Path(name).name for name in top if name.endswith(".f")}
     for flist in sorted(RTL.glob("tnx_*.f")):
-        if flist.name == "tnx_top.f":
+        if flist.name == "tnx_top.f" or flist.name not in included:
             continue
         for line in flist.read_text().split():
             if line.endswith(".v"):
                 units.setdefault(line, flist.stem)
-    for line in (RTL / "tnx_top.f").read_text().split():
+    for line in top:
         if line.endswith(".v"):
             units.setdefault(line, "tnx_top" if line.endswith("tnx_top.v") else "common")
     return units
@@ -126,6 +137,10 @@ def main():
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--readme", required=True)
+    parser.add_argument("--file-list", help="rtl file list of a block reported on its own")
+    parser.add_argument("--count", help="glob of the listed files that count towards the figure")
+    parser.add_argument("--cover-file", default=COVER_FILE)
+    parser.add_argument("--test-prefix", default="", help="prefix of the case names in the test targets")
     parser.add_argument("cases", nargs="*")
     args = parser.parse_args()
 
@@ -147,7 +162,7 @@ def main():
             failed.append((case, state if state != "PASS" else "FAIL no coverage data"))
     known = known_failures(args.readme)
     for case, state in failed:
-        if f"test-{case}" not in known:
+        if f"test-{args.test_prefix}{case}" not in known:
             errors.append(f"run of {case} not merged: {state}")
     if not args.cases:
         errors.append("no cases were given")
@@ -173,7 +188,7 @@ def main():
 
     points = read_points(merged, errors) if merged.exists() else {}
     exclusions = read_exclusions(args.exclusions, errors)
-    units = unit_map()
+    units = unit_map(args.file_list, args.count)
 
     # Points by unit, after exclusions
     tally = {}
@@ -192,7 +207,7 @@ def main():
         if unit is None:
             errors.append(f"{name}: not in any rtl file list")
             continue
-        for group in (unit, "total"):
+        for group in (unit,) if unit == SHARED and args.file_list else (unit, "total"):
             cell = tally.setdefault(group, {m: [0, 0] for m in MEASURES})
             cell[kind][0] += count > 0
             cell[kind][1] += 1
@@ -206,22 +221,24 @@ def main():
     # Cover points of the bound checker, counted over every instance
     covers = {}
     for (name, line, column, kind, comment, span), count in points.items():
-        if kind == "user" and name.endswith(COVER_FILE):
+        if kind == "user" and name.endswith(args.cover_file):
             label = comment.split(".")[-1]
             covers[label] = covers.get(label, 0) + count
     declared = re.findall(r"^\s*(cover_\w+)\s*:\s*cover property",
-                          pathlib.Path(COVER_FILE).read_text(), re.M)
+                          pathlib.Path(args.cover_file).read_text(), re.M)
     for label in declared:
         if label not in covers:
             errors.append(f"cover point {label} has no coverage data")
     cover_missed = [label for label in declared if covers.get(label, 0) == 0]
 
     # Tables
-    report.append(f"{'unit':12} {'line':>18} {'branch':>18}")
-    for group in sorted(tally, key=lambda g: (g == "total", g)):
+    width = max([12] + [len(g) for g in tally])
+    report.append(f"{'unit':{width}} {'line':>18} {'branch':>18}")
+    for group in sorted(tally, key=lambda g: (g == "total", g == SHARED, g)):
         cells = [f"{percent(*tally[group][m]):6.2f}% {tally[group][m][0]:5}/{tally[group][m][1]:<5}"
                  for m in MEASURES]
-        report.append(f"{group:12} {cells[0]:>18} {cells[1]:>18}")
+        note = "  not counted" if group == SHARED and args.file_list else ""
+        report.append(f"{group:{width}} {cells[0]:>18} {cells[1]:>18}{note}")
     report.append("")
     report.append("cover points")
     for label in declared:
@@ -237,7 +254,7 @@ def main():
     report.append("")
     report.append(f"runs merged {len(passed)}, runs not merged {len(failed)}")
     for case, state in failed:
-        note = ", known issue" if f"test-{case}" in known else ""
+        note = ", known issue" if f"test-{args.test_prefix}{case}" in known else ""
         report.append(f"  {case}: {state}{note}")
     report.append("")
     report.append(f"missed points ({len(missed)})")
@@ -261,7 +278,7 @@ def main():
         if line.startswith(("error", "cover point not")):
             print(line)
     for case, state in failed:
-        if f"test-{case}" in known:
+        if f"test-{args.test_prefix}{case}" in known:
             print(f"run not merged: {case}: {state}, known issue")
     print("\n".join(report[:len(tally) + 1]))
     print(summary)

@@ -267,14 +267,36 @@ random_bytes() {
 # ----------------------------------------------------------------------------
 # Candidate lines
 # ----------------------------------------------------------------------------
+# MUTANT_BLOCK=dtf draws on the distance-to-fault engine's files instead,
+# with quotas by its units and their candidate lines. The engine's draw is
+# unchanged when it is not set.
+BLOCK=${MUTANT_BLOCK:-}
+case $BLOCK in
+"")  patterns=(rtl/tnx_{ctx,sched,dds,demod,vec,db,dma}*.v rtl/tnx_sincos.v) ;;
+dtf) patterns=(rtl/tnx_dtf*.v) ;;
+*)   echo "unknown MUTANT_BLOCK $BLOCK" >&2; exit 2 ;;
+esac
+
 sources=()
-for file in rtl/tnx_{ctx,sched,dds,demod,vec,db,dma}*.v rtl/tnx_sincos.v; do
+for file in "${patterns[@]}"; do
     head -n 4 "$file" | grep -qi 'generated' || sources+=("$file")
 done
+
+# Units of the distance-to-fault engine by file
+declare -A dtf_unit=(
+    [tnx_dtf]=top [tnx_dtf_regs]=regs [tnx_dtf_regs_queue]=regs [tnx_dtf_fetch]=fetch
+    [tnx_dtf_prep]=prep [tnx_dtf_window]=prep [tnx_dtf_kernel]=prep
+    [tnx_dtf_fft]=fft [tnx_dtf_seq]=fft [tnx_dtf_buffer]=fft [tnx_dtf_bfly]=fft
+    [tnx_dtf_cmul]=fft [tnx_dtf_twiddle]=fft [tnx_dtf_post]=post [tnx_dtf_wr]=wr
+)
 
 unit_of() {
     local unit
     unit=$(basename "$1" .v)
+    if [ "$BLOCK" = dtf ]; then
+        echo "${dtf_unit[$unit]:?no unit for $1 in draw.sh}"
+        return
+    fi
     unit=${unit#tnx_}
     unit=${unit%%_*}
     [ "$unit" = sincos ] && unit=dds
@@ -291,10 +313,17 @@ candidates=$(gawk -v mode=list "$OPERATORS" "${sources[@]}" \
 # remainder. Half the rows are control. A unit with an odd share gives its
 # spare row to control or datapath in a seeded order, so the halves come out
 # exactly.
+# A block's units are weighed by their candidate lines, the lines of logic
+# that the operators can change.
 declare -A unit_lines=()
 for file in "${sources[@]}"; do
     unit=$(unit_of "$file")
-    unit_lines[$unit]=$(( ${unit_lines[$unit]:-0} + $(wc -l < "$file") ))
+    if [ -n "$BLOCK" ]; then
+        lines=$(gawk -v mode=list "$OPERATORS" "$file" | wc -l)
+    else
+        lines=$(wc -l < "$file")
+    fi
+    unit_lines[$unit]=$(( ${unit_lines[$unit]:-0} + lines ))
 done
 
 declare -A quota=()
@@ -371,6 +400,13 @@ declare -A default_test=(
     [vec]=test-vec
     [db]=test-db
     [dma]=test-dma_random
+    [top]=test-dtf-single_on_bin
+    [regs]=test-dtf-regs-queue
+    [fetch]=test-dtf-strides
+    [prep]=test-dtf-prep-random
+    [fft]=test-dtf-fft-random
+    [post]=test-dtf-post-random
+    [wr]=test-dtf-write_error
 )
 
 last=$(grep -v '^#' "$TABLE" | awk -F'\t' 'NR > 1 { sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0 } END { print n + 0 }')
@@ -389,8 +425,9 @@ while IFS=$'\t' read -r file line class ops text; do
     operator=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(random_bytes "$SEED-$name"))
     new=$(printf '%s\n' "$text" | gawk -v mode=apply -v op="$operator" "$OPERATORS")
 
+    # A block's rows carry the block as their unit, which names its file list
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
-        "$name" "$unit" "$file" "$line" "$class" "$operator" "$text" "$new" \
+        "$name" "${BLOCK:-$unit}" "$file" "$line" "$class" "$operator" "$text" "$new" \
         "${default_test[$unit]}" "not run" >> "$TABLE"
 
     want[$unit,$class]=$(( want[$unit,$class] - 1 ))
