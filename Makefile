@@ -16,6 +16,16 @@ TOP       := tnx_top
 
 export TMPDIR := /tmp
 
+# Verilator compiles through ccache where it is installed, so that a bench
+# rebuilt with few changes, such as a mutant, recompiles only the files whose
+# compiler input changed. The cache is kept in the build folder, so a new
+# build folder starts with an empty cache.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+endif
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 
@@ -126,11 +136,13 @@ elab-size-faults:
 # ----------------------------------------------------------------------------
 test:
 	@mkdir -p $(BUILD)/results
-	@rm -f $(BUILD)/results/*.txt
+	@rm -f $(BUILD)/results/*.txt $(TB_VERDICTS)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) tests-run
 	$(PYTHON) dv/summary.py --results $(BUILD)/results --readme README.md $(UNIT_TESTS) $(TOP_TESTS)
 
-tests-run: $(UNIT_TESTS) $(TOP_TESTS)
+# The top-level cases come first, because their builds and the
+# four-instance runs are the longest jobs.
+tests-run: $(TOP_TESTS) $(UNIT_TESTS)
 
 clean:
 	rm -rf $(BUILD)

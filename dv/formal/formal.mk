@@ -30,7 +30,14 @@ FORMAL_sched-issue-reach     := $(FORMAL_SCHED)/issue.sby reach     cover, issue
 # Proofs of the other units, one proofs.mk per folder adding to FORMAL_PROOFS
 -include $(wildcard dv/formal/*/proofs.mk)
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# The proofs run in parallel, the longest first so that they do not start
+# last. FORMAL_RUN holds the engine's proofs. A block included later runs its
+# own and only adds them to the summary.
+FORMAL_LONG := sched-pair dma-drain demod-queue sched-defer dma-order sched-claim-safety3 \
+               db-limit dds-lane sched-issue
+FORMAL_RUN  := $(foreach p,$(FORMAL_LONG),$(filter $(p),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
+
+.PHONY: formal formal-run $(addprefix formal-,$(FORMAL_PROOFS))
 
 # A proof passes only when sby leaves its PASS marker. A failure, an error,
 # an undecided engine or a time-out leaves none and counts as FAIL.
@@ -49,10 +56,13 @@ endef
 
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call FORMAL_PROOF,$(p))))
 
+formal-run:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUN))
+
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal: formal-run
 	@mkdir -p $(BUILD)/results
 	@res=$(BUILD)/results/formal.txt; pass=0; total=0; detail=""; \
 	for p in $(FORMAL_PROOFS); do \

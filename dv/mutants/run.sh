@@ -12,9 +12,10 @@ LIMIT=${MUTANT_TIMEOUT:-1150}
 PROOF_LIMIT=${MUTANT_PROOF_TIMEOUT:-600}
 VERILATOR=${VERILATOR:-verilator}
 TIMEOUT=$(command -v timeout)
-# The context bench compiles for many minutes at -Os, and these runs gain
-# little from an optimized simulator, so every mutant bench builds at -O0.
-read -r -a MAKE_ARGS <<<"${MUTANT_MAKE_ARGS-OPT_FAST=-O0 OPT_GLOBAL=-O0}"
+JOBS=${MUTANT_JOBS:-1}
+# Each bench builds with the flags of its own make file, as in make test, so
+# that the compiler cache of the build folder serves the unchanged files.
+read -r -a MAKE_ARGS <<<"${MUTANT_MAKE_ARGS-}"
 
 if [ $# -eq 0 ]; then
     echo "usage: $0 base TEST... | ID... | all" >&2
@@ -65,8 +66,8 @@ if [ "$1" = base ]; then
     shift
     snapshot
     copy_tree "$WORK/base"
-    "$TIMEOUT" $((LIMIT * $#)) make -C "$WORK/base" --no-print-directory -k BUILD=build "${MAKE_ARGS[@]}" "$@" \
-        > "$WORK/base/make.log" 2>&1
+    "$TIMEOUT" $((LIMIT * $#)) make -C "$WORK/base" --no-print-directory -k -j"$JOBS" BUILD=build \
+        "${MAKE_ARGS[@]}" "$@" > "$WORK/base/make.log" 2>&1
     status=0
     for test in "$@"; do
         verdict=$(head -n 1 "$WORK/base/build/results/${test#test-}.txt" 2>/dev/null)
@@ -77,7 +78,7 @@ if [ "$1" = base ]; then
 fi
 
 # ----------------------------------------------------------------------------
-# Summary: fails on any row that is not killed, proved or waived
+# Summary: fails on a survivor and on any row without an outcome
 # ----------------------------------------------------------------------------
 if [ "$1" = summary ]; then
     shift
@@ -87,14 +88,15 @@ if [ "$1" = summary ]; then
         printf '%s\t%s\n' "$outcome" "$(field "$id" 10)"
     done | awk -F'\t' -v waivers="$waivers" '
         $2 == "killed"                        { killed++; next }
-        $2 == "equivalent"                    { survived++; next }
-        $2 == "survived" && $5 ~ /^waived: ./ { survived++; next }
-        $2 == "survived" && $5 ~ /^known issue: ./ { survived++; print "known issue: " $1 " " $4; next }
-        $2 == "survived"                      { survived++ }
-                                              { bad++; print "unresolved: " $1 " " $2 " (" $3 ") " $4 }
+        $2 == "equivalent"                    { proved++; next }
+        $2 == "survived" && $5 ~ /^waived: ./ { waived++; next }
+        $2 == "survived"                      { survived++; bad++; print "survived: " $1 " " $3 " " $4; next }
+                                              { other++; bad++; print "unresolved: " $1 " " $2 " (" $3 ") " $4 }
         END {
             if (waivers > 2) { print "more than two rows are waived"; bad++ }
-            printf "%d killed, %d survived\n", killed, survived
+            printf "%d killed, %d proved equivalent, %d waived, %d survived", killed, proved, waived, survived
+            if (other) printf ", %d without an outcome", other
+            printf "\n"
             exit bad > 0
         }'
     exit

@@ -43,7 +43,7 @@ dtf-fft-build-force:
 define DTF_FFT_CASE
 test-dtf-fft-$(1): $(DTF_FFT_STAMP)
 	@mkdir -p $(DTF_FFT_DIR) $(BUILD)/results
-	@rm -f $(BUILD)/results/test-dtf-fft-$(1).txt
+	@rm -f $(BUILD)/results/dtf-fft-$(1).txt
 	@step=build; grep -qx ok $(DTF_FFT_STAMP) \
 	&& step=generate && $(PYTHON) dv/unit/dtf_fft/fft_model.py gen --case $(1) --seed $(DTF_FFT_SEED) \
 	    --out $(DTF_FFT_DIR)/$(1)_stim.txt \
@@ -52,13 +52,13 @@ test-dtf-fft-$(1): $(DTF_FFT_STAMP)
 	&& step=simulate && grep -q '^TEST DONE' $(DTF_FFT_DIR)/$(1)_sim.log \
 	&& ! grep -q -e '%Error' -e 'Assertion failed' $(DTF_FFT_DIR)/$(1)_sim.log \
 	&& step=check && $(PYTHON) dv/unit/dtf_fft/fft_model.py check --stim $(DTF_FFT_DIR)/$(1)_stim.txt \
-	    --out $(DTF_FFT_DIR)/$(1)_out.txt --result $(BUILD)/results/test-dtf-fft-$(1).txt; \
+	    --out $(DTF_FFT_DIR)/$(1)_out.txt --result $(BUILD)/results/dtf-fft-$(1).txt; \
 	rc=$$$$?; \
 	if [ $$$$rc -ne 0 ]; then \
-	    if ! head -n 1 $(BUILD)/results/test-dtf-fft-$(1).txt 2>/dev/null | grep -qx FAIL; then \
+	    if ! head -n 1 $(BUILD)/results/dtf-fft-$(1).txt 2>/dev/null | grep -qx FAIL; then \
 	        { echo FAIL; echo "step $$$$step failed, log in $(DTF_FFT_DIR)"; \
 	          grep -m5 -e '^ERROR' -e '%Error' -e 'Assertion' $(DTF_FFT_DIR)/$(1)_sim.log 2>/dev/null; } \
-	            > $(BUILD)/results/test-dtf-fft-$(1).txt; \
+	            > $(BUILD)/results/dtf-fft-$(1).txt; \
 	    fi; \
 	    echo "test-dtf-fft-$(1): FAIL ($$$$step)"; exit 1; \
 	fi; \

@@ -29,7 +29,7 @@ $(DTF_POST_SIM): $(DTF_POST_SOURCES) rtl/tnx_defs.vh rtl/tnx_dtf_defs.vh dv/unit
 define DTF_POST_TEST_RULE
 test-dtf-post-$(1): $(DTF_POST_SIM)
 	@mkdir -p $(BUILD)/results
-	@log=$(DTF_POST_BUILD)/$(1).log; result=$(BUILD)/results/test-dtf-post-$(1).txt; \
+	@log=$(DTF_POST_BUILD)/$(1).log; result=$(BUILD)/results/dtf-post-$(1).txt; \
 	stim=$(DTF_POST_BUILD)/$(1)_stim.txt; out=$(DTF_POST_BUILD)/$(1)_out.txt; rm -f $$$$out $$$$result; \
 	if [ ! -x $(DTF_POST_SIM) ]; then \
 	    printf 'FAIL\nbuild failed, see $(DTF_POST_BUILD)/build.log\n' > $$$$result; exit 1; \
@@ -60,14 +60,14 @@ UNIT_TESTS     += test-dtf-post-chain
 
 .PHONY: test-dtf-post-chain
 
-test-dtf-post-chain: $(DTF_POST_SIM)
+# The chain takes the prep bench's chain output, so it runs after that case
+test-dtf-post-chain: $(DTF_POST_SIM) test-dtf-prep-chain
 	@mkdir -p $(BUILD)/results
-	@result=$(BUILD)/results/test-dtf-post-chain.txt; log=$(DTF_POST_BUILD)/chain.log; \
+	@result=$(BUILD)/results/dtf-post-chain.txt; log=$(DTF_POST_BUILD)/chain.log; \
 	stim=$(DTF_POST_BUILD)/chain_stim.txt; out=$(DTF_POST_BUILD)/chain_out.txt; \
 	prep_out=$(BUILD)/dtf_prep/chain_out.txt; rm -f $$out $$result; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) test-dtf-prep-chain > $(DTF_POST_BUILD)/chain_prep.log 2>&1; \
-	if ! head -n 1 $(BUILD)/results/test-dtf-prep-chain.txt 2>/dev/null | grep -qx PASS; then \
-	    printf 'FAIL\nprep chain run did not pass, see $(DTF_POST_BUILD)/chain_prep.log\n' > $$result; exit 1; \
+	if ! head -n 1 $(BUILD)/results/dtf-prep-chain.txt 2>/dev/null | grep -qx PASS; then \
+	    printf 'FAIL\nprep chain run did not pass\n' > $$result; exit 1; \
 	fi; \
 	if [ ! -x $(DTF_POST_SIM) ]; then \
 	    printf 'FAIL\nbuild failed, see $(DTF_POST_BUILD)/build.log\n' > $$result; exit 1; \

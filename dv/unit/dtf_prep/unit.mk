@@ -30,7 +30,7 @@ $(DTF_PREP_SIM): $(DTF_PREP_SOURCES) rtl/tnx_defs.vh rtl/tnx_dtf_defs.vh dv/unit
 # The generated tables must match their generator and meet 2^-17
 test-dtf-prep-tables:
 	@mkdir -p $(BUILD)/results
-	@result=$(BUILD)/results/$@.txt; rm -f $$result; \
+	@result=$(BUILD)/results/$(@:test-%=%).txt; rm -f $$result; \
 	if ! $(PYTHON) rtl/gen/gen_dtf_tables.py --check --out-dir rtl --report $$result > /dev/null; then \
 	    head -n 1 $$result 2>/dev/null | grep -qx FAIL || printf 'FAIL\ngenerator did not run\n' > $$result; \
 	    echo "$@: FAIL"; exit 1; \
@@ -40,7 +40,7 @@ test-dtf-prep-tables:
 define DTF_PREP_TEST_RULE
 test-dtf-prep-$(1): $(DTF_PREP_SIM)
 	@mkdir -p $(BUILD)/results
-	@log=$(DTF_PREP_BUILD)/$(1).log; result=$(BUILD)/results/test-dtf-prep-$(1).txt; \
+	@log=$(DTF_PREP_BUILD)/$(1).log; result=$(BUILD)/results/dtf-prep-$(1).txt; \
 	stim=$(DTF_PREP_BUILD)/$(1)_stim.txt; out=$(DTF_PREP_BUILD)/$(1)_out.txt; rm -f $$$$out $$$$result; \
 	if [ ! -x $(DTF_PREP_SIM) ]; then \
 	    printf 'FAIL\nbuild failed, see $(DTF_PREP_BUILD)/build.log\n' > $$$$result; exit 1; \
