@@ -15,6 +15,29 @@ denominator pairs in block floating point. The dB unit (``tnx_db``) turns
 them into magnitude, phase and margin, and the record writer (``tnx_dma``)
 writes one 64-byte record into the context's ring.
 
+The context unit is built from the modules of ``rtl/tnx_ctx.f`` listed in
+the following table, one module per file.
+
+==================== ==========================================================
+Module               Function
+==================== ==========================================================
+``tnx_ctx``          unit top
+``tnx_ctx_axil``     AXI4-Lite slave channels
+``tnx_ctx_regs``     register file, write execution and refusals, global
+                     settings, table loads, staging, rings and abort issue
+``tnx_ctx_regmap``   address decode, read mux and interrupt status, inside
+                     ``tnx_ctx_regs``
+``tnx_ctx_check``    descriptor checks at submit, inside ``tnx_ctx_regs``
+``tnx_ctx_engine``   descriptor queues, sweep start and divider jobs
+``tnx_ctx_div``      shared radix-2 divider, inside ``tnx_ctx_engine``
+``tnx_ctx_sweep``    running sweeps, point generation and head points
+``tnx_ctx_list``     frequency list prefetch and per-context entry buffers
+``tnx_ctx_counters`` per-context status counters and worst margin
+==================== ==========================================================
+
+The register identifiers that ``tnx_ctx_regs`` and ``tnx_ctx_regmap`` share
+are in ``rtl/tnx_ctx_regs.vh``, which is included inside both modules.
+
 Every unit runs on ``clk`` and resets synchronously on ``rst_n``. The shared
 widths, field positions and codes are in ``rtl/tnx_defs.vh``. The instance
 top ``tnx_top`` connects the units by name, and its wires fix the unit ports
@@ -286,6 +309,57 @@ The DAC amplitude is A = 131071 x 262082 / 2^22 (8190.00001). The dither is
 (x^127 + x + 1) that advances 80 bits per cycle and is loaded from a fixed
 seed at every point start.
 
+Each demodulator lane reads the rising half of the Kaiser window (beta 16)
+from its own ``tnx_window_rom``, 256 segments of 50 bits. An entry holds the
+window at the start of its segment on the scale 2 (2^22 - 1) with one added
+for rounding (23 bits), the difference to the next entry (17 bits) and a
+curve term, twice the rounded amount by which the chord midpoint exceeds the
+window (10 bits, signed). The lane folds the 32-bit window phase, takes the
+segment from the top 8 bits and the fraction t from the next 16, and forms
+
+  base + round(slope x t / 2^16) - round(curve x arch / 2^9)
+
+where arch = floor(u (1023 - u) / 2^10), about 2^8 x 4t(1 - t), is taken
+from the top 10 bits u of t. Dropping the last bit gives the 22-bit window
+value with 1.0 = 2^22 - 1. The stages are the table read beside the arch
+product, the slope and curve products, and two adds, so the window reaches
+the LO product in the same cycle as the LO. That product (18 x 23 bits) is
+rounded to the 18-bit coefficient of the channel multipliers.
+
+``test-demod-window`` evaluates this datapath at every segment and fraction
+and measures the leakage of the window samples, at eight bins and beyond, for
+every dwell from 256 to 8,192 and for 66 dwells up to 1,048,576. The results
+are listed in the following table.
+
+=============================================== ==========================
+Quantity                                        Value
+=============================================== ==========================
+worst leakage, every dwell 256 to 8,192         -133.03 dB (D = 261)
+worst leakage, 66 dwells 8,193 to 1,048,576     -134.54 dB (D = 12,288)
+bound for every dwell above 8,192               -133.17 dB
+exact Kaiser window (beta 16)                   -135.06 dB
+largest window error over the table             1.63 LSB (0.48 LSB rms)
+=============================================== ==========================
+
+The bound adds to the exact window the largest transform of the error of
+the unrounded quadratic (-154.7 dB) and six standard deviations of the
+rounding (-152.2 dB at D = 8,193). Leakage is highest at the shortest dwells,
+where the rounding of the window value counts most. Over every dwell from 256
+to 2,048, a window value one bit narrower leaks -131.42 dB, two bits narrower
+-129.10 dB, a table of 128 segments -128.92 dB and the linear interpolation
+of 1,024 segments used with the beta 14 window -125.27 dB, from the same
+target. A 21-bit value, no guard bit or an arch from 8 fraction bits would
+each still meet the limit, with 1.4, 2.0 and 2.6 dB to spare, and the lane
+keeps all three, for 3.0 dB.
+
+The leakage limit covers the window and not the LO. The 18-bit LO and its
+18-bit product with the window leave rounding spurs that the same target
+gives at up to -114.00 dB (D = 1,000) and -116.53 dB (D = 65,536), both for
+an LO at fs/10 and a tone 0.4 fs away. It computes them with an LO rounded
+to 18 bits and without the first-order correction error of ``tnx_sincos``.
+A neighbour at such an offset from such an LO frequency leaks at that level
+whatever the window.
+
 5 Area
 ======
 
@@ -317,15 +391,23 @@ tnx_sched  35,325   4,938      per-context deficits and head information,
 
 The tables in logic take about 48,000 cells, a tenth of the instance: eight
 sine generators with two reads each of the 512 x 19 quarter-wave table (26,500),
-four ramp tables of 1,024 x 18 (9,400) and four window tables of 1,024 x 27
-(11,900). Every lane evaluates its own sample in every cycle, four samples a
-cycle, so one copy per lane is needed for throughput, and no table or
-datapath was found that is copied without that need. The window and ramp
-indices of neighbouring lanes are 8 to 64 table entries apart, so two lanes
-cannot share a read. The ramp table is symmetric about its middle, which
+four ramp tables of 1,024 x 18 (9,400) and four window tables, then of
+1,024 x 27 (11,900). Every lane evaluates its own sample in every cycle, four
+samples a cycle, so one copy per lane is needed for throughput, and no table
+or datapath was found that is copied without that need. The ramp indices of
+neighbouring lanes are 8 to 64 table entries apart and their window segments
+up to two at D = 256, so two lanes cannot share a read. The ramp table is symmetric about its middle, which
 would allow a half table at the cost of an inverter and an adder per lane
 (about 4,700 cells in all). This was not done, because the saving is 1 % of
 the instance.
+
+The figures above predate the window table of section 4, which replaced the
+linear interpolation of 1,024 x 27 entries by a quadratic one of 256 x 50,
+and ``make synth`` was not repeated with it. At the demodulator's layout size
+(one lane and one channel), ``make pnr-synth-demod`` gives 34,390 cells and
+4,425 um2 with the new table against 33,210 cells and 4,229 um2 before. Each
+lane thus grows by about 1,200 cells and 200 um2 (about 7 % of its cells and
+10 % of its area), or about 4,700 cells for the four lanes of the instance.
 
 The per-module figures of the hierarchical run are somewhat above those of a
 flat synthesis, because logic behind an unused output of a kept module (the
@@ -401,14 +483,15 @@ Unit  Full size Layout size                                  Cells  SRAM macros
 ctx   62,101    ``CONTEXTS=2``                               24,608 one fakeram7_64x256
 sched 30,746    full                                         30,746 none
 dds   50,322    ``LANES=2``                                  26,193 none
-demod 163,844   ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,210 none
+demod 163,844   ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,390 none
 vec   67,139    ``SLOTS=1``                                  53,115 seven fakeram7_2048x39
 db    38,002    full                                         38,002 one fakeram7_2048x39
 dma   32,868    full                                         32,868 none
 ===== ========= ============================================ ====== ======================
 
 The full-size figures of ``tnx_ctx``, ``tnx_demod``, ``tnx_db`` and
-``tnx_dma`` were taken before the size parameters were added.
+``tnx_dma`` were taken before the size parameters were added, and that of
+``tnx_demod`` also before the window table of section 4.
 
 What each reduced size leaves out is given below.
 
@@ -496,10 +579,12 @@ demod ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,590 4,293.4 +552.2   +60.5
 The record writer's layout continues its third run from global routing, on a
 tree with the committed record-writer RTL and SDC whose configuration lacked
 the repair margins of 20 and 10 ps. The demodulator's layout comes from a tree
-with the committed demodulator RTL, configuration and SDC. Synthesis at the
+with the demodulator RTL, configuration and SDC committed before the window
+table of section 4, and it was not repeated with that table. Synthesis at the
 layout size on the committed RTL (``make pnr-synth-<unit>``) gives the same
-netlists as the layouts of the synthesizer, demodulator, context and vector
-units, apart from source-line attributes.
+netlists as the layouts of the synthesizer, context and vector units, apart
+from source-line attributes, and it did so for the demodulator before its
+window table changed.
 
 No detailed route of the other four units has finished, so ``make pnr`` has
 not passed. The following table gives each unit's worst slack after global
@@ -540,3 +625,417 @@ machine, so no more than two run beside each other on 24 GB.
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
 DRC count, the unrouted nets and the run time.
+
+7 Distance-to-Fault Engine
+==========================
+
+The distance-to-fault engine ``tnx_dtf`` is a block of its own (Tayberry-NEXT
+Engine Interface Specification, section 14). It evaluates the inverse
+chirp-Z transform of a job by Bluestein's method. The input samples
+y_k = w_k G_k exp(j 2 pi (a k + b k^2 / 2)) are convolved with the chirp
+h_n = exp(-j 2 pi b n^2 / 2) through transforms of length L, and the output
+chirp g0 + g1 m + b m^2 / 2 is added to the angle of each bin after the
+CORDIC. The shared widths, codes and register offsets are in
+``rtl/tnx_dtf_defs.vh``. Every unit runs on ``clk`` and resets synchronously
+on ``rst_n``. The top ``tnx_dtf`` connects the units listed in the following
+table by name.
+
+================== ==========================================================
+Unit               Function
+================== ==========================================================
+``tnx_dtf_regs``   register port, submit checks, two-slot job queue
+                   (``tnx_dtf_regs_queue``), window step divide, results and
+                   interrupt
+``tnx_dtf_fetch``  AXI4 reads, strided gather with ring wrap, read errors
+``tnx_dtf_prep``   entries to samples, window sum (``tnx_dtf_window``),
+                   substitution and clip counts, chirp kernel pairs
+                   (``tnx_dtf_kernel``)
+``tnx_dtf_fft``    pass sequencer and job end (``tnx_dtf_seq``), butterfly
+                   (``tnx_dtf_bfly``, ``tnx_dtf_cmul``), twiddles
+                   (``tnx_dtf_twiddle``), buffers (``tnx_dtf_buffer``)
+``tnx_dtf_post``   output chirp, magnitude and angle, log, normalization,
+                   loss, threshold, peak and entry packing
+``tnx_dtf_wr``     AXI4 writes, 256-byte bursts, responses, write errors
+================== ==========================================================
+
+7.1 Unit Contracts
+------------------
+
+Every stream between the units is a valid/ready pair. The streams are listed
+in the following table.
+
+========== ============ ==== ==================================================
+Stream     From, to     Bits Content, in order
+========== ============ ==== ==================================================
+entry      fetch, prep  64   input entries, k = 0 to N - 1
+sample     prep, fft    48   y_k as {im, re}, 1.0 at 2^22, k = 0 to N - 1
+kernel     prep, fft    96   h at position i (low word) and i + L/2 (high
+                             word), i = 0 to L/2 - 1
+bin        fft, post    56   V_m in block floating point, m = 0 to M - 1
+profile    post, wr     64   output entries in bin order
+========== ============ ==== ==================================================
+
+Position p of the kernel holds h_n with n = p for p below M, n = L - p for p
+above L - N, and zero between. The two ranges never meet, because L is at
+least N + M - 1. The FFT unit takes kernel pairs only in the first stage of
+the kernel pass, one per cycle, and a missing pair stalls that stage. It
+takes samples from the cycle after the job start until N have arrived. Both
+readies are low while no job runs and after a stop.
+
+A job begins with the one-cycle pulse ``o_job_start`` of ``tnx_dtf_regs``.
+In that cycle every unit discards the state and the valid bits left by an
+earlier job, which may have been aborted or failed. The job fields come from
+a register copy that changes only at a start, so they stay stable through the
+end of the job and until the next start. They are not reset. The fields
+mirror the staging registers (Interface Specification, section 14.5.2), and
+the two derived ones are listed in the following table.
+
+===================== ==== ====================================================
+Field                 Bits Value
+===================== ==== ====================================================
+``o_job_log2_len``    4    log2 L from 6 to 12, where L is 2 to the bit length
+                           of N + M - 2, and at least 64
+``o_job_window_step`` 32   floor(2^32 / (N + 1))
+===================== ==== ====================================================
+
+The engine's divider ``tnx_ctx_div`` forms the window step in 33 steps
+between the acceptance of the submit write and its OKAY response, about 36
+cycles. The job enters the queue with its step and length, and it starts in
+the cycle after it is queued or in the cycle after the end of the job before.
+
+7.2 Passes and Buffers
+----------------------
+
+The sequencer ``tnx_dtf_seq`` owns the three buffers A, B and C and runs the
+passes listed in the following table. A pass starts after the previous one
+has written its last word, and the load pass runs beside the kernel pass.
+
+======= ====================== ====================== =========================
+Pass    Reads                  Writes                 Work
+======= ====================== ====================== =========================
+kernel  kernel stream, then A  A and B alternately,   forward transform of h
+        and B                  ending in A
+load    sample stream          C at address k         y_k for k below N
+input   C, then B and C        B and C alternately    forward transform, words
+                                                      at N and above read as 0
+inverse Y's buffer and A, then the other of B and C,  product Y x H, then the
+        B and C                then alternately,      inverse transform
+                               ending in C
+output  C                      bin queue              bins 0 to M - 1
+======= ====================== ====================== =========================
+
+Stage s of the kernel pass writes A when log2 L - s is even and B otherwise,
+so H always ends in A. Stage s of the input pass writes B for odd s and C for
+even s, so Y ends in B for odd log2 L and in C for even log2 L. Stage s of
+the inverse pass writes the buffer that does not hold Y for odd s and Y's
+buffer for even s, so the profile ends in C for either parity. C is never
+cleared, because the first input stage reads every address from N up as
+zero.
+
+The forward transforms are decimation in frequency, natural order in and
+bit-reversed order out. The inverse transform is decimation in time,
+bit-reversed in and natural out, so the product is formed in bit-reversed
+order and no reordering pass is needed. Forward stage s has the span
+2^(log2 L - s) and inverse stage s the span 2^(s - 1). A stage takes three
+setup cycles (roles, normalization and block shift), L/2 cycles of issue at
+one butterfly per cycle, and a drain until its last write and its largest
+output are known. In every cycle each buffer has at most one role: a
+butterfly read, an output read, a butterfly write or a sample write. The
+bound checker of the FFT unit asserts this, and that no stage reads the
+buffer it writes.
+
+7.3 Buffer Banks and Macros
+---------------------------
+
+A buffer holds L complex words in two banks of 2,048 words. Word x (12-bit
+address) is placed in the bank given by the parity of x (the XOR of its
+bits), at bank address x[10:0]. The two words of a butterfly differ in one
+address bit, so they always lie in different banks, and a butterfly reads
+both banks of its source and writes both banks of its destination in the
+same cycle. The sample load and the output pass use one bank per cycle.
+
+Each bank holds its real and imaginary parts in two ``tnx_ram_sp`` of
+2,048 x 24 bits, in which a write takes the port. With ``TNX_SYNTH_MACROS``
+the wrapper maps each to one ``fakeram7_2048x39``, of which 24 bits are
+used. Three buffers of two banks and two components give the twelve macros
+of the block. Every FIFO of the block stays below 4,096 bits and is built
+from flip-flops.
+
+7.4 Butterfly and Block Floating Point
+--------------------------------------
+
+``tnx_dtf_bfly`` has ten pipeline stages after the buffer read. A forward
+butterfly forms a + b and (a - b) x conj(W), and an inverse one forms a + b W
+and a - b W. For the butterfly at offset j within its group, in a stage of
+span 2^k, W is exp(j 2 pi j / 2^(k+1)), read from ``tnx_sincos`` at the exact
+24-bit phase as an 18-bit cosine and sine. The generator peaks at 2^17 - 1, so
+each twiddle product is raised by 2^-17 of itself. The complex multiplier
+``tnx_dtf_cmul`` forms 13 x 18-bit partial products in three stages.
+
+The first stage of the inverse pass is the product stage. Its twiddles are
+1, the second multiplier forms Y x H for the first word and the butterfly
+multiplier takes H for the second, giving Y0 H0 + Y1 H1 and Y0 H0 - Y1 H1.
+H is rounded to 18 bits there and clipped to +/-131,071.
+
+Every stage shifts its outputs right by s bits, s from 0 to 2, rounds them
+half up and clips them to 24 bits. It takes s from the largest ones'
+complement magnitude among its inputs, compared with (2^23 - 512) x 2^s / g.
+The growth g is 2 sqrt 2 for a forward stage and 1 + sqrt 2 for an inverse
+one (Tayberry-NEXT Design Review Results, section 5, DTF-4), so no stage can
+overflow whatever the data. The 512 steps cover the twiddle magnitude error
+and the rounding. The limits are listed in the following table, and a
+larger magnitude takes s = 2.
+
+======== ============== ==============
+Stage    s = 0 below    s = 1 below
+======== ============== ==============
+forward  2,965,639      5,931,279
+inverse  3,474,463      6,948,926
+======== ============== ==============
+
+A clipped output raises ``o_saturated``, which the bound checker asserts
+never happens. Two stages take s = 2 without a measurement. The first
+kernel stage reads the stream, whose largest value is not known ahead, and
+the product stage reads Y and H after each has been shifted left by the
+headroom of the last stage of its pass. The first input stage shifts the
+samples left by the headroom of the largest sample component, measured
+during the load.
+
+The sequencer carries the exponent. The kernel pass starts at -22, because
+both streams carry 1.0 at 2^22, and the input pass at -22 less the sample
+headroom. Every stage adds its shift. The product stage sums the kernel and
+input exponents less their headrooms and adds 23 for the 17 bits of
+coefficient scale and the 6 bits of rounding that it drops. The bin exponent
+is the final exponent less log2 L, which applies the 1/L of the inverse
+transform.
+
+The bin stream carries the engine's block floating point word
+(``TNX_BFP_*``) with the real mantissa in [23:0], the imaginary one in
+[47:24] and the signed exponent in [55:48]. Unlike the sample stream it
+counts 1.0 as 1, so
+
+V_m = (re + j im) x 2^exp = sum over k of (y_k / 2^22) exp(-j 2 pi b
+(m - k)^2 / 2).
+
+The exponent lies within about -100 to +50 and fits in eight bits. A bin
+that is exactly zero has zero mantissas and an arbitrary exponent, so the
+post unit detects the zero result from the mantissas alone.
+
+7.5 Prep Arithmetic
+-------------------
+
+``tnx_dtf_prep`` accepts one entry per cycle. An entry with a masked flag is
+counted and gives a zero sample. Otherwise a magnitude code above 6,144 is
+counted and taken as 6,144.
+
+The input chirp a k + b k^2 / 2 is held exactly as 2 A k + B k^2 in 1/2^33
+turn by a second-order accumulator, added to the entry phase and rounded to
+the 24-bit phase of ``tnx_sincos``. The exponent e = c_k log2(10) / 20480
+has 24 fraction bits and is formed as c_k x 11,146,541 / 2^36 from two
+products, by 2,721 and by 1,325 / 2^12. Its fraction selects one of 256
+segments of a table of 2^f with a 21-bit base and a 13-bit slope, and 16
+more fraction bits interpolate. The result is the 18-bit mantissa with 1.0
+at 2^17, held at all ones where the top segment rounds up to 2^18. The
+integer part I is 0 or below, because the code is at most 6,144, and sets a
+right shift of 11 - I (at most 63). This keeps about 13 significant bits at
+-60 dB (Tayberry-NEXT Design Review Results, section 5, DTF-2).
+
+The window position is (k + 1) x floor(2^32 / (N + 1)) in units of 2^-32,
+folded to t = abs(2 x - 1). Hann and both Kaiser windows have tables of 512
+segments over t, with a 20-bit base that includes two guard bits and a
+13-bit signed slope, interpolated with 16 fraction bits to an 18-bit value
+with 1.0 at 2^17. The rectangular window is the constant 2^17. The window
+sum (29 bits) adds every window value, substituted entries included.
+
+The amplitude is the mantissa times the window value, rounded to 18 bits and
+held below 2^18. Its products with the 18-bit cosine and sine have 1.0 at
+2^34. They are shifted right by 11 - I, rounded half up on the last bit and
+saturated to +/-(2^23 - 1).
+
+``tnx_dtf_kernel`` follows b n^2 / 2 as B n^2 in 1/2^33 turn with four
+second-order accumulators, one for each direction of each word (the low
+word with n = i and n = L - i, the high word with n = L/2 + i and
+n = L/2 - i). It negates and rounds the phase to 24 bits and reads two
+``tnx_sincos``, whose peak of 2^17 - 1 puts 1.0 at 2^22 - 32. It offers
+one pair per cycle.
+
+The window and 2^f tables are generated by ``rtl/gen/gen_dtf_tables.py`` and
+committed with it. ``make test-dtf-prep-tables`` compares them with a fresh
+run and measures their errors over every N from 2 to 2,048 and every
+magnitude code, against a limit of 2^-17 (7.63e-6) for each. Its results
+are listed in the following table.
+
+============================== ==========================
+Quantity                       Worst error
+============================== ==========================
+Hann window                    6.14e-6 (2^-17.31)
+Kaiser window, beta 6          6.06e-6 (2^-17.33)
+Kaiser window, beta 13         7.61e-6 (2^-17.00)
+rectangular window             0
+dB to linear, relative         4.97e-6 (4.31e-5 dB)
+============================== ==========================
+
+7.6 Post Arithmetic
+-------------------
+
+``tnx_dtf_post`` turns one bin per cycle into an output entry. It reuses the
+engine's ``tnx_db_cordic`` (29-bit magnitude, 24-bit angle) and ``tnx_db_log``
+(log2 with 18 fraction bits). Once per job, ahead of the first bin, the window
+sum W passes through both as a denominator, and a sum of 2^23 or more is
+passed as round(W / 64) x 2^6. No bin is accepted before the log of W is
+known.
+
+The magnitude code is log2 abs(V_m) less (log2 W - 17), times
+20 log10(2) x 1024. That factor is held as 1,578,264 / 2^8 and applied as
+two products, by 770 x 2^11 and by 1,304. The code keeps six fraction bits
+and rounds half up. LOSS_START + m x LOSS_STEP is then added from an
+accumulator, and the sum saturates to +/-524,287. A bin with zero mantissas
+gives the zero result (-524,288, phase 0, zero flag) and never the threshold
+flag.
+
+The output chirp g0 + g1 m + b m^2 / 2 is held exactly in 1/2^33 turn by a
+second-order accumulator that starts at g0 plus half an LSB of the phase
+code. The CORDIC angle is added, and the top 16 bits are the rounded phase
+code.
+
+The peak and the first bin are tracked over the entries handed to the write
+side. A later bin replaces the peak only with a larger code, so the lowest
+bin wins among equal codes (Tayberry-NEXT Design Review Results, section 5,
+DTF-5). The CORDIC and log pipelines cannot be cleared, so a new job waits
+28 cycles, until every value of the earlier job has left them.
+
+7.7 Stop and End
+----------------
+
+The sequencer decides the end of a job. The status signals that it uses,
+and the results that ``tnx_dtf_regs`` samples in the end cycle, are listed
+in the following table.
+
+================================== ===== ====================================
+Signal                             From  Meaning
+================================== ===== ====================================
+``o_fetch_error``                  fetch a read beat had SLVERR or DECERR
+``o_fetch_idle``                   fetch no beat outstanding, no AR waiting
+``o_wr_error``                     wr    a response had SLVERR or DECERR
+``o_wr_idle``                      wr    no AW waiting or unanswered, no
+                                         beat pending or buffered
+``o_wr_done``                      wr    every burst answered OKAY
+``o_written_count``                wr    entries in bursts answered OKAY
+``o_subst_count``                  prep  substituted entries so far
+``o_clip_count``                   prep  clipped entries so far
+``o_peak_bin``, ``o_peak_mag``     post  peak over the entries handed on
+``o_first_bin``, ``o_first_none``  post  first bin over the entries handed on
+``o_end_code``, ``o_pass``         fft   end code and STATUS pass
+================================== ===== ====================================
+
+The error flags and ``o_wr_done`` hold until the next start. A job without
+an abort or an error ends one cycle after the first cycle with
+``o_wr_done``. Pass 4 ends when the post unit has taken the last bin, so
+STATUS shows pass 5 while the post pipeline drains and the last responses
+arrive.
+
+An abort reaches the sequencer as ``o_job_abort`` one cycle after its write
+is accepted, and only while a job runs and does not end in that cycle. The
+error flags are also set one cycle after their response, so an abort
+accepted in the cycle of an error response arrives with the error and wins.
+Aborts and errors are ignored in the start cycle, so an error flag of the
+previous job that is still high then never stops the new job. The first
+cause sets the end code and raises ``o_job_stop``. The read and write sides
+then issue no new AR or AW, the write side sends the W beats of every
+accepted AW, and both accept and drop every outstanding response. A word
+already offered by the fetch beat buffer or the bin queue stays valid until
+it is taken or the next start clears it. The job ends one cycle after the
+first cycle with both ``o_fetch_idle`` and ``o_wr_idle``.
+
+The write side buffers 20 beats and issues an AW only once every beat of its
+burst is buffered, with at most four bursts unanswered, so the W beats of an
+accepted AW never wait for the post unit. The read side keeps at most 16
+beats requested and passes entries through a buffer of two beats.
+
+7.8 Latency and Throughput
+--------------------------
+
+The latencies of the datapath are listed in the following table.
+
+======================================== =================
+Path                                     Cycles
+======================================== =================
+kernel generator, start to first pair    11
+prep, entry accepted to sample offered   12
+window sum, last entry to valid          6
+butterfly, issue to write                12
+transform stage                          L/2 + 18
+post, bin accepted to entry offered      34
+======================================== =================
+
+The throughput case of the Interface Specification, section 14.9, has
+N = 1,601, M = 2,048 and L = 4,096, with reads answered after 64 cycles.
+``make test-dtf-fft-rate`` runs it on the FFT unit alone with a
+write-response stand-in of 41 cycles, and ``make test-dtf-throughput`` on
+the block against the memory model. Their cycle counts are listed in the
+following table.
+
+======================================== ======== ===========================
+Part                                     Cycles   Target
+======================================== ======== ===========================
+kernel pass, load hidden                 24,794   ``test-dtf-fft-rate``
+input pass                               24,792   ``test-dtf-fft-rate``
+inverse pass                             24,792   ``test-dtf-fft-rate``
+output pass                              2,052    ``test-dtf-fft-rate``
+start to end, FFT unit                   76,471   ``test-dtf-fft-rate``
+RESULT_CYCLES, block                     76,554   ``test-dtf-throughput``
+submit response to last write response   76,551   ``test-dtf-throughput``
+======================================== ======== ===========================
+
+The limit is 100,000 cycles. Each transform pass is twelve stages of
+2,048 + 18 cycles. The block takes 83 cycles more than the FFT unit alone,
+so the load of 1,601 entries from memory stays hidden under the kernel pass.
+
+7.9 Reused Cells
+----------------
+
+The block instantiates these cells of the engine: ``tnx_fifo`` (the FIFOs
+and the bin queue), ``tnx_ram_sp`` (the bank RAMs), ``tnx_ctx_div`` (the
+window step), ``tnx_sincos`` with ``tnx_sincos_rom`` (twiddles, sample
+rotation and the two kernel words), ``tnx_db_cordic`` with
+``tnx_db_atan_rom``, and ``tnx_db_log`` with ``tnx_db_log2_rom``. Its file
+list ``rtl/tnx_dtf.f`` names them beside its own modules, so the block
+builds without the engine's list and copies none of them. The synthesis
+build adds ``tnx_ram_macro`` and the macro model and defines
+``TNX_SYNTH_MACROS``.
+
+7.10 Synthesis
+--------------
+
+Synthesis figures: see the README
+
+7.11 Known Limits
+-----------------
+
+The following limits are known and were left in the design.
+
+- Area. A synthesis of the FFT unit alone, made outside the make targets,
+  gave 47,356 cells with the twelve macros. Each of its two complex
+  multipliers takes 13,118 cells, the sine generator 3,995 and the
+  sequencer 2,433, and the worst slack before placement was +338 ps. A
+  generic Yosys synthesis, also outside the make targets, gave about 48,600
+  cells for the prep unit (about 7,200 for each of its three sine
+  generators, 8,100 for the window table and 19,600 for the kernel
+  generator) and about 21,400 for the post unit. The block is well above
+  the 40,000 to 60,000 cells of its plan. The timing of the prep and post
+  multiplies has not been checked.
+- Accuracy near impulses. The 18-bit twiddles and the 18-bit H of the
+  product stage set the error floor near strong reflections, at -89.4 dB
+  relative to P in ``make test-dtf-fft-tones`` and at -88.1 dB for single
+  reflections in ``make test-dtf-level_20db``, ``test-dtf-level_40db`` and
+  ``test-dtf-level_60db``. The limit is 85 dB below P (Interface
+  Specification, section 14.4.3). Random coefficients reach -106.1 dB in
+  ``make test-dtf-fft-random``.
+- Window margin. The Kaiser beta 13 table meets its limit of 2^-17 by 0.3 %
+  (``make test-dtf-prep-tables``), so any change to it or to its
+  interpolation must be measured again.
+- First kernel stage. Its fixed shift of 2 costs H about one bit, because
+  the largest kernel value is not measured ahead.
+- Amplitude. The sample rotation and the kernel use ``tnx_sincos`` at its
+  peak of 2^17 - 1 without correction, which lowers every bin by
+  1.3e-4 dB.

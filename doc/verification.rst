@@ -54,9 +54,12 @@ shown by the following commands:
 - once every earlier sweep of the context is known to have ended, the next
   ``wait``, ``poll``, ``waitrec`` or ``waitirq`` (a ``wait 0`` excepted).
 
-The Interface Specification (section 5.3) gives no cycle count for the start
-after a submit to an idle context, so the last rule assumes that it is
-shorter than any command that waits on the design. An earlier sweep is known to have ended
+The Interface Specification (section 8.3) bounds the start after a submit to
+an idle context by 1,147 cycles after the submit's response (section 14). The
+last rule still takes the start as passed at the next command that waits on
+the design, which can be shorter than that, so a swap that follows such a
+command within the bound is judged against the banks from before it only.
+An earlier sweep is known to have ended
 when a ``waitrec`` count covers every record it can write, when STATUS shows
 it neither queued nor running, or at an abort or accepted ring write of the
 context. A STATUS read that shows a sweep still queued restarts its list with
@@ -107,6 +110,9 @@ calibration bank      every record of a sweep fits the same bank, which is
 counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
                       RING_HEAD of every logged read, against the records
                       completed before the read
+sweep start           a STATUS read taken more than 1,147 cycles after the
+                      response of a submit to an idle context no longer
+                      counts that descriptor as queued (section 14)
 ===================== ========================================================
 
 The records of a sweep are compared with the prediction of every bank of its
@@ -382,13 +388,13 @@ D = 4096 (439.45 kHz).
 ====== ============ ======== ======= ============ ======== =======
 R      GUARD_MIN    MHz      bins    two edges    MHz      bins
 ====== ============ ======== ======= ============ ======== =======
-16     0x42D10000   469.803  1069.1  0x53660000   586.395  1334.4
-32     0x29760000   291.522  663.4   0x31EA0000   350.958  798.6
-64     0x18F20000   175.397  399.1   0x20BE0000   230.219  523.9
-128    0x105E0000   115.082  261.9   0x14660000   143.427  326.4
-256    0x0A320000   71.686   163.1   0x0D280000   92.505   210.5
-512    0x068E0000   46.088   104.9   0x08150000   56.827   129.3
-1024   0x03C40000   26.477   60.3    0x04C30000   33.481   76.2
+16     0x43310000   472.440  1075.1  0x53BB0000   588.730  1339.7
+32     0x29A50000   292.813  666.3   0x386D0000   396.744  902.8
+64     0x1C230000   197.836  450.2   0x20D70000   230.905  525.4
+128    0x106B0000   115.439  262.7   0x16240000   155.676  354.3
+256    0x0B0B0000   77.646   176.7   0x0D2F0000   92.697   210.9
+512    0x06920000   46.198   105.1   0x08840000   59.875   136.3
+1024   0x03C40000   26.477   60.3    0x048D0000   31.998   72.8
 ====== ============ ======== ======= ============ ======== =======
 
 GUARD_MIN is in units of FCW[47:16], that is fs / 2^32 (0.419 Hz). The run
@@ -420,15 +426,19 @@ the record checker from runs of the cases that the make targets named run.
 ==================== =============== ============= ==================== ======
 Make target          Record shift    Mean shift    Without the ADC      Result
 ==================== =============== ============= ==================== ======
-test-quad_iso_steady -0.0508 dB      -0.0017 dB    +0.0115 dB           FAIL
-test-quad_iso_ramp   -0.0508 dB      -0.0085 dB    -0.0159 dB           FAIL
+test-quad_iso_steady -0.0439 dB      -0.0024 dB    +0.0046 dB           PASS
+test-quad_iso_ramp   -0.0508 dB      -0.0083 dB    -0.0173 dB           FAIL
 ==================== =============== ============= ==================== ======
 
-Before the scheduler's head was made ready one cycle later, the same cases
-gave record shifts of -0.0273 and -0.0186 dB, with 0.0113 and 0.0165 dB
-without the ADC. Section 5.3 shows that a change of this size lies within
-the noise of a single run. Both cases stay in the suite with their check and
-are listed as known issues in the README.
+With the Kaiser window of beta 14 both cases gave a record shift of -0.0508
+dB, with +0.0115 and -0.0159 dB without the ADC, and before the scheduler's
+head was made ready one cycle later they gave -0.0273 and -0.0186 dB. The
+window of beta 16 brings the steady neighbour's own contribution from 0.0115
+to 0.0046 dB. The ramping neighbour's contribution comes mostly from the
+splatter of its ramp edges, and it changes little, from 0.0159 to 0.0173 dB.
+Section 5.3 shows that the record shift of a single run moves by more than
+these changes with the noise. The ramping case stays in the suite with its
+check and is listed as a known issue in the README.
 
 5.3 Seed Study
 --------------
@@ -476,53 +486,54 @@ the neighbour converts the -60 dB tone, from the same draws.
 Case   Point Committed Seeds   Seeds  Seeds   Trials  Trials Without Run
                        mean    std    worst   mean    std    the ADC alone
 ====== ===== ========= ======= ====== ======= ======= ====== ======= =======
-steady 0     +0.0244   +0.0037 0.0138 +0.0234 +0.0036 0.0166 +0.0072 +0.0032
-steady 1     +0.0303   +0.0134 0.0132 +0.0322 +0.0064 0.0155 +0.0115 +0.0039
-steady 2     -0.0107   -0.0017 0.0198 -0.0381 -0.0013 0.0159 +0.0031 +0.0050
-steady 3     -0.0508   -0.0201 0.0197 -0.0566 -0.0159 0.0161 -0.0096 +0.0062
-ramp   0     +0.0117   -0.0074 0.0125 -0.0254 -0.0037 0.0160 +0.0002 +0.0032
-ramp   1     -0.0078   +0.0126 0.0126 +0.0312 +0.0118 0.0151 +0.0157 +0.0039
-ramp   2     -0.0508   -0.0227 0.0194 -0.0508 -0.0213 0.0163 -0.0159 +0.0050
-ramp   3     +0.0127   -0.0079 0.0123 -0.0303 -0.0063 0.0167 +0.0002 +0.0062
+steady 0     +0.0215   +0.0017 0.0142 +0.0215 +0.0009 0.0171 +0.0045 +0.0031
+steady 1     +0.0234   +0.0067 0.0131 +0.0264 -0.0005 0.0160 +0.0046 +0.0038
+steady 2     -0.0107   -0.0014 0.0206 -0.0400 -0.0001 0.0164 +0.0042 +0.0048
+steady 3     -0.0439   -0.0134 0.0203 -0.0498 -0.0083 0.0167 -0.0020 +0.0061
+ramp   0     +0.0127   -0.0069 0.0126 -0.0254 -0.0036 0.0166 +0.0002 +0.0031
+ramp   1     -0.0078   +0.0136 0.0126 +0.0322 +0.0132 0.0156 +0.0171 +0.0038
+ramp   2     -0.0508   -0.0232 0.0196 -0.0518 -0.0227 0.0168 -0.0173 +0.0048
+ramp   3     +0.0127   -0.0085 0.0119 -0.0283 -0.0063 0.0172 +0.0002 +0.0061
 ====== ===== ========= ======= ====== ======= ======= ====== ======= =======
 
 How often a run of four results misses the target is listed in the following
 table.
 
-====== ============== =========== =========== ========== ==================
-Case   Committed run  Noise seeds Bench seeds Trials     Without noise
-====== ============== =========== =========== ========== ==================
-steady -0.0508, fails 1 of 10     0 of 3      4 of 200   -0.486 to -0.548
-ramp   -0.0508, fails 1 of 10     0 of 3      11 of 200  -0.508 to -0.516
-====== ============== =========== =========== ========== ==================
+====== =============== =========== =========== ========== ==================
+Case   Committed run   Noise seeds Bench seeds Trials     Without noise
+====== =============== =========== =========== ========== ==================
+steady -0.0439, passes 0 of 10     0 of 3      2 of 200   -0.493 to -0.542
+ramp   -0.0508, fails  1 of 10     0 of 3      15 of 200  -0.508 to -0.516
+====== =============== =========== =========== ========== ==================
 
-The mean shift of every result is within 0.023 dB, less than half the target,
+The mean shift of every result is within 0.024 dB, less than half the target,
 so the design meets the target on average with margin. The mean is not zero.
-It is the neighbour's own contribution without the ADC, at most 0.016 dB, less
-the 0.003 to 0.006 dB by which the run without the neighbour reads the -60 dB
-tone high, because 0.5 LSB of noise does not fully linearize the rounding of a
+It is the neighbour's own contribution without the ADC, at most 0.0046 dB
+with the steady neighbour and 0.0173 dB with the ramping one, less the 0.003
+to 0.006 dB by which the run without the neighbour reads the -60 dB tone
+high, because 0.5 LSB of noise does not fully linearize the rounding of a
 tone of about 2 LSB. With the neighbour present its own swing does, and that
-run converts to within 0.0012 dB.
+run converts to within 0.0013 dB.
 
-Noise spreads a single result by a standard deviation of 0.012 to 0.020 dB
-over the seeds and 0.015 to 0.017 dB over the trials, about a third of the
+Noise spreads a single result by a standard deviation of 0.012 to 0.021 dB
+over the seeds and 0.016 to 0.017 dB over the trials, about a third of the
 target. The noise samples are the same in both runs of a pair, so the spread
 comes from the rounding, which the neighbour's swing changes sample by sample.
-The committed cases therefore fail on noise on top of a systematic shift. Both
-failing results sit on the points with the largest negative mean and lie 2.2
-(steady) and 1.8 (ramp) standard deviations of the trials beyond it, and a
-single run of four results misses the target in 2 % (steady) and 5.5 % (ramp)
-of the trials.
+The committed ramping case therefore fails on noise on top of a systematic
+shift. Its failing result sits on the point with the largest negative mean
+and lies 1.7 standard deviations of the trials beyond it. A single run of
+four results misses the target in 1 % (steady) and 7.5 % (ramp) of the
+trials.
 
 In the traced pairs the records differ from the double-precision demodulation
-of the same ADC samples by at most 0.0012 dB, so the excess is in the
+of the same ADC samples by at most 0.0011 dB, so the excess is in the
 converted samples and not in the engine. The bench seeds move the neighbour's
 phase at the captures. One of three reverses the sign of its contribution in
 the ramping case and all three reverse it in the steady case, and its size
-stays at 0.017 dB or less. Without noise the results shift by -0.49 to -0.55
-dB, because the run without the neighbour then rounds the weak tone without
-any dither. The quiet pairs therefore measure the converter and not the
-neighbour.
+stays at 0.0046 dB (steady) and 0.0184 dB (ramp) or less. Without noise the
+results shift by -0.49 to -0.54 dB, because the run without the neighbour
+then rounds the weak tone without any dither. The quiet pairs therefore
+measure the converter and not the neighbour.
 
 6 Checker Self-Test
 ===================
@@ -672,8 +683,8 @@ terms. They are listed in the following table.
 Term                   Bound
 ====================== =======================================================
 record rounding rho    1.04e-4 relative, half a step of magnitude and of phase
-image leakage          1e-5 relative, below the window leakage of -110 dB six
-                       bins from 0 and fs/2
+image leakage          1e-5 relative, above the window leakage six bins from 0
+                       and fs/2 (-129.7 dB, ``test-demod-window``)
 stored term q          2^exp / sqrt(2), half an LSB on both mantissas
 table term at k        sum over standards i of abs(dE/dM_i) (abs(M_i)
                        (rho + 1e-5) + series remainder) + q
@@ -847,11 +858,15 @@ active, which is later than the take.
 9.1 Measurement
 ---------------
 
-``make coverage`` builds coverage-instrumented copies of the one- and
-four-instance testbench in ``build/coverage`` with Verilator
-``--coverage-line --coverage-user``, runs every case of ``dv/tests/cases`` on
-them and merges the runs in which the testbench printed ``PASS``. The record
-checker is not part of this target. The figures are taken over ``rtl/`` only
+The one- and four-instance builds of the testbench (``build/tb/obj_n1`` and
+``build/tb/obj_n4``) are compiled with Verilator ``--coverage-line
+--coverage-user``, and every run of a case writes its coverage data beside
+its logs. ``make coverage`` merges the runs of every case of
+``dv/tests/cases`` in which the testbench printed ``PASS``. It takes the runs
+that ``make test`` left, and first runs any case whose run is missing or
+older than its build, its case file or ``dv/tb/tb.mk``. It fails at once
+when a testbench build fails, so runs of an older build are never merged.
+The record checker is not part of this target. The figures are taken over ``rtl/`` only
 and grouped by the unit file lists. The target fails when the line or branch
 figure of the whole RTL is below 90 %, when a cover point is not reached,
 when a run did not pass and its case is not a known issue that the README
@@ -889,7 +904,7 @@ Lines                                   Exclusion                               
 ======================================= ========================================= ==========================
 ``tnx_ctx_engine.v`` 442                default of the queue engine state, codes  ``formal-ctx-states``
                                         0 to 10 used
-``tnx_ctx_regs.v`` 428                  default of the register write state,      ``formal-ctx-states``
+``tnx_ctx_regs.v`` 310                  default of the register write state,      ``formal-ctx-states``
                                         codes 0 to 5 used
 ``tnx_db_limit.v`` 254-255              default of the limit load state, codes    ``formal-db-limit``
                                         0 to 2 used
@@ -1056,8 +1071,10 @@ otherwise.
 runs every named test on an unmutated copy, then copies the snapshot once
 per row to ``build/mutants/<id>``, replaces the line, lints the unit and runs
 the named test there. A line that has moved is found by its text, with
-spacing ignored. The benches are compiled at ``-O0`` to keep the rebuilds
-short. ``MUTANT_ROWS`` narrows a run to the rows that it names, for example
+spacing ignored. Each bench is compiled with the flags of its own make file,
+as in ``make test``, and through the compiler cache of the build folder
+(section 15), so the unmutated copy mostly reuses the objects of
+``make test``. ``MUTANT_ROWS`` narrows a run to the rows that it names, for example
 ``make mutants MUTANT_ROWS="m61 m62"``. The outcomes are listed in the
 following table.
 
@@ -1075,9 +1092,11 @@ no-baseline     the test fails on the unmutated copy
 =============== ============================================================
 
 A build error or a wall-clock time-out is never a kill. The target prints
-``N killed, N survived`` and fails unless every row is killed, proved
-equivalent, waived with its reason (two rows at most) or marked as a known
-issue that the README lists. Only the rows of the units in ``MUTANT_UNITS``
+one line, ``N killed, N proved equivalent, N waived, N survived``, and
+names every survivor and every row without an outcome above it. It fails
+on a survivor, on a row without an outcome and on more than two waived
+rows, so it passes only when every row is killed, proved equivalent or
+waived with its reason. Only the rows of the units in ``MUTANT_UNITS``
 run, and a unit joins that list in the landing where its own tests pass.
 Every unit is in the list.
 
@@ -1190,8 +1209,42 @@ fifth of the time. In the last CI run m65 failed
 failed the context bench's check that no setting changes at the edge of a
 take.
 
-The outcome of the 65 rows is given in the following table. No row is
-waived.
+The register block was later split into ``tnx_ctx_regs`` and
+``tnx_ctx_regmap``, which moved the lines of m30 and m45 into
+``tnx_ctx_regmap.v``. m45 kept its text. The line of m30 now reads the port
+``i_cal_addr_lo`` in place of the register ``cal_addr_lo_reg``, so its old
+and new text name the port, and the fault is the same. The line number of
+m43 was set to the reset assignment of ``wdone_reg``, because the split
+moved the nearest copy of that text to the other assignment in the same
+process.
+
+The rows in the following table were moved to a test that kills them
+sooner, or, for a row proved equivalent, to a shorter test that passes.
+Each killed row was run against the cases of its bench, shortest first,
+until one failed, and it failed its new test again in ``make mutants``.
+
+====== ======================== ========================
+Mutant Old test                 New test
+====== ======================== ========================
+m05    ``test-dds-random``      ``test-dds-ramp``
+m08    ``test-dds-random``      ``test-dds-ramp``
+m11    ``test-dds-random``      ``test-dds-abort``
+m19    ``test-ctx-linear``      ``test-ctx-checks``
+m32    ``test-ctx-linear``      ``test-ctx-checks``
+m47    ``test-dma_random``      ``test-dma_rate``
+m52    ``test-sched-random``    ``test-sched-same-freq``
+m54    ``test-dds-random``      ``test-dds-ramp``
+====== ======================== ========================
+
+m30 and m65 still run against top-level cases, because no case of the
+context bench kills them. Both were run against all eleven context cases
+and survived each one. The bench never reads CAL_ADDR_LO back, and it never
+writes a global setting or reads STATUS while a context has a point in
+flight and ``i_busy`` is low.
+
+The outcome of the 65 rows in ``make mutants`` on the RTL with the split
+register block is given in the following table. No row is waived and none
+survived.
 
 ================ ====== ==================================================
 Result           Rows   Mutants
@@ -1403,17 +1456,62 @@ them the tail only advances. The credit unit finds a tail without room
 within one block of 16 indices and the next, which is exact only for rings
 of 16 records or more.
 
-Two cases are left out of the credit from the own ring. In the cycle of a
-restart the credit can be withheld, because the tail is already 0 while the
-head still holds its old value. The context is idle then, so no point waits
-for it. After an overrun onto the slot just past the head, in the cycle in
-which the record at the head is answered, the head moves onto the new tail
-and the ring reads back empty. The credit unit measures the new tail from the
-old head, finds no room and withholds the credit for that one cycle, where
-the specification offers it. The base case of the drain proof, run with
-this case kept in the property, reached it at step 22. A point already
-taken into an overrun slot still writes its record there, which no credit
-rule can prevent.
+Two cases are left out of the credit from the own ring in the harness. In
+the cycle of a restart the credit can be withheld, because the tail is
+already 0 while the head still holds its old value. The context is idle
+then, so no point waits for it. The cycle after an overrun is also left out.
+An overrun onto the slot just past the head that reads back in the cycle in
+which the record at the head is answered moves the head onto the new tail,
+and the ring reads back empty (Interface Specification, section 10.3). The
+credit unit measured the new tail from the old head and withheld the credit
+for that one cycle. It drops the first slot of its registered span when
+a response is reported, because the head moves onto that slot in the cycle
+in which the span is compared. With that change both ``credit`` and
+``drain`` passed unbounded on a copy of the harness with the overrun left
+in the property (27 s and 156 s). On the earlier credit unit the same copy
+failed: the base case of ``drain`` reached the withheld credit at step 22,
+and ``credit`` ended undecided with a failed induction step. The committed
+harness still leaves
+the cycle out. A point already taken into an overrun slot still writes its
+record there, which no credit rule can prevent.
+
+The bound ``a_credit_own`` of ``tnx_dma_checker`` no longer leaves the
+overrun out, so it checks that cycle in every build with the record writer.
+The unit bench case ``dma_tail_answer`` (``make test-dma_tail_answer``,
+seed 67, 100,000 cycles) drains one context at a time, leaves 0 to 3 records
+unread, keeps 1 to 4 points in flight and writes the tail onto the slot past
+the head, timed on the response report, so that it lands in the cycle in
+which the head moves there. In that cycle the bench requires the credit and
+compares every context's credit with its own room model, as ``dma_shrink``
+does. The tail is given back a few cycles later and the records are read and
+compared as usual. The results are listed in the following table.
+
+================================ ====== =========================================
+Run                              Result Figures
+================================ ====== =========================================
+``make test-dma_tail_answer``    PASS   626 tail writes met the head on the
+                                        answered slot, 67 to 89 per context, no
+                                        credit mismatch, 2,475 records checked
+the same case on the earlier     FAIL   credit 0 in the first such cycle (cycle
+credit unit                             213, context 4), then ``a_credit_own``
+``make test-ctl_tail_answer``    PASS   63 rounds, 3 tail writes met the head on
+                                        the answered slot, 17,613 cycles, record
+                                        checker PASS
+the same case on the earlier     FAIL   ``a_credit_own`` at the first such
+credit unit                             cycle (6,467,131 ps)
+================================ ====== =========================================
+
+The top-level case ``ctl_tail_answer`` submits 63 one-point sweeps to a ring
+of 16 records, one at a time. After each submit it reads ID and waits 230 to
+250 cycles, one more each round in three passes, before it writes the tail
+onto the slot past the head. The record is answered about 240 cycles after
+that read, so the writes step across the answer, and the host's write skew
+moves the landing cycle between passes. Writes that land before the answer
+briefly overrun the ring, and ``a_no_overflow`` of ``tnx_dma_checker`` is not
+checked while a tail written back onto slots that points in flight hold
+leaves the ring overfull, until the head has caught up with it. The checker
+prints each cycle in which a tail write met the head on the slot it moved to,
+and the case relies on ``a_credit_own`` to check the credit there.
 
 No cover reaches a withheld credit whose tail lies in the block after the
 head's block, because the head must first advance close to the end of a
@@ -1675,7 +1773,24 @@ unchanged and reserved-bit values, uses byte offsets within both registers,
 writes them while a point is in flight, writes the other global registers
 and context registers at the same low offsets, and races 112 guard writes
 against takes at offsets of 0 to 13 cycles, so that some are accepted and
-some refused.
+some refused. It ends with 24 accepted guard writes, a third of them without
+any host delay, and requires the write flag, which comes with the new value,
+exactly one cycle before the write response rises.
+
+The scheduler bench case ``guard_edge`` places a guard write in the cycle in
+which a claim is raised. One instance runs with a single head at a time, and
+each round starts with no pipeline credit held. The bench waits for the claim
+to rise on the sideband and takes the cycle before it as the acceptance
+cycle, provided no credit was held and no point was taken in it. It then
+presents the new value with ``i_guard_write`` from the cycle of the rise, as
+the register block presents a write accepted in the cycle before. Every
+write changes GUARD_MIN or GUARD_BINS so that the guard of the waiting head
+changes, over dwells of 256 to 2,048. The claim must carry the guard under
+the old settings in that cycle, and the claim check of the bench requires the
+claim of the next round to carry the guard under the new ones. Together with
+the response timing of ``guard`` this gives the outcome of Interface
+Specification, section 6.1, at the ports: a claim that rises in the cycle
+before the response of a guard write rises carries the old guard.
 
 At the top level, ``quad_guard_claims`` (section 4) rewrites GUARD_MIN and
 GUARD_BINS of an instance while its urgent claim waits behind a neighbour.
@@ -1694,8 +1809,13 @@ test-sched-settings      PASS   23,224 settings changes, 23,215 of them while
                                 a claim was up, 1,102 claims that rose after
                                 a change, issues per instance 461 421 398 485
 test-ctx-guard           PASS   75 accepted and 83 refused guard writes, 75
-                                flags, 66 changes of value, 983 checks, no
-                                error
+                                flags, 66 changes of value, then 24 accepted
+                                writes with the flag one cycle before the
+                                response, 1,103 checks, no error
+test-sched-guard-edge    PASS   300 claims raised in the cycle of an accepted
+                                guard write (208 GUARD_MIN, 92 GUARD_BINS),
+                                each with the old guard, and 299 claims of the
+                                following rounds under the new settings
 test-quad_guard_claims   PASS   61,055 cycles, 16 records. Instance 0: 10
                                 claims and 10 tones checked, 2 writes met a
                                 claim, 2 claims under changed settings.
@@ -1761,8 +1881,176 @@ a stale guard. The points of ``quad_guard_claims`` never overlap, so the
 stale guard is never used there.
 
 A claim raised in the cycle in which the write is accepted rises one cycle
-later with the guard under the old settings, which were presented when it
-was raised. Both checks take the settings of the cycle in which a claim is
-raised, so they accept this. Interface Specification, section 6.1, takes the
-guard when the claim rises and does not single out a write accepted in the
-raise cycle, so this case has not been settled against it.
+later with the guard under the old settings, which is the outcome that
+Interface Specification, section 6.1, gives. ``guard_edge`` checks it at the ports
+of the scheduler and ``guard`` checks the response timing at the ports of
+the register block. No top-level case places a guard write in that cycle,
+because the host model cannot time a write against a claim, and the write
+acceptance is not logged.
+
+14 Sweep Start After a Submit
+=============================
+
+14.1 Bound
+----------
+
+Interface Specification, section 8.3, lets a sweep submitted to an idle
+context start at most 1,147 cycles after the cycle in which the response of
+its DESC7 write rises. The bound was derived from the RTL of ``tnx_ctx``.
+One engine starts the sweeps of all contexts in round-robin order and computes
+the calibration reciprocal in the same shared divider, one job at a time, and
+a pending reciprocal goes ahead of a start. The job lengths, from the cycle in
+which the engine picks a job to the cycle in which it can pick the next, are
+listed in the following table. A job cut short by an abort of its context is
+shorter.
+
+============================== ====== ==========================================
+Job                            Cycles Steps
+============================== ====== ==========================================
+start of a linear sweep,       86     pick, queue read, load, span, window
+more than one point                   increment (32 steps), linear step
+                                      (48 steps), result
+start of a list sweep or a     37     the same without the linear step
+one-point sweep
+calibration reciprocal         68     pick, normalize, 32 steps of two cycles
+============================== ====== ==========================================
+
+The submit is written into the queue two cycles before its response rises,
+and the context asks for a start from the next cycle. At most the seven other
+contexts start ahead of it, each once, because the round robin moves past
+every context it serves. A reciprocal is requested only by an accepted
+calibration load, and the next load is accepted only after the table of the
+last one has been read, which begins after its reciprocal. At most one
+reciprocal therefore runs between two starts, and at most eight run ahead of
+the context, the first of them picked as late as the first cycle in which the
+context asks. The start comes two cycles after the context is picked, so it
+comes at the latest 1 + 8 x 68 + 7 x 86 + 2 = 1,149 cycles after the queue
+write, which is 1,147 cycles after the response. The earliest start is in the cycle after the
+response. List reads and limit loads do not use the engine, so a list sweep
+starts before its first list read.
+
+14.2 Checks
+-----------
+
+``tnx_ctx_checker`` holds two bound assertions, compiled into the context
+bench and both top-level builds. A queue write for a context with nothing
+queued or running arms the check, and the next rise of ``s_axil_bvalid``
+starts the count. ``a_start_bound`` requires the load from the queue within
+1,147 cycles of that rise, and ``a_start_after_response`` forbids it before
+the rise. An abort of the context ends the check. The checker prints every
+start delay that is the longest of the run so far.
+
+The record checker sees no write cycles, so it checks the bound on STATUS
+reads (section 2.1). A context is known to be idle after a reset, an accepted
+abort or a STATUS read with bits [3:0] clear, until its next accepted submit.
+A submit made while it is known to be idle is checked on the first STATUS
+read of the context whose preceding logged event lies 1,147 cycles or more
+after the first logged event behind the submit. The response lies before
+that event and the read is taken after the one before it, so the read is
+taken after the latest start. Its queued count must not exceed the accepted
+submits to the context between the two.
+
+The context bench case ``cal`` ends with a start after a submit to an idle
+context behind a busy engine. A start of context 0 leaves the round robin
+just past it, and with the enable low no sweep ever ends. A calibration load
+occupies the divider while contexts 1 to 7 submit, then context 0 submits,
+and a new calibration load is accepted as soon as the last one is answered.
+The top-level case ``ctl_start_bound`` does the same on one instance through
+the host model, with a calibration table of two points at a memory latency
+of one cycle. It then waits 1,200 cycles, reads ID and reads STATUS of every
+context, so that the record checker checks the bound on those reads.
+
+14.3 Results
+------------
+
+The results are listed in the following table.
+
+=============================== ====== ==========================================
+Run                             Result Figures
+=============================== ====== ==========================================
+``make test-ctx-cal``           PASS   context 0 started 1,058 cycles after its
+                                       submit response, with six starts ahead
+                                       and eight calibration loads accepted
+``make test-ctl_start_bound``   PASS   context 0 started 1,058 cycles after its
+                                       submit response, the other seven after
+                                       1 to 917 cycles, record checker PASS
+                                       with 9 STATUS reads checked
+the same case with the          FAIL   ``a_start_bound`` at 3,614,083 ps
+reciprocal at 40 steps
+=============================== ====== ==========================================
+
+The reciprocal at 40 steps was a deliberate test bug, applied to a copy of
+the RTL outside the repository and not part of ``make test``. It lengthens
+each reciprocal by 16 cycles, and the start of context 0 then passes the
+bound. The record checker was also run on a copy of the logs of
+``ctl_start_bound`` in which the STATUS read of context 0 after the wait
+showed one descriptor queued. It failed with the bound, and the checker
+without the rule passed the same logs.
+
+14.4 Limits
+-----------
+
+The bound was derived by reading the RTL and is not proved formally. The
+longest start seen in simulation is 1,058 cycles, because in both cases one of
+the seven other starts is already under way when context 0 submits, so the
+worst case of 1,147 cycles has not been reached.
+
+The record checker checks the bound only where a case reads STATUS late
+enough, and with a margin of the cycles between the response and the next
+logged event and between the last logged event and the read. A design that
+passes the bound by a few cycles is found only by the assertion.
+
+A descriptor queued behind a running sweep starts through the same engine,
+by the same count within 1,148 cycles after the first cycle in which STATUS[0]
+of the context is low. The Interface Specification gives no bound for that start, and
+neither check covers it. The model's bank window after a submit is
+described in section 1.
+
+15 Continuous Integration
+=========================
+
+CI runs ``.ci/run``. It installs ccache, NumPy and SciPy where they are
+missing, fails when a tool is missing, and runs ``make lint elab test
+coverage formal mutants`` with ``JOBS`` set to the number of cores and
+``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
+after another, and each spreads its own jobs over the cores.
+
+15.1 Shared Runs and Builds
+---------------------------
+
+Every top-level case runs once. The testbench builds carry the coverage
+instrumentation of section 9.1, ``make test`` runs each case and then the
+record checker, and ``make coverage`` merges the same runs. A run is kept in
+``build/tb/<case>`` with its verdict in ``verdict.txt``. ``make test``
+removes every verdict first and so runs each case afresh. ``make
+test-<case>`` and ``make coverage`` run a case again only when its build,
+its case file or ``dv/tb/tb.mk`` changed, and the record checker runs at
+every ``make test-<case>``.
+
+The Makefile exports ``OBJCACHE=ccache`` when ccache is installed and
+``CCACHE_DIR=build/ccache``, so every C++ compile of a Verilator build goes
+through the cache in the build folder. The mutant copies use the same cache
+and the same compiler flags as ``make test``, so their unmutated copy takes
+its objects from the cache, and a mutant recompiles only the files whose
+compiler input changed. A fault that adds or removes a signal changes the
+model's class header, which every file of the model includes, so such a
+mutant recompiles its whole bench. Verilator's output split and grouping
+are left at their defaults. A finer split was tried on the context bench,
+and it made a build from an empty cache dearer by more than it saved when
+one file changed.
+
+The context bench compiles its model without optimization, because its
+test program is a single coroutine that takes minutes to compile with
+``-Os`` while every case runs in seconds. The other benches keep
+Verilator's flags, under which their longer cases run several times faster.
+
+15.2 Order of Jobs
+------------------
+
+Jobs that take longest start first, so that none of them is left running
+alone at the end of a target. ``make test`` starts the top-level cases
+before the unit benches, the four-instance cases first, because their
+build and runs are the longest. ``make formal`` runs its proofs in
+parallel, starting with the scheduler pair proof and the other proofs that
+took longest. ``make mutants`` starts the rows whose test is a top-level
+case, because each rebuilds the whole testbench.

@@ -8,6 +8,9 @@ record per point (magnitude, phase, limit margin and flags of every channel)
 into the context's result ring over a 128-bit AXI4 master. Firmware talks to
 it over AXI4-Lite. Four instances share a chip and coordinate their tones over
 a sideband. Everything runs on one 450 MHz clock with four samples per cycle.
+The repository also holds the distance-to-fault engine `tnx_dtf`, a block of
+its own that turns a swept return-loss measurement into a reflection profile
+(section Distance-to-fault engine).
 
 ```
  AXI4-Lite                                                 sideband tones
@@ -43,8 +46,9 @@ a sideband. Everything runs on one 450 MHz clock with four samples per cycle.
 - Cross-instance tone claims on the sideband with deferral and urgency.
 - 48-bit four-lane phase accumulator, quarter-wave sine table with Taylor
   correction, raised-cosine ramps and triangular dither, 14-bit output.
-- Five-channel demodulator with a Kaiser window (beta 14), 40 multipliers and
-  56-bit accumulators, LAT alignment from 0 to 1023 samples.
+- Five-channel demodulator with a Kaiser window (beta 16, leakage at most
+  -130 dB at eight bins and beyond), 40 multipliers and 56-bit accumulators,
+  LAT alignment from 0 to 1023 samples.
 - Block floating point numerator and denominator pairs, pipelined CORDIC and
   log conversion to 1/1024 dB and 1/65536 turn, limit lines with margins.
 - Result rings with hardware head and firmware tail, up to four outstanding
@@ -59,11 +63,11 @@ through `sw/tnx_regs.h`.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, file lists (`tnx_top.f` and one per unit), shared definitions, constant-table generators in `rtl/gen/` |
-| `dv/` | testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), coverage (`dv/coverage/`), proofs (`dv/formal/`), mutation flow (`dv/mutants/`), gate-level benches (`dv/gate/`) |
+| `rtl/` | RTL, file lists (`tnx_top.f` and one per unit, `tnx_dtf.f` for the distance-to-fault engine), shared definitions, constant-table generators in `rtl/gen/` |
+| `dv/` | distance-to-fault bench, model, checkers, proofs and coverage (`dv/dtf/`, cases in `dv/tests/cases/dtf/`, unit benches in `dv/unit/dtf_*`), engine testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), coverage (`dv/coverage/`), proofs (`dv/formal/`), mutation flow (`dv/mutants/`), gate-level benches (`dv/gate/`) |
 | `doc/` | specification, design description, testbench, verification plan, design review |
 | `syn/` | OpenROAD flow configuration, constraints, timing, area and layout report scripts |
-| `sw/` | register header |
+| `sw/` | register headers of the engine (`tnx_regs.h`) and the distance-to-fault engine (`tnx_dtf_regs.h`) |
 
 ## Build and test
 
@@ -76,22 +80,24 @@ test command, which CI runs through `.ci/run`, is
 make lint elab test coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the shipped build and on the
-synthesis build with the SRAM macros. `make elab` reads the design into
+Every target covers both blocks. `make lint` runs Verilator `-Wall` and
+slang on the shipped builds of `tnx_top` and `tnx_dtf` and on their
+synthesis builds with the SRAM macros. `make elab` reads the design into
 Yosys and fails on a latch, a combinational loop, an undriven or a multiply
 driven net. Both also take the four units with size parameters at their
 layout sizes from `syn/config.mk`, and check that one out-of-range value of
 every size parameter stops elaboration. `make test` runs every unit bench and top-level case and ends
 with one line `N passed, N failed`. A failing test that is listed under
 known issues does not fail the run. `make coverage` measures line and branch
-coverage of the RTL over every top-level case and fails below 90 %, on an
-unreached cover point, or on an exclusion whose line text has moved. `make
-formal` runs the SymbiYosys proofs of the scheduler, the record writer, the
-demodulator queues and the descriptor queues. `make mutants` runs the
-deliberate faults of `dv/mutants/mutants.tsv` against their tests.
+coverage of each block's RTL over its top-level cases and fails below 90 %,
+on an unreached cover point, or on an exclusion whose line text has moved.
+`make formal` runs the SymbiYosys proofs of the scheduler, the record
+writer, the demodulator queues, the descriptor queues, and of the
+distance-to-fault engine's job queue and buffer ownership. `make mutants`
+runs the deliberate faults of `dv/mutants/mutants.tsv` against their tests.
 
-Outside CI, `make synth` synthesizes the full instance and times it before
-placement, `make pnr` lays the units out, `make gate-reset` and `make
+Outside CI, `make synth` synthesizes the full instance and `make synth-dtf`
+the distance-to-fault engine, each timed before placement, `make pnr` lays the units out, `make gate-reset` and `make
 gate-case` simulate the synthesized netlist, `make soak SOAK_SEEDS="1 2
 3"` runs random cases of the whole instance, one a seed, against the model
 and the checkers, and `make iso-study ISO_SEEDS="1 2 3"` reruns the
@@ -104,16 +110,16 @@ seeds. The shared machines are noisy, so no time figure is given.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
-| Demodulation against NumPy double precision, tones to -70 dBFS, D = 4096 | 0.02 dB, 0.1 degree | 0.000013 dB, 0.00027 degree | `test-demod-accuracy` |
-| The same at the top level, from the ADC trace | 0.02 dB, 0.1 degree | 0.0005 dB, 0.0032 degree | `test-sig_demod_70dbfs` |
+| Demodulation against NumPy double precision, tones to -70 dBFS, D = 4096 | 0.02 dB, 0.1 degree | 0.000014 dB, 0.000276 degree | `test-demod-accuracy` |
+| The same at the top level, from the ADC trace | 0.02 dB, 0.1 degree | 0.0005 dB, 0.0029 degree | `test-sig_demod_70dbfs` |
 | Synthesizer SFDR, 22 points incl. fs/6 and fs/8 at four phases | 84 dBc | 105.4 dBc worst | `test-dds-sfdr` |
-| Window leakage beyond six bins | -110 dB | -113.6 dB worst (D = 1000) | `test-demod-window` |
+| Window leakage at eight bins and beyond, every dwell from 256 to 1,048,576 | -130 dB | -133.03 dB worst (D = 261) | `test-demod-window` |
 | No accumulator overflow, D = 1,048,576, full scale | none | exact, 48 bits used of 56 | `test-demod-overflow` |
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
-| Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.029 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0201 dB worst, 0.0566 dB worst single run | `test-quad_iso_steady`, `make iso-study` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0227 dB worst, 0.0508 dB worst single run | `test-quad_iso_ramp`, `make iso-study` |
+| Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.0346 degree | `test-cal_flow_rl` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0439 dB; mean over ten noise seeds 0.0134 dB worst, 0.0498 dB worst single run | `test-quad_iso_steady`, `make iso-study` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0232 dB worst, 0.0518 dB worst single run | `test-quad_iso_ramp`, `make iso-study` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -147,7 +153,10 @@ output of a kept module, such as the synthesizer's cosine path, so the unit
 figures are somewhat above those of a flat synthesis. The run was repeated
 after the range checks of the size parameters were added, and its netlist
 differs from the earlier one only in the source-line attributes, with the
-same cells, slacks and breakdown.
+same cells, slacks and breakdown. The figures predate the demodulator's
+wider window, the record writer's credit fix and the split of the context
+unit's register block, and the full instance was not synthesized again
+after them.
 
 | Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
 |---|---|---|---|
@@ -194,7 +203,7 @@ instance.
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,210 | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
 | tnx_vec | `SLOTS=1` | 53,115 | two of three point slots, so the slot operand selection is a third as wide |
 
-Three units passed. Their figures below were printed by
+Five units passed. Their figures below were printed by
 `syn/pnr_report.py` (`make pnr-<unit>`), with slack in ps.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
@@ -202,6 +211,8 @@ Three units passed. Their figures below were printed by
 | tnx_dma | full | 37,176 | 5,583.2 | +416.2 | +89.2 | +675.8 | +42.1 | 0 | 0 | 256.8 |
 | tnx_dds | `LANES=2` | 26,218 | 3,177.2 | +687.9 | +59.7 | +1,179.1 | +27.8 | 0 | 0 | 166.3 |
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,590 | 4,293.4 | +552.2 | +60.5 | +1,141.3 | +26.6 | 0 | 0 | 209.2 |
+| tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 89.9 |
+| tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
 
 A run that stopped is taken on from its last finished stage when its inputs
 are unchanged, and the minutes add up every stage. The record writer's
@@ -209,25 +220,28 @@ layout continues its third run from global routing. That run's tree has the
 committed record-writer RTL and SDC, but its `syn/config.mk` lacked the
 repair margins, which were added later and which its global route met
 without repair. The demodulator's layout comes from a tree with the
-committed demodulator RTL, config and SDC. `make pnr-synth-<unit>` on the
+demodulator RTL, config and SDC of its time, before the window was widened
+to Kaiser beta 16, and the record writer's from the RTL before its credit
+fix for a tail write at head + 1 (section Known issues). The layouts of the
+scheduler and the dB unit each ran in one piece on their committed RTL,
+config and SDC, the dB unit's with six threads. `make pnr-synth-<unit>` on the
 committed RTL gives the same netlists as the layouts of the synthesizer,
 demodulator, context and vector units, apart from source-line attributes.
 
-The other four units have no finished detailed route, so `make pnr` has not
+The other two units have no finished detailed route, so `make pnr` has not
 passed. Their worst slack after global routing is given below, setup at WC
 and hold at BC, the worst over both corners, from the flow's global-route
-report. Each had at least two runs.
+report. Each had at least two runs, none of which finished.
 
 | Unit | Setup slack (ps) | Hold slack (ps) | State |
 |---|---|---|---|
-| tnx_sched | +291.3 | +26.1 | fourth run, on the committed RTL, in detailed routing when stopped |
-| tnx_db | +415.7 | +16.1 | third run, held before its detailed route resumed |
 | tnx_ctx | +414.1 | +15.4 | second run, on the committed RTL, held in detailed routing |
 | tnx_vec | +93.9 | +10.1 | second run, held at the start of detailed routing |
 
-The three detailed routes held 8.3, 9.9 and 12.1 GB at their peak and took
-113, 136 and 166 minutes on a shared machine, so at most two run beside
-each other on 24 GB.
+The earlier three detailed routes held 8.3, 9.9 and 12.1 GB at their peak and
+took 113, 136 and 166 minutes on a shared machine, so at most two run beside
+each other on 24 GB. The scheduler's held 10.9 GB with four threads and the
+dB unit's 16.7 GB with six.
 
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
 fed straight from `i_head_point`, is gone: the increment and the guard
@@ -248,16 +262,106 @@ and register reads byte-identical to those of the RTL run (`doc/testbench.rst`,
 section Gate-Level Simulation).
 The case's build takes about 23 minutes and 7 GB.
 
+## Distance-to-fault engine
+
+`tnx_dtf` reads N complex reflection coefficients, taken at uniformly spaced
+frequencies, from memory, applies a window, evaluates the inverse chirp-Z
+transform at M distance bins of any start and spacing by Bluestein's
+algorithm, and writes one entry per bin back to memory. Its input entry is
+the channel entry of the engine's record, so firmware can point it at one
+channel of a result ring. It needs no engine instance and shares no port or
+state with one. Its specification is section 14 of `doc/interface.rst`, its
+design section 7 of `doc/design.rst`, and software sees its registers through
+`sw/tnx_dtf_regs.h`.
+
+```
+ AXI4-Lite          +---------------+  job fields, start, abort, end, results
+ ------------------>| tnx_dtf_regs  |--------------------------------------+
+                    +---------------+                                      |
+                                                                           v
+ AXI4 AR/R  +---------------+ entries +---------------+ kernel, samples +---------------+
+ <--------->| tnx_dtf_fetch |-------->| tnx_dtf_prep  |---------------->| tnx_dtf_fft   |
+            +---------------+         +---------------+                 | 3 buffers,    |
+                                              | window sum              | 12 macros     |
+                                              v                         +---------------+
+ AXI4 AW/W/B +---------------+ entries +---------------+     bins (BFP)         |
+ <---------->| tnx_dtf_wr    |<--------| tnx_dtf_post  |<-----------------------+
+             +---------------+         +---------------+
+```
+
+Features:
+
+- Jobs staged in registers and submitted with checks and error codes, one
+  running and one waiting, abort, held results of the last job (end code,
+  peak bin and magnitude, first bin at a threshold, substituted, clipped
+  and written counts, cycles), level interrupt with enables.
+- Strided gather of 64-bit entries with ring wrap, bursts where entries are
+  contiguous, up to 16 reads outstanding, and 256-byte write bursts, up to
+  four outstanding, with read and write errors.
+- Flag-mask substitution, clipping at +6 dB, dB to linear as an 18-bit
+  mantissa shifted into the 24-bit word, rectangular, Hann and Kaiser
+  (beta 6 and 13) windows from generated tables, exact chirp phases.
+- Transform lengths L from 64 to 4,096 on one radix-2 butterfly per cycle,
+  three buffers in two parity banks each on twelve `fakeram7_2048x39`
+  macros, decimation in frequency forward and in time inverse so no
+  reordering pass is needed, and block floating point with the shift rule
+  that keeps every stage from overflowing.
+- CORDIC magnitude and angle, output chirp phase, log conversion to 1/1024
+  dB, normalization by the window sum, loss compensation, threshold flag and
+  peak, reusing the engine's sine generator, CORDIC and log converter.
+
+The figures below were measured by the make targets named with them. The
+accuracy limits are those of section 14.4.3 of the specification, referred
+to P, the sum of w_k abs(G_k).
+
+| Quantity | Requirement | Measured | Make target |
+|---|---|---|---|
+| Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
+| Bins within 40 dB of P, worst over the 199 jobs of the 65 top-level cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.029 degree | `test-dtf-chirp_edges` (worst case) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit; -90.1 dB below P outside the band | `test-dtf-full_scale` (worst case) |
+| Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1, 109.1 and 97.5 dB | `test-dtf-level_20db`, `_40db`, `_60db` |
+| -40 dB at bin 300 with -80 dB at bin 900 | 85 dB floor, 0.05 dB, 0.3 degree | 111.0 dB floor; bin 900 off by 0.0004 dB and 0.0016 degree | `test-dtf-level_40_80db` |
+| Zoomed span, open end outside it, faults at 0.001 and 0.0003 | 85 dB floor, 0.05 dB, 0.3 degree | 112.5 dB floor; faults off by 0.0013 dB, 0.004 degree and 0.0039 dB, 0.035 degree | `test-dtf-zoom_open_end` |
+| Reflection at half-bin positions, peak against the reference maximum, each window | 0.05 dB | 0.0000 dB | `test-dtf-half_bin_window0` to `3` |
+| Transform unit against NumPy, random data at every L, floor below P | | 106.1 dB; 89.4 dB for tones and impulse-like inputs | `test-dtf-fft-random`, `test-dtf-fft-tones` |
+| Reference model, direct sum against SciPy's chirp-Z transform | | within 2.2e-10 of P | every `test-dtf-*` case |
+
+`make synth-dtf` runs the OpenROAD flow's synthesis of `tnx_dtf` with the
+hierarchy kept and times it before placement at 450 MHz on the slow-corner
+libraries, data pins only. One run on the committed RTL gave
+164,909 cells and 61,804 um2, of which 40,247 um2 are the twelve
+`fakeram7_2048x39` macros, and no failing path. The worst setup slack before
+placement is +342.2 ps, from the sequencer's product select into the
+butterfly's twiddle multiplier. The units are listed below.
+
+| Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
+|---|---|---|---|
+| tnx_dtf_prep | 55,906 | 6,902.8 | 857.7 |
+| tnx_dtf_fft | 47,310 | 46,319.9 | 342.2 |
+| tnx_dtf_post | 34,917 | 4,696.8 | 934.4 |
+| tnx_dtf_wr | 14,328 | 2,088.7 | 1,114.5 |
+| tnx_dtf_regs | 7,896 | 1,181.7 | 1,087.1 |
+| tnx_dtf_fetch | 4,611 | 613.8 | 866.0 |
+| ports | | | 1,065.6 |
+
+The largest submodules are the butterfly (34,656 cells, with two complex
+multipliers), the kernel generator (24,816, with two sine generators for
+one pair per cycle), the CORDIC (21,002), the write side's beat buffer
+(12,926, 20 beats of 129 bits in flip-flops) and the window tables (7,741).
+
 ## Release status
 
-The block is not yet a release. It has every feature, and lint, elab,
-coverage, formal and mutants pass in CI. `make test` passes except for the
-two isolation cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` pass outside CI. `make pnr` has passed for
-the record writer, the synthesizer and the demodulator, and not for the
-scheduler, the dB unit, the context unit and the vector unit, whose detailed
-routes have not finished (section Layout). A release must pass `make pnr`,
-so no release is tagged.
+Neither block is a release. The measurement engine has every feature, and
+lint, elab, coverage, formal and mutants pass in CI. `make test` passes
+except for the isolation case listed under known issues. `make synth`, `make
+gate-reset` and `make gate-case` passed outside CI on the RTL before the
+window and credit changes of section Known issues, and were not run again.
+`make pnr` has passed for the scheduler, the dB unit, the synthesizer, and
+on earlier RTL for the record writer and the demodulator, and not for the
+context unit and the vector unit (section Layout). A release must pass
+`make pnr` on its own RTL, so no release is tagged. The distance-to-fault
+engine is new. Its top-level, unit, coverage, formal and mutant checks run
+in CI, and it has not been laid out or simulated at gate level.
 
 ## Known issues
 
@@ -265,33 +369,35 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. `make test` does not fail on a test named below, and
 reports it as a known issue.
 
-- ``test-quad_iso_steady`` and ``test-quad_iso_ramp`` fail. One of the four
-  -60 dB results moves by -0.0508 dB against the target of 0.05 dB. Over ten
-  other plant noise seeds (`make iso-study`, `doc/verification.rst`, section
-  Seed Study) the mean shift of every result is within 0.023 dB and its
-  standard deviation 0.012 to 0.020 dB, and one seed in ten fails in each
-  case. The neighbour's own contribution without the ADC is at most 0.016
-  dB. The spread comes from the ADC rounding, which the neighbour changes
-  sample by sample, and in NumPy trials of the same plant the single-run
-  check fails on 2 % (steady) and 5.5 % (ramp) of noise draws with a
-  correct design. The committed runs fall in that tail, so the target is
-  met on average but not shown with margin by one run.
-- `make pnr` has not passed for tnx_sched, tnx_db, tnx_ctx and tnx_vec. None
-  of their detailed routes has finished, and after global routing all four
-  meet setup at WC and hold at BC, by +291.3/+26.1, +415.7/+16.1,
-  +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at least
-  two runs, and a detailed route needs up to 12 GB and two to three hours
-  beside other work here.
+- ``test-quad_iso_ramp`` fails. One of its four -60 dB results moves by
+  -0.0508 dB against the target of 0.05 dB. Over ten other plant noise seeds
+  (`make iso-study`, `doc/verification.rst`, section Seed Study) the mean
+  shift of every result is within 0.024 dB, and one seed in ten fails. Its
+  neighbour's shift comes mostly from the ramp edges of a neighbour placed
+  exactly at the guard minimum, which the window does not remove, and the
+  spread from the ADC rounding, which the neighbour changes sample by sample.
+  In NumPy trials of the same plant the single-run check fails on 7.5 % of
+  noise draws. The 18-bit LO and window coefficients also leave rounding
+  spurs of up to -114 dB, so the demodulator as a whole does not reach the
+  -130 dB of its window.
+- `make pnr` has not passed for tnx_ctx and tnx_vec. Neither detailed route
+  has finished, and after global routing both meet setup at WC and hold at
+  BC, by +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at least two runs, all stopped before
+  the end, and a detailed route needs up to 12 GB and one and a half to
+  three hours here.
+- The layouts of the record writer and the demodulator predate two RTL
+  changes: the record writer's credit fix for a tail write at head + 1 and
+  the demodulator's wider window (Kaiser beta 16, 18 by 23-bit window
+  product). `make pnr-dma` and `make pnr-demod` must be run again on the
+  committed RTL before a release. `make pnr-synth-demod` of the new
+  demodulator gives 34,390 cells and +793.9 ps worst setup slack at WC
+  before placement.
 - The reduced unit layouts leave out parts of their units (section Layout).
   The vector unit is still 53,115 cells at one slot, because its multiply
   and interpolation pipelines are built once.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
-  isolation target is 470 MHz, so at short ramps two instances can hardly
+  isolation target is 472.4 MHz, so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
-- A claim raised in the very cycle in which a GUARD_MIN or GUARD_BINS write is
-  accepted rises one cycle later with the guard of the old settings. The
-  specification does not settle this cycle, and closing it would need a path
-  from the write acceptance straight to the scheduler's ready logic.
 - The deferral bound is measured as the specification counts a deferral: the
   points that passed a point over for its conflict. Counted from a point's
   first pass-over to its start, a point waits up to 10 points
@@ -301,19 +407,25 @@ reports it as a known issue.
   is excluded from coverage as unreachable. Its proof (`make formal`,
   `sched-defer`) runs at two contexts, because at eight contexts it was
   still undecided after 15 minutes and at four after 6 minutes.
-- A RING_TAIL write that lands on head + 1 in the cycle the record at the
-  head receives its OKAY withholds that ring's credit for one cycle more than
-  the specification allows. Such a write takes back the slot of a record
-  being answered, which firmware that follows the ring rules never does, and
-  no record is lost.
 - `test-cal_bind_rampdown` still reaches the window between a claim and its
   take by a fixed wait, and now fails when it misses it. The take is not
   seen at the ports, so the check ends the window when the point's tone
   becomes active, and a design that took the point earlier within its claim
   would pass.
-- The specification gives no bound on the delay from a submit to the start of
-  the sweep on an idle context. The record checker assumes it is shorter than
-  any command that waits on the design.
+- The submit-to-start bound of 1,147 cycles (Tayberry-NEXT Engine Interface
+  Specification, section 8.3) was derived by reading the RTL and is not proved. The bound
+  checker asserts it exactly, but the record checker sees the start only
+  through STATUS reads, so it catches only an excess that a later read
+  shows. The reference model takes a sweep's start as passed at the next
+  command that waits on the design, so a calibration swap within the 1,147
+  cycles after a submit's response is judged against the banks before the
+  swap only.
+- `test-ctl_tail_answer` reaches the cycle in which a RING_TAIL write at
+  head + 1 meets the head record's response through the host's timing, and
+  would still pass if a timing change left it with no such cycle. The
+  record writer's bench case `test-dma_tail_answer` hits it on purpose
+  (626 times). While a firmware tail write leaves a ring overfull, the
+  no-overflow assertion of the record writer's checker is not evaluated.
 - The random soak (`make soak`) leaves out crosstalk between instances,
   loads into a bank or line in use, and resets during a table load. Its
   four-instance seeds abort only 2 to 37 records a seed. The record checker
@@ -337,3 +449,42 @@ reports it as a known issue.
   accepted and dropped. AXI4 forbids a read beat ahead of its address, so a
   compliant memory never sends one, and the limit-load proof assumes the
   AXI4 read rules.
+- The distance-to-fault engine synthesizes to 164,909 cells (`make
+  synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
+  kernel generator keeps two sine generators for one pair per cycle, the
+  write side holds 20 beats in flip-flops, and the CORDIC and the two
+  complex multipliers of the butterfly are built at full width. It has not
+  been laid out (`make pnr` does not take it yet), so the block cannot be
+  part of a release, and above 40,000 cells it needs reduced sizes or a
+  layout by units.
+- The distance-to-fault engine's accuracy margin is thinnest for
+  impulse-like inputs, where every bin equals P: the transform unit's bench
+  reaches an error floor 89.4 dB below P (`test-dtf-fft-tones`) against the
+  85 dB of the specification, from the 18-bit twiddles and kernel values.
+  The Kaiser beta 13 table meets its 2^-17 error limit with 0.3 % to spare
+  (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
+  bits because it cannot measure its stream ahead, so H loses about one bit
+  there.
+- The plan asks that the reported peak bin of a job lie within 0.05 dB of the
+  reference maximum. For a profile whose every bin lies more than 40 dB
+  below P, the bins are bounded only by the 85 dB error floor, and the
+  specification (section 14.4.3) applies the peak rule only within 40 dB of
+  P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have such a
+  profile (every bin about 100 dB below P), and their reported peak is
+  0.129 dB below the reference maximum.
+- The transform unit's bench checks the kernel and input transforms read from
+  the buffers against NumPy at -90 dB of full scale, a limit of the bench
+  set from the 18-bit twiddle noise after a first run at -100 dB failed for
+  L of 1,024 and above (worst -91.7 dB). Its growth case reaches the forward
+  shift limit only from above and never the inverse upper limit, and the
+  last two forward stages cannot grow by 2 sqrt 2.
+- The distance-to-fault bench observes the pass an abort lands in by polling
+  STATUS a few cycles earlier, checks the 64-cycle start and end bounds only
+  through RESULT_CYCLES, and checks `irq` only when a case reads IRQ_STATUS.
+  Its memory model answers in order with one latency range for reads and
+  writes, and an error fails a whole burst. A submit or a result read in the
+  exact cycle of a job's end is reached only by a train of submits. The
+  JOB_COUNT wrap and address widths other than 40 and 33 bits are not
+  tested.
+- The distance-to-fault job fields are data registers without reset and are
+  undefined before the first job, which no unit reads before a start.
