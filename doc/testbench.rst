@@ -214,8 +214,9 @@ instance count (``build/tb/obj_n1`` or ``build/tb/obj_n4``), which compiles
 the RTL, every bound checker in ``dv/checkers`` and the bench with assertions
 on, random initial state, coverage instrumentation and the case's seed as the
 simulator seed. It then runs ``dv/model/check_case.py`` on the logs where that
-checker exists. The run is kept and is made again only when the build, the
-case file or ``dv/tb/tb.mk`` changes (Verification Plan, section 15.1). The
+checker exists. The run is kept for ``make coverage``, and ``make
+test-<case>`` runs the case again only when the build, the case file or
+``dv/tb/tb.mk`` changed (Verification Plan, section 15.1). The
 case passes only if the bench printed ``PASS`` and exited with 0 and the
 checker passed. The first line of ``build/results/<case>.txt`` is ``PASS`` or
 ``FAIL``, followed by the reason and the run's cycle and transfer counts.
