@@ -54,8 +54,17 @@ tb-build-dtf: $(DTF_TB_OUT)/obj_a40/Vtnx_dtf_tb_top $(DTF_TB_OUT)/obj_a33/Vtnx_d
 DTF_TB_CASES := $(sort $(basename $(notdir $(wildcard $(DTF_TB_CASE_DIR)/*.cmd))))
 TOP_TESTS    += $(addprefix test-dtf-,$(DTF_TB_CASES))
 
-dtf_tb_addrw = $(or $(shell sed -nE 's/^[[:space:]]*addrw[[:space:]]+([0-9]+).*/\1/p' $(DTF_TB_CASE_DIR)/$(1).cmd | head -1),40)
-dtf_tb_seed  = $(or $(shell sed -nE 's/^[[:space:]]*seed[[:space:]]+([0-9]+).*/\1/p' $(DTF_TB_CASE_DIR)/$(1).cmd | head -1),1)
+# Address widths and seeds are read once, in one pass over the case files
+DTF_TB_CASE_FILES := $(wildcard $(DTF_TB_CASE_DIR)/*.cmd)
+DTF_TB_SETTINGS   := $(if $(DTF_TB_CASE_FILES),$(shell awk \
+                         'match($$0, /^[[:space:]]*(addrw|seed)[[:space:]]+[0-9]+/) { \
+                          split(substr($$0, RSTART, RLENGTH), word, /[[:space:]]+/); \
+                          key = (word[1] == "" ? word[2] : word[1]); value = (word[1] == "" ? word[3] : word[2]); \
+                          name = FILENAME; sub(/.*\//, "", name); sub(/\.cmd$$/, "", name); \
+                          if (!seen[name, key]++) print key ":" name "=" value }' $(DTF_TB_CASE_FILES)))
+
+dtf_tb_addrw = $(or $(patsubst addrw:$(1)=%,%,$(filter addrw:$(1)=%,$(DTF_TB_SETTINGS))),40)
+dtf_tb_seed  = $(or $(patsubst seed:$(1)=%,%,$(filter seed:$(1)=%,$(DTF_TB_SETTINGS))),1)
 
 define DTF_TB_CASE_RULE
 .PHONY: test-dtf-$(1)
