@@ -71,8 +71,9 @@ through `sw/tnx_regs.h`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-and eqy, Python 3 with NumPy, Icarus Verilog 13 for the gate-level reset
+The tools are Verilator 5.052 (through ccache where it is installed, with
+the cache in the build folder), slang, Yosys with `read_slang`, SymbiYosys
+and eqy, Python 3 with NumPy and SciPy, Icarus Verilog 13 for the gate-level reset
 test, and for synthesis and layout the OpenROAD flow scripts with ASAP7. The
 test command, which CI runs through `.ci/run`, is
 
@@ -88,13 +89,17 @@ driven net. Both also take the four units with size parameters at their
 layout sizes from `syn/config.mk`, and check that one out-of-range value of
 every size parameter stops elaboration. `make test` runs every unit bench and top-level case and ends
 with one line `N passed, N failed`. A failing test that is listed under
-known issues does not fail the run. `make coverage` measures line and branch
-coverage of each block's RTL over its top-level cases and fails below 90 %,
+known issues does not fail the run. The engine's top-level cases run on
+coverage builds, and `make coverage` merges those runs. `make coverage`
+measures line and branch coverage of each block's RTL over its top-level
+cases and fails below 90 %,
 on an unreached cover point, or on an exclusion whose line text has moved.
 `make formal` runs the SymbiYosys proofs of the scheduler, the record
 writer, the demodulator queues, the descriptor queues, and of the
 distance-to-fault engine's job queue and buffer ownership. `make mutants`
-runs the deliberate faults of `dv/mutants/mutants.tsv` against their tests.
+runs the deliberate faults of `dv/mutants/mutants.tsv` against their tests,
+ends with `N killed, N proved equivalent, N waived, N survived` and fails on
+any survivor.
 
 Outside CI, `make synth` synthesizes the full instance and `make synth-dtf`
 the distance-to-fault engine, each timed before placement, `make pnr` lays the units out, `make gate-reset` and `make
@@ -128,9 +133,9 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | 100.00 % lines (696), 100.00 % branches (973), 22 of 22 cover points, over 68 cases. Branches excluded as unreachable each have a proof in `make formal`, one of them at two contexts only (see known issues) | `make coverage` |
-| Formal proofs | pass | 23 of 23: 20 proofs and 3 covers. Scheduler slots, claims, deferral count and issue state, record writer credits, order and drain, demodulator start queue, capture control, result FIFO and state codes, descriptor queues and context state codes, synthesizer control rules and DAC word range, limit load requests. Nineteen unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
-| Deliberate one-line faults | 30, at most two waived | 65 rows: 60 killed, 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), none waived | `make mutants` |
+| RTL line and branch coverage over all top-level cases | 90 % | Engine: 100.00 % lines (697), 100.00 % branches (973), 22 of 22 cover points, over 70 cases. Branches excluded as unreachable each have a proof in `make formal`, one of them at two contexts only (see known issues). Distance-to-fault engine: 99.68 % lines (309), 99.74 % branches (384), 27 of 27 cover points, over 65 cases, generated tables excluded | `make coverage` |
+| Formal proofs | pass | 28 of 28: 23 proofs and 5 covers. Scheduler slots, claims, deferral count and issue state, record writer credits, order and drain, demodulator start queue, capture control, result FIFO and state codes, descriptor queues and context state codes, synthesizer control rules and DAC word range, limit load requests, and the distance-to-fault job queue, buffer ownership and pass progress. Twenty-two unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
+| Deliberate one-line faults | 30 per block, at most two waived | Engine: 65 rows, 60 killed, 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), none waived. Distance-to-fault engine: 30 rows, 27 killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy), 1 waived (m76) | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
