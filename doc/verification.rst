@@ -2015,6 +2015,15 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
+Two runs of ``.ci/run`` were made on clean clones of one commit, with an
+empty HOME, side by side on one eight-core machine: one restricted to two
+cores (``taskset -c 0,1``) ended with exit 0 after 2,660 s, and one on the
+other six cores after 1,427 s. Both printed 212 passed and 1 failed in
+``make test`` (the listed isolation case), passed both coverage reports and
+28 of 28 proofs, and ended ``make mutants`` with 87 killed, 7 proved
+equivalent, 1 waived and 0 survived. Twelve of the distance-to-fault mutants
+were moved to unit benches after these runs, which only shortens the run.
+
 15.1 Shared Runs and Builds
 ---------------------------
 
