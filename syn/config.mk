@@ -35,11 +35,13 @@ export ADDER_MAP_FILE        :=
 # Unit file lists
 # The demodulator shares the sine generator listed under the synthesizer,
 # so it is added to its own list.
-UNIT_FILE_LIST                = $(shell awk '!/^[+-]/{print}' $(REPO_ROOT)/rtl/tnx_$(UNIT).f)
+UNIT_FILE_LIST                = $(or $(UNIT_FILES_$(UNIT)),$(shell awk '!/^[+-]/{print}' $(REPO_ROOT)/rtl/tnx_$(UNIT).f))
 UNIT_SHARED                   = $(or $(UNIT_SHARED_$(UNIT)),rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_ram_macro.v)
 # The distance-to-fault engine lists its shared cells in its own file list
 UNIT_SHARED_dtf               = rtl/tnx_ram_macro.v
 UNIT_EXTRA_demod              = rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
+# The vector unit's complex multiply-add is laid out as a block of its own
+UNIT_FILES_vec_cmac           = rtl/tnx_vec_cmac.v rtl/tnx_vec_norm.v
 
 # SRAM macros per unit
 MACROS_ctx                    = fakeram7_64x256
@@ -49,6 +51,7 @@ MACROS_demod                  =
 MACROS_vec                    = fakeram7_2048x39
 MACROS_db                     = fakeram7_2048x39
 MACROS_dma                    =
+MACROS_vec_cmac               =
 MACROS_dtf                    = fakeram7_2048x39
 
 ifneq ($(UNIT),)
@@ -87,17 +90,45 @@ export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 400
 endif
 
-export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# Vector unit by submodules
+# At one slot the vector unit is still about 53,000 cells, because its
+# complex multiply-add, grid and interpolation pipelines are built once. Its
+# complex multiply-add (UNIT=vec_cmac, about 20,000 cells) is laid out first
+# as a block with signals on M2 to M5 and power pins on M5, so that the
+# parent's M6 straps can cross it. The vector unit then places it as a hard
+# block from the abstract views the flow writes of it: a LEF and a timing
+# model per corner. At one slot the multiply-add's tag is 8 bits, its default,
+# so the block and the instance have the same ports.
+BLOCK_DIR_vec                 = $(abspath $(WORK_HOME)/../vec_cmac)/results/$(PLATFORM)/tnx_vec_cmac/base
+BLOCK_LEF_vec                 = $(BLOCK_DIR_vec)/tnx_vec_cmac.lef
+BLOCK_LIB_WC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_WC.lib
+BLOCK_LIB_BC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_BC.lib
+BLOCK_GDS_vec                 = $(BLOCK_DIR_vec)/6_final.gds
+PDN_TCL_vec                   = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+PDN_TCL_vec_cmac              = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+ifeq ($(UNIT),vec_cmac)
+export MAX_ROUTING_LAYER      = M5
+endif
+ifneq ($(PDN_TCL_$(UNIT)),)
+export PDN_TCL                = $(PDN_TCL_$(UNIT))
+endif
+ifneq ($(BLOCK_GDS_$(UNIT)),)
+export ADDITIONAL_GDS         = $(BLOCK_GDS_$(UNIT))
+endif
+
+export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEF_$(UNIT))
+export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib) $(BLOCK_LIB_WC_$(UNIT))
 
 export CORNER                 = WC
 export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(filter-out $(BLOCK_LIB_WC_$(UNIT)),$(ADDITIONAL_LIBS)) $(BLOCK_LIB_BC_$(UNIT))
 
 # The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
 # core at 40 %, so that unit gets a lower utilization
 CORE_UTILIZATION_db           = 30
+# The multiply-add block routes on four layers only
+CORE_UTILIZATION_vec_cmac     = 30
 export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2

@@ -3,7 +3,7 @@
 # Unit layouts with the OpenROAD flow (outside CI)
 # ============================================================================
 
-PNR_UNITS := sched dma db dds ctx demod vec
+PNR_UNITS := sched dma db dds ctx demod vec_cmac vec
 PNR_WORK  := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
@@ -33,9 +33,15 @@ PNR_SIZE = mkdir -p $(PNR_WORK)/$(1) && \
            mv $(PNR_WORK)/$(1)/size.new $(PNR_WORK)/$(1)/size.txt
 
 # One unit to the finished layout
+# The vector unit places its multiply-add as a block, so that block's
+# layout and abstract views come first.
+PNR_AFTER_vec_cmac := generate_abstract
+
+pnr-vec: pnr-vec_cmac
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(call PNR_SIZE,$*)
-	$(call PNR_FLOW,$*) finish 2>&1 | tee $(PNR_WORK)/$*/flow.log; exit $${PIPESTATUS[0]}
+	$(call PNR_FLOW,$*) finish $(PNR_AFTER_$*) 2>&1 | tee $(PNR_WORK)/$*/flow.log; exit $${PIPESTATUS[0]}
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $*
 
 # Synthesis alone at the layout size, for the cell count
