@@ -71,9 +71,10 @@ module tnx_dma_reader #(
     localparam BEAT_W        = 128;
     localparam ID_W          = 4;
     localparam RESP_W        = 2;
-    localparam RFIFO_W       = ID_W + RESP_W + 1 + BEAT_W;
+    localparam RFIFO_W       = 1 + ID_W + RESP_W + 1 + BEAT_W;
     localparam RFIFO_DEPTH   = 2;
     localparam LIST_PENDING  = 4;
+    localparam OPEN_W        = 3;
 
     localparam [ID_W-1:0] LIST_ID = 4'd1;
     localparam [ID_W-1:0] CAL_ID  = 4'd2;
@@ -106,7 +107,6 @@ module tnx_dma_reader #(
     wire [AXI_ADDR_W-1:0] cal_burst_addr;
     wire [           7:0] cal_burst_len;
     wire                  cal_beat_fire;
-    wire                  cal_beat_expected;
     wire                  cal_beat_last;
 
     wire                  lim_burst_valid;
@@ -114,7 +114,6 @@ module tnx_dma_reader #(
     wire [AXI_ADDR_W-1:0] lim_burst_addr;
     wire [           7:0] lim_burst_len;
     wire                  lim_beat_fire;
-    wire                  lim_beat_expected;
     wire                  lim_beat_last;
 
     wire                  r_valid;
@@ -124,39 +123,37 @@ module tnx_dma_reader #(
     tnx_dma_split #(
         .AXI_ADDR_W(AXI_ADDR_W)
     ) u_cal_split (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_req_valid    (s_cal_req_valid),
-        .s_req_ready    (s_cal_req_ready),
-        .s_req_addr     (s_cal_req_addr),
-        .s_req_beats    (s_cal_req_beats),
-        .m_burst_valid  (cal_burst_valid),
-        .m_burst_ready  (cal_burst_ready),
-        .m_burst_addr   (cal_burst_addr),
-        .m_burst_len    (cal_burst_len),
-        .i_beat_fire    (cal_beat_fire),
-        .i_beat_rlast   (r_last),
-        .o_beat_expected(cal_beat_expected),
-        .o_beat_last    (cal_beat_last)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_req_valid  (s_cal_req_valid),
+        .s_req_ready  (s_cal_req_ready),
+        .s_req_addr   (s_cal_req_addr),
+        .s_req_beats  (s_cal_req_beats),
+        .m_burst_valid(cal_burst_valid),
+        .m_burst_ready(cal_burst_ready),
+        .m_burst_addr (cal_burst_addr),
+        .m_burst_len  (cal_burst_len),
+        .i_beat_fire  (cal_beat_fire),
+        .i_beat_rlast (r_last),
+        .o_beat_last  (cal_beat_last)
     );
 
     tnx_dma_split #(
         .AXI_ADDR_W(AXI_ADDR_W)
     ) u_lim_split (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .s_req_valid    (s_lim_req_valid),
-        .s_req_ready    (s_lim_req_ready),
-        .s_req_addr     (s_lim_req_addr),
-        .s_req_beats    (s_lim_req_beats),
-        .m_burst_valid  (lim_burst_valid),
-        .m_burst_ready  (lim_burst_ready),
-        .m_burst_addr   (lim_burst_addr),
-        .m_burst_len    (lim_burst_len),
-        .i_beat_fire    (lim_beat_fire),
-        .i_beat_rlast   (r_last),
-        .o_beat_expected(lim_beat_expected),
-        .o_beat_last    (lim_beat_last)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_req_valid  (s_lim_req_valid),
+        .s_req_ready  (s_lim_req_ready),
+        .s_req_addr   (s_lim_req_addr),
+        .s_req_beats  (s_lim_req_beats),
+        .m_burst_valid(lim_burst_valid),
+        .m_burst_ready(lim_burst_ready),
+        .m_burst_addr (lim_burst_addr),
+        .m_burst_len  (lim_burst_len),
+        .i_beat_fire  (lim_beat_fire),
+        .i_beat_rlast (r_last),
+        .o_beat_last  (lim_beat_last)
     );
 
     // ------------------------------------------------------------------------
@@ -207,6 +204,55 @@ module tnx_dma_reader #(
         end
     end
 
+    // ------------------------------------------------------------------------
+    // Bursts open per ID
+    // ------------------------------------------------------------------------
+    // A burst is open from its AR handshake to the handshake of its RLAST
+    // beat. Beats are classed as they are accepted, so a beat that waits in
+    // the read data FIFO while its ID's AR is accepted is still dropped.
+    reg  [OPEN_W-1:0] list_open_reg;
+    reg  [OPEN_W-1:0] cal_open_reg;
+    reg  [OPEN_W-1:0] lim_open_reg;
+
+    wire              ar_fire;
+    wire              r_fire;
+    wire              list_open;
+    wire              cal_open;
+    wire              lim_open;
+    wire              r_keep;
+    wire              list_end;
+    wire              cal_end;
+    wire              lim_end;
+
+    assign ar_fire = arvalid_reg && m_axi_arready;
+    assign r_fire = m_axi_rvalid && m_axi_rready;
+    assign list_open = (list_open_reg != {OPEN_W{1'b0}});
+    assign cal_open = (cal_open_reg != {OPEN_W{1'b0}});
+    assign lim_open = (lim_open_reg != {OPEN_W{1'b0}});
+    assign r_keep    = ((m_axi_rid == LIST_ID) && list_open)
+                     || ((m_axi_rid == CAL_ID) && cal_open)
+                     || ((m_axi_rid == LIM_ID) && lim_open);
+
+    // List reads are single beats, so every kept list beat ends its read
+    assign list_end = r_fire && (m_axi_rid == LIST_ID) && list_open;
+    assign cal_end = r_fire && (m_axi_rid == CAL_ID) && cal_open && m_axi_rlast;
+    assign lim_end = r_fire && (m_axi_rid == LIM_ID) && lim_open && m_axi_rlast;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            list_open_reg <= {OPEN_W{1'b0}};
+            cal_open_reg  <= {OPEN_W{1'b0}};
+            lim_open_reg  <= {OPEN_W{1'b0}};
+        end else begin
+            list_open_reg <= list_open_reg + {{(OPEN_W - 1) {1'b0}}, ar_fire && (arid_reg == LIST_ID)}
+                           - {{(OPEN_W - 1) {1'b0}}, list_end};
+            cal_open_reg  <= cal_open_reg + {{(OPEN_W - 1) {1'b0}}, ar_fire && (arid_reg == CAL_ID)}
+                           - {{(OPEN_W - 1) {1'b0}}, cal_end};
+            lim_open_reg  <= lim_open_reg + {{(OPEN_W - 1) {1'b0}}, ar_fire && (arid_reg == LIM_ID)}
+                           - {{(OPEN_W - 1) {1'b0}}, lim_end};
+        end
+    end
+
     assign m_axi_arvalid = arvalid_reg;
     assign m_axi_arid    = arid_reg;
     assign m_axi_araddr  = araddr_reg;
@@ -219,9 +265,9 @@ module tnx_dma_reader #(
     // ------------------------------------------------------------------------
     // List request tags
     // ------------------------------------------------------------------------
-    wire          tag_valid;
-    // FIFO counts are read only by the bound checker
+    // Tag valid and FIFO counts are read only by the bound checker
     // verilator lint_off UNUSEDSIGNAL
+    wire          tag_valid;
     wire [   2:0] tag_count;
     // verilator lint_on UNUSEDSIGNAL
     wire [CW-1:0] tag_ctx;
@@ -250,6 +296,7 @@ module tnx_dma_reader #(
     wire [       1:0] rfifo_count;
     // verilator lint_on UNUSEDSIGNAL
     wire              r_pop;
+    wire              r_kept;
     wire [  ID_W-1:0] r_id;
     wire [RESP_W-1:0] r_resp;
     wire              r_err;
@@ -266,7 +313,7 @@ module tnx_dma_reader #(
         .rst_n  (rst_n),
         .s_valid(m_axi_rvalid && active_reg),
         .s_ready(rfifo_ready),
-        .s_data ({m_axi_rid, m_axi_rresp, m_axi_rlast, m_axi_rdata}),
+        .s_data ({r_keep, m_axi_rid, m_axi_rresp, m_axi_rlast, m_axi_rdata}),
         .m_valid(r_valid),
         .m_ready(r_pop),
         .m_data (r_data),
@@ -275,19 +322,20 @@ module tnx_dma_reader #(
 
     assign m_axi_rready = active_reg && rfifo_ready;
 
-    assign r_id = r_data[RFIFO_W-1-:ID_W];
+    assign r_kept = r_data[RFIFO_W-1];
+    assign r_id = r_data[RFIFO_W-2-:ID_W];
     assign r_resp = r_data[BEAT_W+1+:RESP_W];
     assign r_last = r_data[BEAT_W];
     assign r_err = (r_resp != `TNX_RESP_OKAY);
 
-    assign list_hit = r_valid && (r_id == LIST_ID) && tag_valid;
-    assign cal_hit = r_valid && (r_id == CAL_ID) && cal_beat_expected;
-    assign lim_hit = r_valid && (r_id == LIM_ID) && lim_beat_expected;
+    assign list_hit = r_valid && r_kept && (r_id == LIST_ID);
+    assign cal_hit = r_valid && r_kept && (r_id == CAL_ID);
+    assign lim_hit = r_valid && r_kept && (r_id == LIM_ID);
 
     assign cal_beat_fire = cal_hit && m_cal_rd_ready;
     assign lim_beat_fire = lim_hit && m_lim_rd_ready;
 
-    // Beats that match no request are dropped
+    // Beats of no open burst are dropped
     assign r_pop = r_valid && !(cal_hit && !m_cal_rd_ready) && !(lim_hit && !m_lim_rd_ready);
 
     assign m_list_rsp_valid = list_hit;

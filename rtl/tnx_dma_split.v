@@ -27,7 +27,6 @@ module tnx_dma_split #(
     // Returned beats of this client
     input  wire i_beat_fire,
     input  wire i_beat_rlast,
-    output wire o_beat_expected,
     output wire o_beat_last
 );
 
@@ -190,7 +189,6 @@ module tnx_dma_split #(
         end
     end
 
-    assign o_beat_expected = (expect_reg != {BEATS_W{1'b0}});
-    assign o_beat_last     = (expect_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+    assign o_beat_last = (expect_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
 
 endmodule

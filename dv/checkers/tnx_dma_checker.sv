@@ -93,6 +93,7 @@ module tnx_dma_checker #(
     input wire [                       3:0]   used_slots,
     input wire                                r_pop,
     input wire                                r_routed,
+    input wire                                list_tag_valid,
     input wire [           `TNX_CTX_N*5-1:0]  inflight_count
 );
 
@@ -227,8 +228,41 @@ module tnx_dma_checker #(
 
     a_list_rsp: assert property (m_list_rsp_valid |-> (list_pending > 0));
 
-    // Every returned beat belongs to a request of its client
-    a_r_routed: assert property (r_pop |-> r_routed);
+    a_list_tag: assert property (m_list_rsp_valid |-> list_tag_valid);
+
+    // A beat accepted while its ID has a burst open from an AR handshake is
+    // routed to its client, and every other beat is dropped. The flags follow
+    // the beats through the read data FIFO in order.
+    int open_bursts[4];
+    bit keep_flags[$];
+
+    always @(posedge clk) begin
+        bit keep;
+        int id;
+
+        if (!rst_n) begin
+            for (int i = 0; i < 4; i++) open_bursts[i] = 0;
+            keep_flags.delete();
+        end else begin
+            if (r_pop) begin
+                keep = (keep_flags.size() != 0) && keep_flags.pop_front();
+                a_r_routed: assert (r_routed == keep)
+                else if (keep) $error("read beat of an open burst dropped");
+                else $error("read beat of no open burst routed");
+            end
+
+            if (m_axi_rvalid && m_axi_rready) begin
+                id   = int'(m_axi_rid);
+                keep = (id >= 1) && (id <= 3) && (open_bursts[id&3] > 0);
+                keep_flags.push_back(keep);
+                if (keep && ((id == 1) || m_axi_rlast)) open_bursts[id&3] = open_bursts[id&3] - 1;
+            end
+
+            if (m_axi_arvalid && m_axi_arready) begin
+                open_bursts[int'(m_axi_arid)&3] = open_bursts[int'(m_axi_arid)&3] + 1;
+            end
+        end
+    end
 
     // Client obligations
     a_list_req_hold: assert property (
@@ -601,6 +635,7 @@ bind tnx_dma tnx_dma_checker #(
     .used_slots          (u_writer.used_reg),
     .r_pop               (u_reader.r_pop),
     .r_routed            (u_reader.list_hit || u_reader.cal_hit || u_reader.lim_hit),
+    .list_tag_valid      (u_reader.tag_valid),
     .inflight_count      ({u_credit.g_ctx[7].inflight_reg, u_credit.g_ctx[6].inflight_reg,
                            u_credit.g_ctx[5].inflight_reg, u_credit.g_ctx[4].inflight_reg,
                            u_credit.g_ctx[3].inflight_reg, u_credit.g_ctx[2].inflight_reg,

@@ -139,8 +139,9 @@ module tnx_db_limit_formal #(
     // Limit bursts on the read channels
     // ------------------------------------------------------------------------
     // The AXI4 read rules of the master port: beats of one ID come in request
-    // order, ARLEN + 1 beats a burst with RLAST on the last, and never before
-    // their request. Beats of the list and calibration IDs are left free.
+    // order, ARLEN + 1 beats a burst with RLAST on the last. A limit beat with
+    // no burst open is free and must be dropped. Beats of the list and
+    // calibration IDs are left free.
     reg  [7:0] burst_len_q[0:3];
     reg  [1:0] burst_head_reg;
     reg  [2:0] burst_count_reg;
@@ -148,7 +149,8 @@ module tnx_db_limit_formal #(
 
     wire       lim_ar   = arvalid && arready_in && (arid == LIM_ID);
     wire       lim_beat = rvalid_in && (rid_in == LIM_ID);
-    wire       lim_r    = lim_beat && rready;
+    wire       lim_open = (burst_count_reg != 3'd0);
+    wire       lim_r    = lim_beat && rready && lim_open;
     wire       head_end = (beat_index_reg == burst_len_q[burst_head_reg]);
     wire       lim_pop  = lim_r && rlast_in;
 
@@ -173,8 +175,7 @@ module tnx_db_limit_formal #(
 
     always @(*) begin
         if (rst_n) begin
-            beat_requested: assume (!lim_beat || (burst_count_reg != 3'd0));
-            beat_last: assume (!lim_beat || (rlast_in == head_end));
+            beat_last: assume (!lim_beat || !lim_open || (rlast_in == head_end));
         end
     end
 
@@ -189,7 +190,7 @@ module tnx_db_limit_formal #(
     localparam [1:0] LOAD_IDLE    = 2'd0;
     localparam [1:0] LOAD_REQUEST = 2'd1;
     localparam [1:0] LOAD_DATA    = 2'd2;
-    localparam       ENTRY_W      = 4 + 2 + 1 + 128;
+    localparam       ENTRY_W      = 1 + 4 + 2 + 1 + 128;
 
     wire [ 1:0] split_state   = u_reader.u_lim_split.state_reg;
     wire [15:0] split_remain  = u_reader.u_lim_split.remain_reg;
@@ -204,13 +205,14 @@ module tnx_db_limit_formal #(
     wire        fifo_wr       = u_reader.u_rfifo.wr_ptr_reg;
     wire [ENTRY_W-1:0] fifo_head  = u_reader.u_rfifo.mem_reg[fifo_rd];
     wire [ENTRY_W-1:0] fifo_next  = u_reader.u_rfifo.mem_reg[!fifo_rd];
+    wire [ 2:0] reader_open   = u_reader.lim_open_reg;
     wire [ 1:0] load_state    = u_limit.load_state_reg;
     wire [ 4:0] load_beat     = u_limit.load_beat_reg;
     wire        load_hold     = u_limit.hold_valid_reg;
 
     wire        ar_lim        = arvalid && (arid == LIM_ID);
-    wire        head_lim      = (fifo_count != 2'd0) && (fifo_head[ENTRY_W-1-:4] == LIM_ID);
-    wire        next_lim      = (fifo_count == 2'd2) && (fifo_next[ENTRY_W-1-:4] == LIM_ID);
+    wire        head_lim      = (fifo_count != 2'd0) && fifo_head[ENTRY_W-1] && (fifo_head[ENTRY_W-2-:4] == LIM_ID);
+    wire        next_lim      = (fifo_count == 2'd2) && fifo_next[ENTRY_W-1] && (fifo_next[ENTRY_W-2-:4] == LIM_ID);
 
     reg  [16:0] owed;
     reg         lens_short;
@@ -250,6 +252,7 @@ module tnx_db_limit_formal #(
             // Helper invariants for the induction
             beats_counted: assert ({1'b0, split_expect} == in_flight);
             bursts_counted: assert ({1'b0, split_out} == bursts_open);
+            bursts_open_counted: assert (reader_open == burst_count_reg);
             bursts_bounded: assert ((split_out <= 3'd4) && (burst_count_reg <= 3'd4));
             fifo_within: assert ((fifo_count <= 2'd2) && (fifo_wr == (fifo_rd ^ fifo_count[0])));
             split_known: assert (split_state != 2'd3);
@@ -271,6 +274,7 @@ module tnx_db_limit_formal #(
             // the read data path open
             beat_taken: cover (rd_valid && rd_ready);
             burst_ended: cover (lim_pop);
+            stray_dropped: cover (lim_beat && rready && !lim_open);
         end
     end
 

@@ -37,6 +37,7 @@ module tb_dma;
     bit     rate_mode;
     bit     shrink_mode;
     bit     answer_mode;
+    bit     stray_mode;
     bit     traffic_on;
     longint cycle;
     int     errors;
@@ -735,41 +736,97 @@ module tb_dma;
 
     rburst_t ar_by_id[4][$];
     int      r_id_now;
+    bit      r_stray_now;
     longint  reads_beats;
+
+    // Stray beats carry an ID with no burst accepted on AR, and data that no
+    // load or list read can hold
+    int      stray_queue[$];
+    bit      stray_random;
+    int      strays_sent;
+    int      strays_accepted;
+    bit      ar_hold;
+    bit      ar_hold_after_cal;
+    int      ar_count[4];
+
+    function automatic logic [127:0] stray_pattern(input int id, input int n);
+        return {4{16'hDEAD, 8'(id), 8'(n)}};
+    endfunction
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (int i = 0; i < 4; i++) ar_by_id[i].delete();
+            stray_queue.delete();
             m_axi_arready <= 1'b0;
             m_axi_rvalid  <= 1'b0;
             r_id_now      <= 0;
+            r_stray_now   <= 1'b0;
         end else begin
             rburst_t ar;
             int      candidates[$];
             int      id;
             bit      moved;
+            bit      stray_sending;
+            bit      arready_roll;
 
             candidates.delete();
 
-            m_axi_arready <= 1'(chance(500));
+            arready_roll = chance(500);
+
             if (m_axi_arvalid && m_axi_arready) begin
                 ar.addr = longint'(m_axi_araddr);
                 ar.len  = int'(m_axi_arlen);
                 ar.beat = 0;
                 ar.due  = cycle + 2 + $urandom_range(40);
-                if (m_axi_arid > 4'd3) fail("read ID out of range");
-                else ar_by_id[int'(m_axi_arid)].push_back(ar);
+                if (m_axi_arid > 4'd3) begin
+                    fail("read ID out of range");
+                end else begin
+                    ar_by_id[int'(m_axi_arid)].push_back(ar);
+                    ar_count[int'(m_axi_arid)] = ar_count[int'(m_axi_arid)] + 1;
+                    if (ar_hold_after_cal && (m_axi_arid == 4'd2)) begin
+                        ar_hold           = 1'b1;
+                        ar_hold_after_cal = 1'b0;
+                    end
+                end
             end
 
-            moved = 1'b0;
+            moved         = 1'b0;
+            stray_sending = r_stray_now && m_axi_rvalid && !m_axi_rready;
             if (m_axi_rvalid && m_axi_rready) begin
-                reads_beats = reads_beats + 1;
-                ar_by_id[r_id_now][0].beat = ar_by_id[r_id_now][0].beat + 1;
-                if (ar_by_id[r_id_now][0].beat > ar_by_id[r_id_now][0].len) void'(ar_by_id[r_id_now].pop_front());
+                if (r_stray_now) begin
+                    strays_accepted = strays_accepted + 1;
+                end else begin
+                    reads_beats = reads_beats + 1;
+                    ar_by_id[r_id_now][0].beat = ar_by_id[r_id_now][0].beat + 1;
+                    if (ar_by_id[r_id_now][0].beat > ar_by_id[r_id_now][0].len) void'(ar_by_id[r_id_now].pop_front());
+                end
                 m_axi_rvalid <= 1'b0;
+                r_stray_now  <= 1'b0;
                 moved = 1'b1;
             end
-            if ((!m_axi_rvalid || moved) && chance(stall_mode ? 500 : 800)) begin
+
+            // Random strays go only to IDs with nothing accepted on AR, and
+            // only when the channel is free to send them at once
+            if (stray_random && traffic_on && (!m_axi_rvalid || moved) && (stray_queue.size() == 0) && chance(20)) begin
+                id = 1 + $urandom_range(2);
+                if (ar_by_id[id].size() == 0) stray_queue.push_back(id);
+            end
+
+            if ((!m_axi_rvalid || moved) && (stray_queue.size() != 0)) begin
+                id = stray_queue.pop_front();
+                if (ar_by_id[id].size() != 0) begin
+                    fail($sformatf("stray beat of ID %0d with a burst accepted on AR", id));
+                end else begin
+                    r_stray_now  <= 1'b1;
+                    m_axi_rvalid <= 1'b1;
+                    m_axi_rid    <= 4'(id);
+                    m_axi_rdata  <= stray_pattern(id, strays_sent);
+                    m_axi_rresp  <= chance(500) ? SLVERR : OKAY;
+                    m_axi_rlast  <= (id == 1) || chance(700);
+                    strays_sent  = strays_sent + 1;
+                    stray_sending = 1'b1;
+                end
+            end else if ((!m_axi_rvalid || moved) && chance(stall_mode ? 500 : 800)) begin
                 for (int i = 1; i < 4; i++) begin
                     if ((ar_by_id[i].size() != 0) && (ar_by_id[i][0].due <= cycle)) candidates.push_back(i);
                 end
@@ -784,6 +841,10 @@ module tb_dma;
                     m_axi_rlast  <= (ar.beat == ar.len);
                 end
             end
+
+            // No AR is accepted while a stray waits, because the stray would
+            // then belong to that burst
+            m_axi_arready <= arready_roll && !ar_hold && !stray_sending;
         end
     end
 
@@ -803,6 +864,15 @@ module tb_dma;
     int     list_done;
     int     cal_loads;
     int     lim_loads;
+
+    // Directed requests: a load of the given beats from the given address
+    bit     list_go;
+    bit     cal_go;
+    bit     lim_go;
+    longint cal_go_addr;
+    int     cal_go_beats;
+    longint lim_go_addr;
+    int     lim_go_beats;
 
     function automatic longint load_start();
         longint page;
@@ -837,7 +907,8 @@ module tb_dma;
             if (list_req_valid && list_req_ready) begin
                 list_expect.push_back('{ctx: int'(list_req_ctx), addr: longint'(list_req_addr)});
                 list_req_valid <= 1'b0;
-            end else if (!list_req_valid && traffic_on && chance(30)) begin
+            end else if (!list_req_valid && ((traffic_on && chance(30)) || list_go)) begin
+                list_go = 1'b0;
                 list_req_valid <= 1'b1;
                 list_req_ctx   <= CW'($urandom_range(CN - 1));
                 list_req_addr  <= AXI_ADDR_W'((64'h30_0000 + $urandom_range(65535)) * 16);
@@ -849,7 +920,8 @@ module tb_dma;
                     l = list_expect.pop_front();
                     if ((int'(list_rsp_ctx) != l.ctx) || (list_rsp_data != read_pattern(l.addr))
                         || (list_rsp_err != read_fails(l.addr)))
-                        fail($sformatf("list response for %h ctx %0d wrong", l.addr, l.ctx));
+                        fail($sformatf("list response for %h ctx %0d wrong: ctx %0d data %h err %0d", l.addr, l.ctx,
+                                       list_rsp_ctx, list_rsp_data, list_rsp_err));
                     list_done = list_done + 1;
                 end
             end
@@ -861,10 +933,11 @@ module tb_dma;
                 cal_next      <= longint'(cal_req_addr);
                 cal_left      <= int'(cal_req_beats);
                 cal_loads     = cal_loads + 1;
-            end else if (!cal_req_valid && (cal_left == 0) && traffic_on && chance(5)) begin
+            end else if (!cal_req_valid && (cal_left == 0) && ((traffic_on && chance(5)) || cal_go)) begin
                 cal_req_valid <= 1'b1;
-                cal_req_addr  <= AXI_ADDR_W'(load_start());
-                cal_req_beats <= 16'(load_beats());
+                cal_req_addr  <= cal_go ? AXI_ADDR_W'(cal_go_addr) : AXI_ADDR_W'(load_start());
+                cal_req_beats <= cal_go ? 16'(cal_go_beats) : 16'(load_beats());
+                cal_go = 1'b0;
             end
             if (cal_rd_valid && cal_rd_ready) begin
                 if (cal_left == 0) fail("calibration beat without a load");
@@ -882,10 +955,11 @@ module tb_dma;
                 lim_next      <= longint'(lim_req_addr);
                 lim_left      <= int'(lim_req_beats);
                 lim_loads     = lim_loads + 1;
-            end else if (!lim_req_valid && (lim_left == 0) && traffic_on && chance(5)) begin
+            end else if (!lim_req_valid && (lim_left == 0) && ((traffic_on && chance(5)) || lim_go)) begin
                 lim_req_valid <= 1'b1;
-                lim_req_addr  <= AXI_ADDR_W'(load_start());
-                lim_req_beats <= 16'(load_beats());
+                lim_req_addr  <= lim_go ? AXI_ADDR_W'(lim_go_addr) : AXI_ADDR_W'(load_start());
+                lim_req_beats <= lim_go ? 16'(lim_go_beats) : 16'(load_beats());
+                lim_go = 1'b0;
             end
             if (lim_rd_valid && lim_rd_ready) begin
                 if (lim_left == 0) fail("limit beat without a load");
@@ -1047,6 +1121,91 @@ module tb_dma;
         hold_tail[c] = 1'b0;
     endtask
 
+    // ------------------------------------------------------------------------
+    // Stray read beats
+    // ------------------------------------------------------------------------
+    int stray_phases;
+
+    // Sends the strays in order and waits until the unit has taken and
+    // routed or dropped all of them
+    task automatic send_strays(input int ids[$]);
+        longint limit;
+        int     target;
+        @(negedge clk);
+        target = strays_accepted + ids.size();
+        foreach (ids[i]) stray_queue.push_back(ids[i]);
+        limit = cycle + 200;
+        while ((strays_accepted < target) && (cycle < limit)) @(negedge clk);
+        if (strays_accepted < target) fail($sformatf("%0d stray beats not accepted", target - strays_accepted));
+        repeat (4) @(negedge clk);
+    endtask
+
+    task automatic wait_loads_done(input string phase);
+        longint limit;
+        limit = cycle + 5000;
+        while (((list_expect.size() != 0) || (cal_left != 0) || (lim_left != 0) || list_go || cal_go || lim_go
+                || list_req_valid || cal_req_valid || lim_req_valid) && (cycle < limit))
+            @(negedge clk);
+        if (cycle >= limit)
+            fail($sformatf("%s: reads did not finish, %0d list reads and %0d/%0d load beats left", phase,
+                           list_expect.size(), cal_left, lim_left));
+        stray_phases = stray_phases + 1;
+    endtask
+
+    task automatic stray_sequence();
+        int     lists_before;
+        int     cal_before;
+        int     lim_before;
+        longint limit;
+
+        // Nothing outstanding
+        send_strays('{1, 2, 3, 2, 3});
+        if ((list_done != 0) || (cal_loads != 0) || (lim_loads != 0)) fail("stray beat routed with nothing requested");
+        stray_phases = stray_phases + 1;
+
+        // Requests taken, their AR held back
+        @(negedge clk);
+        ar_hold      = 1'b1;
+        repeat (4) @(negedge clk);
+        lists_before = list_done;
+        cal_before   = cal_loads;
+        lim_before   = lim_loads;
+        cal_go_addr  = 64'h20_0000 * 4096 + 16 * 250;
+        cal_go_beats = 21;
+        lim_go_addr  = 64'h20_0100 * 4096;
+        lim_go_beats = 5;
+        list_go      = 1'b1;
+        cal_go       = 1'b1;
+        lim_go       = 1'b1;
+        limit        = cycle + 100;
+        while (((cal_loads == cal_before) || (lim_loads == lim_before) || (list_expect.size() == 0))
+               && (cycle < limit))
+            @(negedge clk);
+        if (cycle >= limit) fail("directed requests not taken");
+        repeat (8) @(negedge clk);
+        if ((ar_count[1] + ar_count[2] + ar_count[3]) != 0) fail("read address accepted while held");
+        send_strays('{2, 3, 1, 3, 2});
+        ar_hold = 1'b0;
+        wait_loads_done("requests before AR");
+        if (list_done != lists_before + 1) fail("list read not answered once");
+
+        // Between two bursts of one load
+        cal_go_addr       = 64'h20_0200 * 4096;
+        cal_go_beats      = 40;
+        ar_hold_after_cal = 1'b1;
+        cal_go            = 1'b1;
+        limit             = cycle + 2000;
+        while ((!ar_hold || (ar_by_id[2].size() != 0)) && (cycle < limit)) @(negedge clk);
+        if (cycle >= limit) fail("first calibration burst did not return");
+        send_strays('{2, 2, 3, 1});
+        ar_hold = 1'b0;
+        wait_loads_done("between bursts");
+
+        // Everything returned
+        send_strays('{3, 1, 2});
+        stray_phases = stray_phases + 1;
+    endtask
+
     initial begin
         int     resets_done;
         longint next_reset;
@@ -1061,6 +1220,7 @@ module tb_dma;
         rate_mode          = 1'b0;
         shrink_mode        = 1'b0;
         answer_mode        = 1'b0;
+        stray_mode         = 1'b0;
         case (test_name)
             "errors": begin
                 write_err_permille = 15;
@@ -1071,6 +1231,7 @@ module tb_dma;
             "rate": rate_mode = 1'b1;
             "shrink": shrink_mode = 1'b1;
             "tail_answer": answer_mode = 1'b1;
+            "stray": stray_mode = 1'b1;
             default: ;
         endcase
 
@@ -1096,12 +1257,28 @@ module tb_dma;
         answer_hits     = 0;
         answer_misses   = 0;
         directed_on     = 1'b0;
+        stray_random    = 1'b0;
+        strays_sent     = 0;
+        strays_accepted = 0;
+        stray_phases    = 0;
+        ar_hold         = 1'b0;
+        ar_hold_after_cal = 1'b0;
+        list_go         = 1'b0;
+        cal_go          = 1'b0;
+        lim_go          = 1'b0;
+        for (int i = 0; i < 4; i++) ar_count[i] = 0;
         for (int c = 0; c < CN; c++) place_ring(c);
 
         rst_n = 1'b0;
         repeat (4) @(posedge clk);
         #0.2 rst_n = 1'b1;
-        traffic_on = !shrink_mode && !answer_mode;
+        traffic_on = !shrink_mode && !answer_mode && !stray_mode;
+
+        if (stray_mode) begin
+            stray_sequence();
+            stray_random = 1'b1;
+            traffic_on   = 1'b1;
+        end
 
         while (shrink_mode && (cycle < run_cycles)) begin
             shrink_round($urandom_range(CN - 1), 1'($urandom_range(1)), $urandom_range(2));
@@ -1140,10 +1317,16 @@ module tb_dma;
         if (!rate_mode && !answer_mode && (full_seen == 0)) fail("no ring was ever full");
         if (answer_mode && (answer_hits == 0)) fail("no tail write landed with the head on the answered slot");
         if (shrink_mode && (tail_writes == 0)) fail("no tail write took the room away");
+        if (stray_mode && (stray_phases != 4)) fail($sformatf("%0d of 4 stray phases completed", stray_phases));
+        if (stray_mode && (strays_accepted != strays_sent))
+            fail($sformatf("%0d stray beats sent, %0d accepted", strays_sent, strays_accepted));
         if (rate_mode && (delivered_total * 64 <= run_cycles)) fail($sformatf("%0d records in %0d cycles, fewer than one per 64 cycles", delivered_total, run_cycles));
         if (answer_mode)
             $display("figures: tail writes onto the answered slot %0d, missed %0d, credit mismatches %0d, records %0d checked %0d",
                      answer_hits, answer_misses, credit_mismatches, delivered_total, consumed_total);
+        else if (stray_mode)
+            $display("figures: stray beats %0d, directed phases %0d, read beats %0d lists %0d loads %0d/%0d, records %0d checked %0d",
+                     strays_accepted, stray_phases, reads_beats, list_done, cal_loads, lim_loads, delivered_total, consumed_total);
         else if (shrink_mode)
             $display("figures: tail writes %0d, takes beyond the room %0d, credit mismatches %0d, records %0d checked %0d",
                      tail_writes, beyond_room, credit_mismatches, delivered_total, consumed_total);
