@@ -290,6 +290,15 @@ client has one load in progress at a time. Read data passes a two-entry FIFO,
 so RREADY never depends on a client's ready combinationally. At most four list
 reads and four bursts per load client are outstanding.
 
+A read burst is open from its handshake on the read address channel to the
+handshake of its RLAST beat, and a list read ends with its only beat. Each
+beat is classed when it is accepted on the read data channel. A beat whose ID
+has a burst open is routed to its client, and every other beat is accepted
+and dropped. The last beat of a load is counted from the load's beat count,
+so a dropped beat never ends a load or reports a load error. A beat that
+arrives while a burst of its ID is open cannot be told from that burst's
+data and is taken as such.
+
 4 Memories and Tables
 =====================
 
@@ -365,9 +374,8 @@ whatever the window.
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
 and per instance one level below it. The instance comes to about 480,000
-cells, of which 53,100 are flip-flops, and the plan's estimate of 100,000
-cells was low by a factor of four to five. The following table gives the
-units of one run.
+cells, of which 53,100 are flip-flops. The following table gives the units
+of one run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -460,7 +468,7 @@ unbuffered.
 
 ``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
 the units two at a time, each on half the cores, because a detailed route
-holds 8 to 12 GB whatever its thread count, and then ``syn/pnr_report.py``.
+holds 8 to 17 GB (section 6.3), and then ``syn/pnr_report.py``.
 The script reads the flow's reports of every unit and prints cells, area, the
 worst setup and hold slack at each corner, the router's DRC count and the
 number of unrouted nets. A unit passes with every net routed, no DRC violation and no
@@ -565,7 +573,7 @@ cells at that level).
 6.3 Layout Results
 ------------------
 
-Three units passed ``make pnr-<unit>``. Their figures, printed by
+Five units passed ``make pnr-<unit>``. Their figures, printed by
 ``syn/pnr_report.py``, are given in the following table, with slack in ps.
 
 ===== ============================================ ====== ======= ======== ======= ======== ======= === ========
@@ -574,19 +582,24 @@ Unit  Layout size                                  Cells  Area    WC setup WC ho
 dma   full                                         37,176 5,583.2 +416.2   +89.2   +675.8   +42.1   0   0
 dds   ``LANES=2``                                  26,218 3,177.2 +687.9   +59.7   +1,179.1 +27.8   0   0
 demod ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,590 4,293.4 +552.2   +60.5   +1,141.3 +26.6   0   0
+sched full                                         33,699 4,784.7 +309.9   +56.6   +613.6   +26.2   0   0
+db    full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0
 ===== ============================================ ====== ======= ======== ======= ======== ======= === ========
 
 The record writer's layout continues its third run from global routing, on a
-tree with the committed record-writer RTL and SDC whose configuration lacked
-the repair margins of 20 and 10 ps. The demodulator's layout comes from a tree
-with the demodulator RTL, configuration and SDC committed before the window
-table of section 4, and it was not repeated with that table. Synthesis at the
-layout size on the committed RTL (``make pnr-synth-<unit>``) gives the same
-netlists as the layouts of the synthesizer, context and vector units, apart
-from source-line attributes, and it did so for the demodulator before its
-window table changed.
+tree with the record-writer RTL and SDC of its time, whose configuration
+lacked the repair margins of 20 and 10 ps. That RTL predates the credit fix
+for a tail write at head + 1 (section 3.5). The demodulator's layout comes
+from a tree with the demodulator RTL, configuration and SDC committed before
+the window table of section 4, and it was not repeated with that table. The
+layouts of the scheduler and the dB unit each ran in one piece on their
+committed RTL, configuration and SDC, the dB unit's with six threads.
+Synthesis at the layout size on the committed RTL (``make pnr-synth-<unit>``)
+gives the same netlists as the layouts of the synthesizer, context and vector
+units, apart from source-line attributes, and it did so for the demodulator
+before its window table changed.
 
-No detailed route of the other four units has finished, so ``make pnr`` has
+No detailed route of the other two units has finished, so ``make pnr`` has
 not passed. The following table gives each unit's worst slack after global
 routing, taken from the flow's global-route report (setup at WC, hold at BC,
 worst over both corners), and the state of its last run.
@@ -594,10 +607,7 @@ worst over both corners), and the state of its last run.
 ======== ======== ======== ===================================================
 Unit     Setup ps Hold ps  State
 ======== ======== ======== ===================================================
-sched    +291.3   +26.1    fourth run, committed RTL, stopped in detailed
-                           routing
-db       +415.7   +16.1    third run, held before its detailed route resumed
-ctx      +414.1   +15.4    second run, committed RTL, held in detailed routing
+ctx      +414.1   +15.4    second run, held in detailed routing
 vec      +93.9    +10.1    second run, held at the start of detailed routing
 ======== ======== ======== ===================================================
 
@@ -611,8 +621,8 @@ routing one setup path failed at WC by 3.77 ps: ``i_head_point`` into a
 product register of ``tnx_sched_info``, a multiply fed straight from the
 port with 30 % of the period as input delay. The increment and the guard
 settings are now registered ahead of that multiply, so a head is ready
-after four valid cycles instead of three, and the third run met setup by
-267.9 ps after global routing.
+after four valid cycles instead of three, and the layout of the table above
+meets setup.
 
 The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
@@ -620,7 +630,9 @@ that unit now uses 30 %.
 
 A detailed route held 8.3 GB (synthesizer), 9.9 GB (demodulator) and 12.1 GB
 (record writer) at its peak and took 113, 136 and 166 minutes on a shared
-machine, so no more than two run beside each other on 24 GB.
+machine. The scheduler's held 10.9 GB with four threads and the dB unit's
+16.7 GB with six, so no more than two run beside each other on 24 GB, and
+then with four threads each.
 
 Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
@@ -1007,23 +1019,21 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 7.10 Synthesis
 --------------
 
-Synthesis figures: see the README
+``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
+times it before placement. Its figures are given in the README, section
+Distance-to-fault engine.
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. A synthesis of the FFT unit alone, made outside the make targets,
-  gave 47,356 cells with the twelve macros. Each of its two complex
-  multipliers takes 13,118 cells, the sine generator 3,995 and the
-  sequencer 2,433, and the worst slack before placement was +338 ps. A
-  generic Yosys synthesis, also outside the make targets, gave about 48,600
-  cells for the prep unit (about 7,200 for each of its three sine
-  generators, 8,100 for the window table and 19,600 for the kernel
-  generator) and about 21,400 for the post unit. The block is well above
-  the 40,000 to 60,000 cells of its plan. The timing of the prep and post
-  multiplies has not been checked.
+- Area. ``make synth-dtf`` gives 164,909 cells. The largest parts are the
+  butterfly with its two complex multipliers, the kernel generator with two
+  sine generators for one pair per cycle, the CORDIC, the write side's
+  buffer of 20 beats in flip-flops and the window tables. The block is far
+  above the 40,000 cells up to which a layout takes a whole block, and it
+  has not been laid out.
 - Accuracy near impulses. The 18-bit twiddles and the 18-bit H of the
   product stage set the error floor near strong reflections, at -89.4 dB
   relative to P in ``make test-dtf-fft-tones`` and at -88.1 dB for single

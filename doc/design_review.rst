@@ -9,11 +9,14 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it (operations meeting on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. The clock and per-stage
-logic, the 56-bit accumulator width, the macro shapes, the AXI bandwidth, the
-accuracy at -70 dBFS and the fairness bound without conflicts were found
+logic, the 56-bit accumulator width, the macro shapes, the AXI bandwidth
+(about 5 %), the accuracy at -70 dBFS and the fairness bound
+without conflicts (worst 1.67 points over 3,000 random weight sets) were found
 sound. A second reading of the plan against the requirements added the cases
 of section 3. Every finding that held is listed with its fix and the test or
-run that covers it.
+run that covers it. A test whose name begins with ``formal-`` is a proof of
+``make formal``, and a name beginning with ``a_`` is a concurrent assertion of
+a bound checker.
 
 2 Plan Review
 =============
@@ -23,45 +26,49 @@ The findings of the first review are listed in the following table.
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
-DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits from issue    ``test-ctl_dr1_awstall``,
-      600 cycles: the record path fills and            to the last W beat or withdrawal;    ``test-sig_dr1_aborts``,
-      the demodulator, which cannot stall,             pending-start queue and record       ``test-dma_stall``,
-      drops a result. Eight aborts in one LAT          buffer of eight                      ``test-demod-cut``
-      window overflow a four-entry queue
-DR-2  A 1,024-point grid from 1 to 800 MHz    high     Load registers take f0 and step;     ``test-vec-cal``
-      has a step near 2^36.8; its reciprocal           the shared divider gives a
+DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits, taken at     ``test-ctl_dr1_awstall``,
+      600 cycles. The record path fills and            issue and returned at the last W     ``test-sig_dr1_aborts``,
+      the demodulator, which cannot stall,             beat or at a withdrawal. The         ``test-dma_stall``,
+      drops a result. Eight aborts in one LAT          pending-start queue and the record   ``test-demod-cut``
+      window overflow a four-entry queue the           buffer hold eight each
+      same way
+DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f0 and the   ``test-vec-cal``,
+      has a step near 2^36.8. Its reciprocal           step, and the shared divider gives a ``test-cal_grid_1024``
       as a 32-bit fraction is 0, so every              normalized 32-bit mantissa and a
-      point uses k = 0                                 shift; 8-bit fraction
+      point uses k = 0                                 shift. The fraction has 8 bits
 DR-3  An exact sine rounded to 14 bits gives  high     Triangular dither of one LSB from    ``test-dds-sfdr``
-      spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point
-                                                       start
+      spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point start
 DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``,
-      demodulator running LAT behind aborts            point's slot; the demodulator        ``test-demod-cut``,
-      a finished point or records silence              emits a zero result with the flag    ``test-dds-abort``
-      without the flag                                 in order
-DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-ctl_tables``,
-      no point in flight is never released;            and points in flight and release on  ``test-ctx-cal``,
-      a swap during a load binds a half-               any sweep end; swap during a load    ``test-ctx-limit``
-      loaded bank; a submit names a loading            and a submit naming a loading line
-      limit line                                       are refused
-DR-6  Instances with different guards or      high     Each tone carries its guard;         ``test-sched-dr6``,
-      dwells disagree on a conflict, so one            conflict below the larger guard      ``test-quad_guards``
-      plays a tone inside another's capture
-DR-7  A neighbour ramping on 8 bins away      high     The guard minimum covers the ramp    ``test-quad_iso_ramp``,
-      during a dwell leaks -24 to -52 dB               splatter; the verification plan      ``test-quad_iso_steady``
-                                                       gives the smallest guard per ramp
-                                                       length
-DR-8  A conflicting context that is never     high     Conflicting contexts stay credited;  ``test-sched-dr8a``,
-      the candidate is never counted as                the candidate is the largest         ``test-sched-dr8b``,
-      deferred and never becomes urgent; a             deficit; urgency after three         ``test-quad_dr8_served``,
-      single-context instance never claims             deferrals or at once when nothing    ``test-quad_dr8_continuous``
-      against a continuous neighbour                   else can run
+      demodulator running LAT behind aborts a          point's slot, and the demodulator    ``test-demod-cut``,
+      finished point or records silence                emits a zero result with the flag in ``test-dds-abort``
+      without the flag                                 order
+DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-cal_dr5_release``,
+      no point in flight is never released. A          and points in flight and are         ``test-cal_swap_live``,
+      swap during a load binds a half-loaded           released at any sweep end. A swap    ``test-ctl_tables``,
+      bank, and a submit names a loading               during a load and a submit naming a  ``test-ctx-cal``,
+      limit line                                       loading line are refused             ``test-ctx-limit``
+DR-6  Instances with different guards or      high     Each tone carries its guard, and two ``test-sched-dr6``,
+      dwells disagree on a conflict, so one            tones conflict below the larger      ``test-quad_guards``,
+      plays a tone inside another's capture            guard                                ``a_no_conflicting_active`` in
+                                                                                            every scheduler build
+DR-7  A neighbour ramping on 8 bins away      high     The guard minimum covers the ramp    ``test-quad_iso_steady``,
+      during a dwell leaks -24 to -52 dB               splatter, and the specification      ``test-quad_iso_ramp`` (fails, a
+                                                       gives the smallest guard minimum per known issue of the README)
+                                                       ramp length
+DR-8  A conflicting context that is never the high     Conflicting contexts stay credited   ``test-sched-dr8a``,
+      candidate is never counted as deferred           and the candidate is the largest     ``test-sched-dr8b``,
+      and never becomes urgent. A                      deficit. A context becomes urgent    ``test-quad_dr8_served``,
+      single-context instance never claims             after three deferrals, or at once    ``test-quad_dr8_continuous``
+      against a continuous neighbour                   when nothing else can run
 DR-9  A claim replaced while up lets two      high     Every ending claim falls for at      ``test-sched-dr9``,
-      urgent claims each record the other as           least one cycle; word and guard      ``test-quad_abort_race``
-      ahead, so both wait forever                      never change while up
-DR-10 A descending linear sweep passes the    medium   Step on the magnitude with the sign  ``test-ctl_sweep_down``,
-      checks and the unsigned divide puts              applied; exact last point            ``test-ctx-linear``
-      point 1 near 800.6 MHz
+      urgent claims each record the other as           least one cycle, and word and guard  ``test-quad_abort_race``,
+      ahead, so both wait forever                      never change while it is up          ``formal-sched-claim-safety``,
+                                                                                            ``formal-sched-claim-safety3``,
+                                                                                            ``a_claim_gap``,
+                                                                                            ``a_claim_stable``
+DR-10 A descending linear sweep passes the    medium   The step is formed on the magnitude  ``test-ctl_sweep_down``,
+      checks and the unsigned divide puts              with the sign applied, and the last  ``test-ctx-linear``
+      point 1 near 800.6 MHz                           point is exact
 ===== ======================================= ======== ==================================== ================================
 
 3 Second Reading
@@ -72,20 +79,19 @@ The cases of the second reading are listed in the following table.
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
-SR-1  Aborting the playing context every 16   high     Starts are at least 64 cycles        ``test-sig_abort_burst``,
-      cycles makes zero results arrive faster          apart; the result FIFO holds four    ``test-demod-cut``
-      than the back end takes them; a later            entries and an assertion checks
-      capture loses its result                         that it never overflows
+SR-1  Aborting the playing context every 16   high     Starts are at least 64 cycles apart. ``test-sig_abort_burst``,
+      cycles makes zero results arrive faster          The result FIFO holds four entries,  ``test-demod-cut``
+      than the back end takes them, and a              and an assertion checks that it
+      later capture loses its result                   never overflows
 SR-2  A limit line is reloaded while a point  high     A line stays in use while a point    ``test-ctx-limit``
       of an aborted sweep that uses it is              limited by it holds a pipeline
       still in the pipeline                            credit
-SR-3  Only the candidate's deferrals count,   high     Every backlogged context passed      ``test-sched-deferral``
-      so a second conflicting context waits            over for a conflict with a larger
-      seven points                                     deficit than the one served is
-                                                       counted
-SR-4  A bad list entry ends the sweep when    medium   The error travels with its entry     ``test-ctl_list_errors``,
-      fetched, so the record count depends             and ends the sweep when it would     ``test-ctx-list``
-      on memory timing                                 become the head point
+SR-3  Only the candidate's deferrals count,   high     Every backlogged context passed over ``test-sched-deferral``
+      so a second conflicting context waits            for a conflict with a larger deficit
+      seven points                                     than the one served is counted
+SR-4  A bad list entry ends the sweep when    medium   The error travels with its entry and ``test-ctl_list_errors``,
+      fetched, so the record count depends on          ends the sweep when it would become  ``test-ctx-list``
+      memory timing                                    the head point
 ===== ======================================= ======== ==================================== ================================
 
 4 Found in Implementation
@@ -99,45 +105,46 @@ Id    Failing case                            Severity Fix                      
 ===== ======================================= ======== ==================================== ================================
 IR-1  Several contexts that conflict at once  high     Urgent contexts and contexts with    ``test-sched-deferral``,
       reach three deferrals at the same issue          free tones are ranked together by    ``test-sched-dr6``,
-      and are then served in the order they            deficit; an urgent context is never  ``test-sched-staggered``,
-      became urgent, so the last one is                passed over                          ``test-sched-sblat3``
+      and are then served in the order they            deficit, and an urgent context is    ``test-sched-staggered``,
+      became urgent, so the last one is                never passed over                    ``test-sched-sblat3``
       passed over six times
-IR-2  A RING_TAIL write leaves no free        high     The credit is also held low while    ``test-dma_shrink``
-      slot, but the registered ring credit             the current tail lies in the
-      is offered for one more cycle. A                 registered span of tails that
-      point taken in it overfills the ring,            leave no room
-      which firmware then reads as empty
+IR-2  A RING_TAIL write leaves no free slot,  high     The credit is also held low while    ``test-dma_shrink``
+      but the registered ring credit is                the current tail lies in the
+      offered for one more cycle. A point              registered span of tails that leave
+      taken in it overfills the ring, which            no room
+      firmware then reads as empty
 IR-3  R = 16, a descriptor with S = 64 is     high     A RAMP write is refused with SLVERR  ``test-ctx-ramp``,
-      queued, and RAMP is then written to              while a queued or running            ``test-ctl_ramp_settle``
-      1,024 with no point in flight: the               descriptor has S below the new R;
-      write is accepted and every point of             per-slot settle summaries in
-      that sweep ramps up into its dwell               registers, no queue RAM search
+      queued, and RAMP is then written to              while a queued or running descriptor ``test-ctl_ramp_settle``
+      1,024 with no point in flight. The               has S below the new R. Per-slot
+      write is accepted and every point of             settle summaries are held in
+      that sweep ramps up into its dwell               registers, so no queue RAM is
+                                                       searched
 IR-4  An urgent context whose ring room is    high     The skip mark is cleared while a     ``test-sched-ring-drop``
-      taken away keeps a skip mark from                context is out of the backlog; a
+      taken away keeps a skip mark from                context is out of the backlog, and a
       before its promotion. It returns while           context that returns while a claim
       another claim waits, and that claim's            is up is not passed over by it
       issue counts a fourth deferral
 IR-5  At R = 1,024 a queued sweep's first     high     A sweep binds to the active bank     ``test-ctx-cal``,
       point is claimed, and its bundle                 when it starts, so its head bundle   ``test-cal_bind_rampdown``
       copied, during the previous point's              carries that bank before any claim,
-      ramp-down. A swap and a load of the              and a load into it is refused from
-      old bank follow before the take. The             the start
-      first point plays on the bank being
-      reloaded and the rest of the sweep on
-      the other bank
-IR-6  LATENCY, GUARD_MIN or GUARD_BINS is     medium   The write is also refused in a       ``test-ctx-regs``
-      written in the cycle of a take, one              cycle with a take; a guard write
-      cycle before the point is reported in            while a claim is up applies to the
-      flight. The write is accepted, and               next claim
-      the point plays with the old guard of
-      its claim beside the new settings
+      ramp-down. A swap and a load of the old          and a load into it is refused from
+      bank follow before the take. The first           the start
+      point plays on the bank being reloaded
+      and the rest of the sweep on the other
+      bank
+IR-6  LATENCY, GUARD_MIN or GUARD_BINS is     medium   The write is also refused in a cycle ``test-ctx-regs``
+      written in the cycle of a take, one              with a take. A guard write while a
+      cycle before the point is reported in            claim is up applies to the next
+      flight. The write is accepted, and the           claim
+      point plays with the old guard of its
+      claim beside the new settings
 IR-7  A sweep ends while others run on. The   low      The specification clamps to twice    ``test-sched-sweep-end``,
-      specification clamped deficits to                the weights of the sweeps still      ``test-fair_defer_weights``
-      twice the sum of all weights, which a            running after the selection, as the
-      checker read as the weights of every             scheduler does
-      context and the scheduler as those of
-      running sweeps, so the two disagreed
-      on the order after the end
+      specification clamped deficits to twice          the weights of the sweeps still      ``test-fair_defer_weights``
+      the sum of all weights, which a checker          running after the selection, as the
+      read as the weights of every context             scheduler does
+      and the scheduler as those of running
+      sweeps, so the two disagreed on the
+      order after the end
 IR-8  A record waits for its write response   medium   A point stays in flight until its    ``test-soak_ring_write_status``
       after its last W beat has returned the           record's write response, so
       scheduler's credit. STATUS[0] read low           STATUS[0] and the global settings
@@ -147,11 +154,17 @@ IR-8  A record waits for its write response   medium   A point stays in flight u
 IR-9  A RAMP write in the cycle of a take was medium   RAMP is refused in a take cycle as   ``test-ctx-regs``
       accepted, unlike LATENCY and the guards          well
       (IR-6)
-IR-10 A guard settings write reached the      medium   The register block flags a guard     ``test-sched-settings``
-      scheduler one cycle before the change            write in the cycle the new value
+IR-10 A guard settings write reached the      medium   The register block flags a guard     ``test-sched-settings``,
+      scheduler one cycle before the change            write in the cycle the new value     ``test-sched-guard-edge``
       was noticed, so a claim raised in that           appears, and the head history
       cycle took the guard of the old                  restarts in that cycle
       settings
+IR-11 A RING_TAIL write onto the slot just    low      The credit unit drops the first slot ``test-dma_tail_answer``,
+      past the head reads back in the cycle            of its registered span when a        ``test-ctl_tail_answer``,
+      in which the head record is answered.            response is reported, because the    ``a_credit_own``
+      The credit unit measured the new tail            head moves onto that slot in that
+      from the old head and withheld the               cycle
+      ring's credit for that cycle
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review
@@ -173,38 +186,37 @@ in the following table, and the plan carries each fix.
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
 DTF-1 An output address ending in 0xFC0 with  high     The output address must be 256-byte  ``test-dtf-submit_errors``,
-      M = 2,048: the first 256-byte burst              aligned, and a submit with any       ``test-dtf-regs-checks``, the
-      runs to 0x10BF and crosses a 4 KB                other is refused. The last burst is  page assertions of the AXI4
-      page, and so does one burst on every             shorter when M is not a multiple of  checkers in every ``test-dtf-*``
-      later page                                       32                                   case
-DTF-2 N = 1,601, M = 2,048, reflections at    high     The dB-to-linear conversion makes    ``test-dtf-level_20db``,
-      -40 dB (bin 300) and -80 dB (bin 900):           an 18-bit mantissa from the          ``test-dtf-level_40db``,
-      an 18-bit fixed-point dB-to-linear               fraction of the exponent and shifts  ``test-dtf-level_60db``,
-      result gives spurs 81.7 dB below the             it by the integer part into the      ``test-dtf-level_40_80db``,
-      peak against 85 dB, and 0.044 dB and             24-bit word                          ``test-dtf-prep-tables``
-      0.17 degree at bin 900. A single
-      -60 dB reflection leaves a floor only
-      56 dB down
-DTF-3 N = 1,601, M = 2,048, Kaiser beta 13,   high     The targets are referred to P, the   ``test-dtf-zoom_open_end``
-      a span over the first half of the                sum of w_k abs(G_k) and the largest
-      range, an open end (r = 0.3) outside             value any bin can take
-      it and a fault (r = 0.001) inside. The
-      open end sets the block exponents, so
-      the floor is only 68 dB below the
-      largest evaluated bin and the fault's
-      phase is 0.38 degree off (0.51 dB and
-      3.7 degree at r = 0.0003)
-DTF-4 Largest input component 0.40 of full    medium   Shift limits from a growth of        ``test-dtf-fft-growth``,
-      scale, a = 0.4 (1 + j), b = -a and               2 sqrt 2 in forward stages and       ``test-dtf-fft-extremes``,
-      W = exp(-j pi / 4): a forward                    1 + sqrt 2 in inverse ones, so no    ``a_no_saturation`` in every
-      butterfly forms (a - b) W = 1.131 and            stage can overflow whatever the      FFT unit and top-level run
-      overflows, while a 1 + sqrt 2 rule               data
-      takes no shift
-DTF-5 r = 0.5 at 300.5 bins: with a           medium   The peak is the lowest bin among     ``test-dtf-half_bin_window0``
-      symmetric window bins 300 and 301 are            equal codes, and the target accepts  to ``test-dtf-half_bin_window3``,
-      equal, and the design and reference              a peak whose reference code is       ``test-dtf-single_between``,
-      break the tie differently in 16 of 20            within 0.05 dB of the largest        ``test-dtf-double_between``
-      cases                                            reference code
+      M = 2,048. The first 256-byte burst              aligned, and a submit with any other ``test-dtf-regs-checks``,
+      runs to 0x10BF and crosses a 4 KB page,          is refused. The last burst is        the page assertions of the AXI4
+      and so does one burst on every later             shorter when M is not a multiple of  checkers in every ``test-dtf-*``
+      page                                             32                                   case
+DTF-2 N = 1,601, M = 2,048, reflections at    high     The dB-to-linear conversion makes an ``test-dtf-level_20db``,
+      -40 dB (bin 300) and -80 dB (bin 900).           18-bit mantissa from the fraction of ``test-dtf-level_40db``,
+      An 18-bit fixed-point dB-to-linear               the exponent and shifts it by the    ``test-dtf-level_60db``,
+      result gives spurs 81.7 dB below the             integer part into the 24-bit word    ``test-dtf-level_40_80db``,
+      peak against 85 dB, and 0.044 dB and                                                  ``test-dtf-prep-tables``
+      0.17 degree at bin 900. A single -60 dB
+      reflection leaves a floor only 56 dB
+      down
+DTF-3 N = 1,601, M = 2,048, Kaiser beta 13, a high     The targets are referred to P, the   ``test-dtf-zoom_open_end``
+      span over the first half of the range,           sum of w_k abs(G_k) and the largest
+      an open end (r = 0.3) outside it and a           value any bin can take
+      fault (r = 0.001) inside. The open end
+      sets the block exponents, so the floor
+      is only 68 dB below the largest
+      evaluated bin and the fault's phase is
+      0.38 degree off (0.51 dB and 3.7 degree
+      at r = 0.0003)
+DTF-4 Largest input component 0.40 of full    medium   Shift limits from a growth of 2 sqrt ``test-dtf-fft-growth``,
+      scale, a = 0.4 (1 + j), b = -a and W =           2 in forward stages and 1 + sqrt 2   ``test-dtf-fft-extremes``,
+      exp(-j pi / 4). A forward butterfly              in inverse ones, so no stage can     ``a_no_saturation`` in every FFT
+      forms (a - b) W = 1.131 and overflows,           overflow whatever the data           unit and top-level run
+      while a 1 + sqrt 2 rule takes no shift
+DTF-5 r = 0.5 at 300.5 bins. With a symmetric medium   The peak is the lowest bin among     ``test-dtf-half_bin_window0`` to
+      window bins 300 and 301 are equal, and           equal codes, and the target accepts  ``test-dtf-half_bin_window3``,
+      the design and reference break the tie           a peak whose reference code is       ``test-dtf-single_between``,
+      differently in 16 of 20 cases                    within 0.05 dB of the largest        ``test-dtf-double_between``
+                                                       reference code
 ===== ======================================= ======== ==================================== ================================
 
 The plan also checked that N + M - 1 is at most 4,096. With N and M at most

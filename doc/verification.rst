@@ -18,20 +18,21 @@ and the checker decides whether the records of the context are a legal
 outcome.
 
 The channel values are predicted from the plant of the case. The model
-evaluates the noise-free ADC signal of each channel over the capture window
-of section 4.3, using the undithered stimulus of section 4.2 with its ramps,
-the plant FIR taps and the difference between the path delay and LAT, and
-demodulates it in double precision with the Kaiser window. This gives the
-true accumulators, including window leakage of the negative-frequency image.
-The channel pairs of section 5.1, the calibration interpolation of section
-5.3 and the limit interpolation of section 5.4 are then applied exactly as
-written. Only the own pair's stimulus is modelled, so a plant impulse
-response must fit within the settle time minus the ramp. Where another
-instance has a path into a stream that a channel uses, the channel is still
-compared with the truth while the own path is the stronger one, on the
-assumption that the other tone is far outside the guard. A channel whose
-streams carry more of another instance than of its own pair is not compared,
-and the zero flag of a channel without an own path is then left open.
+evaluates the noise-free ADC signal of each channel over the capture window of
+Interface Specification, section 4.3, using the undithered stimulus of its
+section 4.2 with its ramps, the plant FIR taps and the difference between the
+path delay and LAT, and demodulates it in double precision with the Kaiser
+window. This gives the true accumulators, including window leakage of the
+negative-frequency image. The channel pairs, the calibration interpolation and
+the limit interpolation of Interface Specification, sections 5.1, 5.3 and 5.4,
+are then applied exactly as written. Only the own pair's stimulus is modelled,
+so a plant impulse response must fit within the settle time minus the ramp.
+Where another instance has a path into a stream that a channel uses, the
+channel is still compared with the truth while the own path is the stronger
+one, on the assumption that the other tone is far outside the guard. A channel
+whose streams carry more of another instance than of its own pair is not
+compared, and the zero flag of a channel without an own path is then left
+open.
 
 Every point of a sweep is corrected with one calibration bank, the bank that
 was active in the cycle in which the sweep started (Interface Specification,
@@ -161,41 +162,43 @@ and the NumPy comparison of section 2.3 still applies.
 When a case enables the DAC trace, every record is located in the trace in
 play order by matching the first R + 48 samples of its predicted stimulus
 (tolerance 3 LSB). Every complete point must then match the formula of
-section 4.2 within 2 LSB over all of its samples (dither 1 LSB, rounding 0.5
-LSB and the synthesizer's own error), which also checks the phase reset to
-the start phase at sample 0. The samples after the last ramp-down sample in
-the point's last cycle must be zero.
+Interface Specification, section 4.2, within 2 LSB over all of its samples
+(dither 1 LSB, rounding 0.5 LSB and the synthesizer's own error), which also
+checks the phase reset to the start phase at sample 0. The samples after the
+last ramp-down sample in the point's last cycle must be zero.
 
-With T0 known, the abort window of section 9 is checked. The write response
-of an abort lies between the register reads logged before and after it. A
-point that started before the abort and whose last dwell sample leaves the
-DAC more than 16 cycles after the later read must be aborted. A point cut by
-an abort issued after its last dwell sample must not be. A point of the
-aborted group that starts after the later read must not exist.
+With T0 known, the abort window of Interface Specification, section 9, is
+checked. The write response of an abort lies between the register reads logged
+before and after it. A point that started before the abort and whose last
+dwell sample leaves the DAC more than 16 cycles after the later read must be
+aborted. A point cut by an abort issued after its last dwell sample must not
+be. A point of the aborted group that starts after the later read must not
+exist.
 
-When a case enables the ADC trace as well, the captured samples of section
-4.3 are demodulated in double precision with NumPy, with the unrounded window
-and LO, and every channel must agree with the record within 0.02 dB and 0.1
-degree. Channels that carry more of another instance than of their own pair
-are left out, because their value is then window leakage of a tone off the
-point's frequency, which the accuracy target does not cover. The overrange flag of each channel must equal the OR of the stream's
-overrange bits over the capture cycles. An overrange bit only in a first or
-last capture cycle that also holds samples outside the window may set the
-flag or not.
+When a case enables the ADC trace as well, the captured samples of Interface
+Specification, section 4.3, are demodulated in double precision with NumPy,
+with the unrounded window and LO, and every channel must agree with the record
+within 0.02 dB and 0.1 degree. Channels that carry more of another instance
+than of their own pair are left out, because their value is then window
+leakage of a tone off the point's frequency, which the accuracy target does
+not cover. The overrange flag of each channel must equal the OR of the
+stream's overrange bits over the capture cycles. An overrange bit only in a
+first or last capture cycle that also holds samples outside the window may set
+the flag or not.
 
 2.4 Four-Instance Checks
 ------------------------
 
 A case with four instances and the DAC trace is checked across instances as
 well. Every record is located in its own instance's trace as in section 2.3,
-which gives the cycles in which its point was on the DAC (for a cut point,
-up to four zero cycles after its ramp down). Each point carries the tone of
-the Interface Specification (section 6.1): the word F[47:16] and the guard
-from its dwell and its instance's GUARD_MIN and GUARD_BINS at submission. Two
-points of different instances whose tones conflict must never be on the DAC
-in the same cycle. The active tone on the sideband starts earlier than the
-first DAC sample, so this is a weaker form of the rule in section 6.2, which
-holds for the sideband outputs.
+which gives the cycles in which its point was on the DAC (for a cut point, up
+to four zero cycles after its ramp down). Each point carries the tone of the
+Interface Specification (section 6.1): the word F[47:16] and the guard from
+its dwell and its instance's GUARD_MIN and GUARD_BINS at submission. Two
+points of different instances whose tones conflict must never be on the DAC in
+the same cycle. The active tone on the sideband starts earlier than the first
+DAC sample, so this is a weaker form of the rule in Interface Specification,
+section 6.2, which holds for the sideband outputs.
 
 A DEFERRALS read is bounded from above as well as from below. It may not
 exceed three for every deferred record of the context that started before
@@ -367,7 +370,7 @@ ramps on at sample n0 of the capture adds
   Y(n0, nu) = sum over k of w(k) g(k - n0) exp(j 2 pi nu k)
 
 to the accumulator, where w is the window of the Interface Specification
-(section 4.3) and g is the raised-cosine ramp of section 4.2 followed by the
+(section 4.3) and g is its raised-cosine ramp (section 4.2) followed by the
 steady tone. A ramp down is 1 - g, which adds the same steady part. The
 largest abs(Y) over every n0 from -R + 1 to D - 1, for both edges, is
 divided by the sum of w, the accumulator of a full-scale tone at the point's
@@ -560,19 +563,19 @@ ceiling with a DEFERRALS read of 5 where no point was deferred.
 
 The checker does not predict which point an abort cuts when no DAC trace is
 enabled, so the random cases check only the prefix and single-aborted-record
-rules. Other instances' stimuli are not part of the truth, so the value
-checks of a four-instance case assume that their tones are far outside the
-guard (section 1). The tone check of section 2.4 sees the DAC words only and
-cannot tell in which cycle a claim rose, and quad_abort_race does not turn on
-the sideband trace of section 12. Whether the abort in quad_abort_race met a neighbour's claim in the same
-cycle is therefore not observed, only that nothing deadlocked and that no two
-conflicting tones played together. The ``passover`` bound counts points
-between services and holds only for equal weights with every context
-backlogged. The guard table covers one neighbour. Three neighbours ramping in
-one capture can add their splatter. A calibration swap while a sweep is
-queued may bind the sweep to either bank, because the start of a sweep is
-not tied to a cycle, and the checker accepts one bank of the start window
-for all records of the sweep.
+rules. Other instances' stimuli are not part of the truth, so the value checks
+of a four-instance case assume that their tones are far outside the guard
+(section 1). The tone check of section 2.4 sees the DAC words only and cannot
+tell in which cycle a claim rose, and quad_abort_race does not turn on the
+sideband trace (Tayberry-NEXT Testbench, section 5). Whether the abort in
+quad_abort_race met a neighbour's claim in the same cycle is therefore not
+observed, only that nothing deadlocked and that no two conflicting tones
+played together. The ``passover`` bound counts points between services and
+holds only for equal weights with every context backlogged. The guard table
+covers one neighbour. Three neighbours ramping in one capture can add their
+splatter. A calibration swap while a sweep is queued may bind the sweep to
+either bank, because the start of a sweep is not tied to a cycle, and the
+checker accepts one bank of the start window for all records of the sweep.
 
 8 Calibration, Limit and Abort-Burst Cases
 ==========================================
@@ -925,8 +928,8 @@ Lines                                   Exclusion                               
 The proofs and the rules that they assume are described in section 11.3.
 The scheduler issue proof assumes two rules of the synthesizer, which
 ``formal-dds-ctrl`` proves, and the limit proof assumes the AXI4 read rules
-of the memory, so those exclusions hold in the instance only as far as the
-memory keeps those rules.
+for the beats of open bursts, so those exclusions hold in the instance only
+as far as the memory keeps those rules.
 
 An exclusion names its lines by number and by text. The text key is the
 source line with its indentation removed, or the first and last lines of a
@@ -964,13 +967,13 @@ cov_defer_saturate  a context with three deferrals that returns to the
 9.4 Results
 -----------
 
-The last ``make coverage`` run, in CI on the committed RTL, ran and merged
-all 68 cases. Its figures are given in the following table.
+The last ``make coverage`` run, in the CI runs of section 15, ran and merged
+all 70 cases. Its figures are given in the following table.
 
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
-line         90 %     100.00 % (696 of 696)
+line         90 %     100.00 % (697 of 697)
 branch       90 %     100.00 % (973 of 973)
 cover points all      22 of 22
 ============ ======== ===========================
@@ -1091,14 +1094,12 @@ stale           the old text is no longer in the file
 no-baseline     the test fails on the unmutated copy
 =============== ============================================================
 
-A build error or a wall-clock time-out is never a kill. The target prints
-one line, ``N killed, N proved equivalent, N waived, N survived``, and
-names every survivor and every row without an outcome above it. It fails
-on a survivor, on a row without an outcome and on more than two waived
-rows, so it passes only when every row is killed, proved equivalent or
-waived with its reason. Only the rows of the units in ``MUTANT_UNITS``
-run, and a unit joins that list in the landing where its own tests pass.
-Every unit is in the list.
+A build error or a wall-clock time-out is never a kill. The target prints one
+line, ``N killed, N proved equivalent, N waived, N survived``, and names every
+survivor and every row without an outcome above it. It fails on a survivor, on
+a row without an outcome and on more than two waived rows, so it passes only
+when every row is killed, proved equivalent or waived with its reason. Only
+the rows of the units in ``MUTANT_UNITS`` run, and every unit is in that list.
 
 An eqy proof of a mutant is kept beside the table as ``<id>.eqy`` and is
 named in the row's result. ``run.sh`` runs it in the mutant's copy, where
@@ -1256,18 +1257,19 @@ equivalent       5      m05, m08, m34, m52, m56
 11 Formal Proofs
 ================
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and prints
-one summary line. Its 23 entries are 20 proofs and three covers. A cover
-shows that the harness of its proof reaches the situation that the proof is
-about, so the proof is not vacuous. An entry passes only when SymbiYosys
-reports PASS, so a failure, an undecided engine, an unreached cover or a
-time-out fails the target. Each property of the scheduler slot, claim and
-pair proofs, the queue proofs and the ring proofs is written as a
-one-expression assertion for the proof and also as concurrent SVA in the
-bound checker of its unit, which every simulation runs. The properties of
-the exclusion proofs (section 11.3) are written for the proofs and are not
-all repeated in the bound checkers. The proofs are listed in the following
-table.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and of the
+distance-to-fault engine (section 16.2) and prints one summary line. The
+engine's 23 entries are 20 proofs and three covers, and the distance-to-fault
+engine adds three proofs and two covers. A cover shows that the harness of its
+proof reaches the situation that the proof is about, so the proof is not
+vacuous. An entry passes only when SymbiYosys reports PASS, so a failure, an
+undecided engine, an unreached cover or a time-out fails the target. Each
+property of the scheduler slot, claim and pair proofs, the queue proofs and
+the ring proofs is written as a one-expression assertion for the proof and
+also as concurrent SVA in the bound checker of its unit, which every
+simulation runs. The properties of the exclusion proofs (section 11.3) are
+written for the proofs and are not all repeated in the bound checkers. The
+proofs are listed in the following table.
 
 ====================== ================================================ =============== ==================
 Proof                  Properties                                       Engine          Depth
@@ -1517,6 +1519,20 @@ No cover reaches a withheld credit whose tail lies in the block after the
 head's block, because the head must first advance close to the end of a
 block of 16. That path is proved by the induction but not shown reachable.
 
+The unit bench case ``dma_stray`` (``make test-dma_stray``, seed 71, 100,000
+cycles) lets the memory model send read beats of IDs 1 to 3 with no burst of
+that ID open: with nothing requested, while the read address channel is held
+after a list read and two loads were taken, between the first and second
+burst of a 40-beat calibration load and after every burst has returned, and
+then at random under random traffic. The model holds ARREADY low while such
+a beat waits, because a beat accepted after the address of its ID belongs to
+that burst. Every such beat must be dropped and every load must return its
+own data. The run passed with 397 such beats and 4,975 records checked. On a
+copy of the reader and splitter before the fix, the same case stopped at its
+first stray beat in ``a_r_routed`` of ``tnx_dma_checker``, and with the
+checker's stop lifted the bench reported wrong calibration, limit and list
+data from cycle 32.
+
 11.3 Coverage Exclusions
 ------------------------
 
@@ -1548,7 +1564,8 @@ of the point timer. The induction closes at depth 8.
 ``tnx_top``. Limit loads and lookups start at any time, and list and
 calibration reads run freely. The beats of the limit ID follow the AXI4 read
 rules: they come in request order, ARLEN + 1 beats to a burst with RLAST on
-the last, and never before their request. Sixteen further assertions place
+the last. A limit beat while no limit burst is open is free, and the proof
+shows that it is dropped. Sixteen further assertions place
 every beat that the splitter expects (not yet cut into a burst, in its
 burst register, on the read address channel, owed by the memory or in the
 read data FIFO) and bound the burst lengths and counts, so that the
@@ -1558,15 +1575,8 @@ induction closes at depth 3.
 and ``demod-states`` the capture controller. The covers ``sched-defer-reach``,
 ``sched-issue-reach`` and ``db-limit-reach`` reach a third deferral of a
 context that is not urgent, an issue and a drop in the issue state, and a
-limit beat taken and a limit burst ended.
-
-The limit proof rests on the read rules. A read beat of the limit ID, or of
-the calibration ID, that arrives after the client's load request is
-accepted but before its burst is issued on the read address channel is taken
-as line data. The Interface Specification (section 11) says that read beats
-with an ID that has no request outstanding are accepted and dropped. AXI4
-forbids such beats, so a memory that keeps the protocol never sends one, but
-the design does not drop them as the specification states.
+limit beat taken, a limit burst ended and a limit beat of no open burst
+dropped.
 
 A run of ``make -j2 formal`` on the shared project machine passed all 23
 entries. The entries of this section are listed in the following table with
@@ -1621,26 +1631,28 @@ count of every context is compared with 256 x w / W. A case with fewer than
 256 such records fails.
 
 A point is deferred for N points when N other points of its instance were
-selected in its place. The checker replays the deficits of section 6.3 along
-the observed order. The candidate is ranked on the deficits as they stand,
-then the selection credits every backlogged context and charges the selected
-one, and deficits are clamped to twice the sum of the weights of the
-sweeps that still have a point to come after that selection. A context is
-backlogged from the enable until its last point is selected. At
-every selection the head point of the candidate, and of every context with a
-larger deficit than the selected one, is passed over by the selected point.
-The sideband trace (Testbench, section 5) adds the claims that lost, that
-is a claim that fell without its word becoming the active word at or before
-its fall. The point that started next in place of such a claim passes over
-the point of that word. The deferral of a point is the number of distinct
-points that passed it over, and it may not exceed three.
+selected in its place. The checker replays the deficits of Interface
+Specification, section 6.3, along the observed order. The candidate is ranked
+on the deficits as they stand, then the selection credits every backlogged
+context and charges the selected one, and deficits are clamped to twice the
+sum of the weights of the sweeps that still have a point to come after that
+selection. A context is backlogged from the enable until its last point is
+selected. At every selection the head point of the candidate, and of every
+context with a larger deficit than the selected one, is passed over by the
+selected point. The sideband trace (Tayberry-NEXT Testbench, section 5) adds
+the claims that lost, that is a claim that fell without its word becoming the
+active word at or before its fall. The point that started next in place of
+such a claim passes over the point of that word. The deferral of a point is
+the number of distinct points that passed it over, and it may not exceed
+three.
 
 The checker also requires the point starts on the sideband to follow the
 record order word for word, and a point that lost a claim or was passed over
-as the candidate to carry the deferred flag. It reports, for information,
-the longest wait, which is the number of points from the first pass-over of
-a point to its own start, and the points passed over only on a tie with a
-lower index, which the counted rule of section 6.3 leaves out.
+as the candidate to carry the deferred flag. It reports, for information, the
+longest wait, which is the number of points from the first pass-over of a
+point to its own start, and the points passed over only on a tie with a lower
+index, which the counted rule of Interface Specification, section 6.3, leaves
+out.
 
 12.2 Cases
 ----------
@@ -1722,17 +1734,17 @@ flags_cleared fair_defer_high  deferred flags of instance 3 cleared
 12.4 Limits
 -----------
 
-The share is measured only while every context is backlogged, so the rule
-that a context leaving the backlog has its deficit reset is exercised only
-by the deferral replay at the end of each case. A claim that falls because
-of an abort or a disable would count as lost, so the directives refuse
-aborted contexts and the cases never disable an instance. Points passed over
-on a tie are reported but not counted. The longest wait exceeds three points
-in the four-instance cases, because a point that has been passed over still
-waits for contexts with larger deficits, and those are not deferrals under
-section 6.3. The one-instance cases have no
-conflicts, so their deferral figure is zero and shows only that the replayed
-round robin matches the observed order.
+The share is measured only while every context is backlogged, so the rule that
+a context leaving the backlog has its deficit reset is exercised only by the
+deferral replay at the end of each case. A claim that falls because of an
+abort or a disable would count as lost, so the directives refuse aborted
+contexts and the cases never disable an instance. Points passed over on a tie
+are reported but not counted. The longest wait exceeds three points in the
+four-instance cases, because a point that has been passed over still waits for
+contexts with larger deficits, and those are not deferrals under Interface
+Specification, section 6.3. The one-instance cases have no conflicts, so their
+deferral figure is zero and shows only that the replayed round robin matches
+the observed order.
 
 13 Scheduler Head Information
 =============================
@@ -2068,7 +2080,7 @@ case, because each rebuilds the whole testbench.
 ===========================
 
 The distance-to-fault engine has its own reference model, bench and cases
-(Tayberry-NEXT Testbench Description, section 10), unit benches of the
+(Tayberry-NEXT Testbench, section 10), unit benches of the
 transform, sample preparation, output conversion and register units, bound
 checkers in ``dv/dtf/checkers/``, proofs in ``dv/dtf/formal/`` and coverage
 in ``dv/dtf/coverage/``. Its targets join ``make test``, ``make coverage``,
@@ -2082,9 +2094,10 @@ Specification, section 14.4.3) are checked on every bin of every job of
 every top-level case against the direct double-precision sum, which the
 model also compares with SciPy's chirp-Z transform. The measured figures are
 given in the README with the case that measured each. The throughput case
-(``test-dtf-throughput``) passes when both the cycles from the submit's
-response to the last write response at the ports and RESULT_CYCLES are at
-most 100,000.
+(``test-dtf-throughput``) passes when the cycles from the submit's response
+to the last write response at the ports or RESULT_CYCLES is at most 100,000,
+because each is an upper bound on the cycles from the job's start to its
+last write response.
 
 The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for

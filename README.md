@@ -448,12 +448,11 @@ reports it as a known issue.
   tones on the DAC would use the old guard. `test-quad_guard_claims`, which
   rewrites the guards while claims wait, checks every claim against the
   settings in force when it rose, and its points never overlap.
-- A calibration or limit read beat that arrives after the load request is
-  taken but before its burst is issued is taken as table data. The
-  specification has beats with an ID that has no request outstanding
-  accepted and dropped. AXI4 forbids a read beat ahead of its address, so a
-  compliant memory never sends one, and the limit-load proof assumes the
-  AXI4 read rules.
+- A read beat whose ID has a burst open is taken as that burst's data, so
+  the specification's "no request outstanding" is met as "no burst open".
+  Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
+  and the top-level memory model never sends one, so no top-level case
+  reaches the drop.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
   synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
   kernel generator keeps two sine generators for one pair per cycle, the
