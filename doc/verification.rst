@@ -767,23 +767,25 @@ and requires none.
 -----------
 
 The figures of the cases are listed in the following table. They were taken
-from the record checker by the make targets named.
+from the record checker by the make targets named, on the RTL with the
+memory reader's dropping of stray read beats.
 
 ========================== ====== ===========================================
 Make target                Result Figures
 ========================== ====== ===========================================
 test-cal_flow_rl           PASS   99 terms within 0.17 of the closure bound,
                                   81 corrected channels within 0.0048 dB and
-                                  0.029 degree of the true reflection
+                                  0.0346 degree of the true reflection
                                   (calibration share up to 0.0102 dB)
 test-cal_flow_next         PASS   99 through terms within 0.05 of the bound,
                                   243 channels within 0.35 dB and 2.8 degrees
-                                  of the true coupling, at most 0.43 of the
+                                  of the true coupling, at most 0.45 of the
                                   tolerance
 test-cal_grid_1024         PASS   625 channel values, at most 0.44 of the
                                   magnitude and 0.48 of the phase tolerance
-test-cal_clamp_edge        FAIL   no clamped flag on two tuning words above
-                                  the last grid point
+test-cal_clamp_edge        PASS   6 records, 30 channel values, clamped flag
+                                  as specified, at most 0.26 of the
+                                  magnitude tolerance
 test-cal_limits            PASS   905 channel values, every margin and
                                   WORST_MARGIN read exact
 test-cal_swap_alone        PASS   30 records
@@ -795,7 +797,8 @@ test-cal_bind_rampdown     PASS   claim of point 0 up in cycles 17,585 to
                                   and 17,705
 test-cal_dr5_release       PASS   26 records on their bank, every refusal and
                                   release as specified
-test-cal_halt_overflows    FAIL   OVERFLOWS 1 after the halt, 0 expected
+test-cal_halt_overflows    PASS   3 records, OVERFLOWS as specified after the
+                                  halt
 test-cal_load_errors       PASS   30 records on their bank
 test-sig_abort_burst       PASS   aborts 16.6 to 17.2 cycles apart, two of
                                   six cut a point in each burst, no gap, no
