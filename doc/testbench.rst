@@ -669,11 +669,26 @@ AXI4 flow       at most 16 read beats and four write bursts outstanding; W only
 ----------------------
 
 ``make test-dtf-<case>`` builds ``build/dtf_tb/obj_a40`` (or ``obj_a33``)
-from ``rtl/tnx_dtf.f``, every checker in ``dv/dtf/checkers`` and the bench,
-runs ``dv/tests/cases/dtf/<case>.cmd`` and then the checker, and writes
+from ``rtl/tnx_dtf.f``, every checker in ``dv/dtf/checkers``, the cover
+points of ``dv/dtf/coverage/tnx_dtf_cover.sv`` and the bench, with the
+coverage instrumentation of the engine's bench. It runs
+``dv/tests/cases/dtf/<case>.cmd`` and then the checker, and writes
 ``build/results/dtf-<case>.txt`` with ``PASS`` or ``FAIL`` on its first line
 followed by the reason and the ``figure`` lines. ``make test-dtf`` runs every
-case. The cases are written by ``gen_dtf_cases.py`` and cover single and
+case.
+
+Each case runs once for ``make test`` and ``make coverage``, as the engine's
+cases do (section 6). The run is kept in ``build/dtf_tb/<case>`` with its
+coverage data, and its verdict, ``PASS`` or ``FAIL`` with the reason, is kept
+in ``verdict.txt``. ``make test`` removes every verdict first and so runs each
+case afresh, and ``make coverage`` merges the runs whose verdict is ``PASS``.
+``make test-dtf-<case>`` and ``make coverage`` run a case again only when its
+build, its case file or ``dv/dtf/tb/tb.mk`` changed. The checker runs at
+every ``make test-dtf-<case>``, also after a failed run, because its errors
+go into the result file. A run is stopped after one hour of wall-clock time
+and then fails.
+
+The cases are written by ``gen_dtf_cases.py`` and cover single and
 double reflections on and between bins, open and short ends, random
 coefficients with every window, reflections at half-bin positions with every
 window, the zoomed span with the open end outside it, single reflections at

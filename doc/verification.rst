@@ -2042,7 +2042,7 @@ were moved to unit benches after these runs, which only shortens the run.
 15.1 Shared Runs and Builds
 ---------------------------
 
-Every top-level case runs once. The testbench builds carry the coverage
+Every top-level case of both blocks runs once. The testbench builds carry the coverage
 instrumentation of section 9.1, ``make test`` runs each case and then the
 record checker, and ``make coverage`` merges the same runs. A run is kept in
 ``build/tb/<case>`` with its verdict in ``verdict.txt``. ``make test``
@@ -2151,8 +2151,9 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. One run measured 99.68 % of
 lines (308 of 309) and 99.74 % of branches (383 of 384), with 27 of 27 cover
-points over 65 runs. The block's cases run twice in CI, once for ``make
-test`` and once for coverage.
+points over 65 runs, and the same figures over 72 runs once the block's
+cases ran once for both ``make test`` and ``make coverage``, as the engine's
+do (section 15.1).
 
 16.4 Mutants
 ------------

@@ -109,7 +109,10 @@ test-$(1): $(TB_OUT)/$(1)/verdict.txt
 	run=$$$$(head -n 1 $(TB_OUT)/$(1)/verdict.txt); \
 	if [ "$$$$run" != "PASS" ]; then \
 	    reason="$$$${run#FAIL }"; \
-	elif [ -f dv/model/check_case.py ]; then \
+	    reason="$$$${reason:-unreadable run verdict}"; \
+	elif [ ! -f dv/model/check_case.py ]; then \
+	    reason="record checker dv/model/check_case.py not found"; \
+	else \
 	    $(PYTHON) dv/model/check_case.py $(TB_CASE_DIR)/$(1).cmd $(TB_OUT)/$(1) \
 	        > $(TB_OUT)/$(1)/check.log 2>&1 || status=$$$$?; \
 	    check=$$$$(tail -1 $(TB_OUT)/$(1)/check.log); \

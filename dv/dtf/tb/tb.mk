@@ -35,10 +35,16 @@ DTF_TB_RUNFLAGS  := +verilator+rand+reset+2
 # ----------------------------------------------------------------------------
 # Builds, one per AXI4 address width
 # ----------------------------------------------------------------------------
-$(DTF_TB_OUT)/obj_a%/Vtnx_dtf_tb_top: $(DTF_TB_DEPENDS)
+# The cases run on a build with line and cover point coverage, so that one
+# run of a case serves both make test and make coverage. The cover points
+# join the checkers when they sit among them.
+DTF_TB_COVER      := $(firstword $(wildcard dv/dtf/checkers/tnx_dtf_cover.sv) dv/dtf/coverage/tnx_dtf_cover.sv)
+DTF_TB_COV_VFLAGS := --coverage-line --coverage-user +define+TNX_COVERAGE
+
+$(DTF_TB_OUT)/obj_a%/Vtnx_dtf_tb_top: $(DTF_TB_DEPENDS) $(DTF_TB_COVER) dv/dtf/tb/tb.mk
 	@mkdir -p $(DTF_TB_OUT)/obj_a$*
-	$(VERILATOR) $(DTF_TB_VFLAGS) -GAXI_ADDR_W=$* -Mdir $(DTF_TB_OUT)/obj_a$* \
-	    -f $(DTF_TB_RTL_LIST) $(DTF_TB_CHECKERS) $(DTF_TB_SOURCES) \
+	$(VERILATOR) $(DTF_TB_VFLAGS) $(DTF_TB_COV_VFLAGS) -GAXI_ADDR_W=$* -Mdir $(DTF_TB_OUT)/obj_a$* \
+	    -f $(DTF_TB_RTL_LIST) $(sort $(DTF_TB_CHECKERS) $(DTF_TB_COVER)) $(DTF_TB_SOURCES) \
 	    > $(DTF_TB_OUT)/obj_a$*/build.log 2>&1 \
 	    || { tail -40 $(DTF_TB_OUT)/obj_a$*/build.log; exit 1; }
 
@@ -66,19 +72,46 @@ DTF_TB_SETTINGS   := $(if $(DTF_TB_CASE_FILES),$(shell awk \
 dtf_tb_addrw = $(or $(patsubst addrw:$(1)=%,%,$(filter addrw:$(1)=%,$(DTF_TB_SETTINGS))),40)
 dtf_tb_seed  = $(or $(patsubst seed:$(1)=%,%,$(filter seed:$(1)=%,$(DTF_TB_SETTINGS))),1)
 
-define DTF_TB_CASE_RULE
-.PHONY: test-dtf-$(1)
-test-dtf-$(1): $(DTF_TB_OUT)/obj_a$(call dtf_tb_addrw,$(1))/Vtnx_dtf_tb_top
-	@mkdir -p $(DTF_TB_OUT)/$(1) $(DTF_TB_RESULTS)
-	@rm -f $(DTF_TB_OUT)/$(1)/*.log
-	@status=0; reason=""; \
-	timeout 1800 $(DTF_TB_OUT)/obj_a$(call dtf_tb_addrw,$(1))/Vtnx_dtf_tb_top $(DTF_TB_RUNFLAGS) +verilator+seed+$(call dtf_tb_seed,$(1)) \
+# The run of a case is kept in verdict.txt, PASS or FAIL with its reason, and
+# is made again when its build, its case file or this file changes. make test
+# removes every verdict first, through the list that the Makefile clears, so
+# it runs each case afresh, and make coverage then merges those runs. The
+# trace checker runs in test-dtf-<case> on every call, and also after a
+# failed run, so that its errors reach the result file.
+DTF_TB_TIMEOUT  := 3600
+DTF_TB_VERDICTS  = $(foreach case,$(DTF_TB_CASES),$(DTF_TB_OUT)/$(case)/verdict.txt)
+TB_VERDICTS     += $(DTF_TB_VERDICTS)
+
+define DTF_TB_RUN_RULE
+$(DTF_TB_OUT)/$(1)/verdict.txt: $(DTF_TB_OUT)/obj_a$(call dtf_tb_addrw,$(1))/Vtnx_dtf_tb_top $(DTF_TB_CASE_DIR)/$(1).cmd dv/dtf/tb/tb.mk
+	@rm -rf $(DTF_TB_OUT)/$(1)
+	@mkdir -p $(DTF_TB_OUT)/$(1)
+	@status=0; \
+	timeout $(DTF_TB_TIMEOUT) $(DTF_TB_OUT)/obj_a$(call dtf_tb_addrw,$(1))/Vtnx_dtf_tb_top $(DTF_TB_RUNFLAGS) \
+	    +verilator+seed+$(call dtf_tb_seed,$(1)) \
+	    +verilator+coverage+file+$(DTF_TB_OUT)/$(1)/coverage.dat \
 	    +cmd=$(DTF_TB_CASE_DIR)/$(1).cmd +out=$(DTF_TB_OUT)/$(1) \
 	    > $(DTF_TB_OUT)/$(1)/sim.log 2>&1 || status=$$$$?; \
 	verdict=$$$$(grep -E '^(PASS|FAIL)' $(DTF_TB_OUT)/$(1)/sim.log | tail -1); \
-	if [ $$$$status -ne 0 ] || [ "$$$$verdict" != "PASS" ]; then \
+	if [ $$$$status -eq 0 ] && [ "$$$$verdict" = "PASS" ]; then \
+	    echo PASS > $$@.part; \
+	else \
 	    reason="$$$${verdict:-$$$$(grep -m1 -E '%Error|%Fatal|Assertion' $(DTF_TB_OUT)/$(1)/sim.log)}"; \
-	    reason="$$$${reason:-simulation ended with status $$$$status}"; \
+	    echo "FAIL $$$${reason:-simulation ended with status $$$$status}" > $$@.part; \
+	fi; \
+	mv $$@.part $$@
+endef
+
+define DTF_TB_CASE_RULE
+.PHONY: test-dtf-$(1)
+test-dtf-$(1): $(DTF_TB_OUT)/$(1)/verdict.txt
+	@mkdir -p $(DTF_TB_RESULTS)
+	@rm -f $(DTF_TB_OUT)/$(1)/check.log
+	@status=0; reason=""; \
+	run=$$$$(head -n 1 $(DTF_TB_OUT)/$(1)/verdict.txt); \
+	if [ "$$$$run" != "PASS" ]; then \
+	    reason="$$$${run#FAIL }"; \
+	    reason="$$$${reason:-unreadable run verdict}"; \
 	fi; \
 	$(PYTHON) $(DTF_TB_CHECK) $(DTF_TB_CASE_DIR)/$(1).cmd $(DTF_TB_OUT)/$(1) \
 	    > $(DTF_TB_OUT)/$(1)/check.log 2>&1 || status=$$$$?; \
@@ -99,6 +132,7 @@ test-dtf-$(1): $(DTF_TB_OUT)/obj_a$(call dtf_tb_addrw,$(1))/Vtnx_dtf_tb_top
 	fi
 endef
 
+$(foreach case,$(DTF_TB_CASES),$(eval $(call DTF_TB_RUN_RULE,$(case))))
 $(foreach case,$(DTF_TB_CASES),$(eval $(call DTF_TB_CASE_RULE,$(case))))
 
 .PHONY: test-dtf

@@ -89,8 +89,8 @@ driven net. Both also take the four units with size parameters at their
 layout sizes from `syn/config.mk`, and check that one out-of-range value of
 every size parameter stops elaboration. `make test` runs every unit bench and top-level case and ends
 with one line `N passed, N failed`. A failing test that is listed under
-known issues does not fail the run. The engine's top-level cases run on
-coverage builds, and `make coverage` merges those runs. `make coverage`
+known issues does not fail the run. The top-level cases of both blocks run
+on coverage builds, and `make coverage` merges those runs. `make coverage`
 measures line and branch coverage of each block's RTL over its top-level
 cases and fails below 90 %,
 on an unreached cover point, or on an exclusion whose line text has moved.
