@@ -866,7 +866,9 @@ presented in the first cycle after ``rst_n`` rises.
 ----------
 
 The ports of ``tnx_dtf`` are listed in the following table. The AXI4 address
-width is the parameter ``AXI_ADDR_W`` (default 40, at least 33).
+width is the parameter ``AXI_ADDR_W`` (default 40, at least 33). The base
+address registers hold 40 bits, so with ``AXI_ADDR_W`` above 40 the address
+bits above 39 are reached only through the carry of an entry's offset.
 
 =============================== ====== =====================================
 Port                            Dir    Description
@@ -997,7 +999,8 @@ independent. AW and W may arrive in either order or in the same cycle, and
 writes take effect in the order in which they are accepted. A read returns
 the register values of the cycle in which its address is accepted. A write
 that receives SLVERR has no effect, except that a refused submit sets
-SUBMIT_ERR. A write to an unmapped address or to a read-only register
+SUBMIT_ERR and that the abort of a CTRL write that also submits takes effect
+(section 14.8). A write to an unmapped address or to a read-only register
 receives SLVERR. A read of an unmapped address returns 0 with SLVERR, and a
 read of CTRL returns 0 with OKAY. Bits outside a register's fields read 0
 and are ignored on write, and so are address bits [1:0]. Signed fields read
@@ -1226,7 +1229,9 @@ are listed in the following table with their outcome.
 Case                                   Outcome
 ====================================== =========================================
 Submit and abort in one CTRL write     the abort takes effect, the submit is
-                                       refused with code 2
+                                       refused with the lowest code that
+                                       applies, which is 2 unless the queue
+                                       is full (code 1)
 Staging write and submit               writes are accepted one at a time, so a
                                        staging write accepted before the submit
                                        belongs to the job and one accepted after
