@@ -440,7 +440,8 @@ IRQ_ENABLE.
 IRQ_STATUS bits are cleared by writing 1. An event in the same cycle as the
 clear of its bit leaves the bit set. Done bit c is set when a sweep of
 context c with its interrupt bit ends normally, that is when its last record
-receives OKAY. Error bit c is set by a list entry error, a list read error or
+receives OKAY, also when an abort cut that last point. An abort that
+withdraws the last point of a sweep sets no done bit. Error bit c is set by a list entry error, a list read error or
 a record write error of context c. A rejected submit does not raise it.
 
 7.3 Context Registers
@@ -612,7 +613,8 @@ that is playing and whose dwell has not finished at the DAC is cut short: it
 ramps down over R samples from where it stands and still produces a record
 with the aborted flag and zero channel values. Points of c whose dwell had
 finished at the DAC complete normally, even while their capture is still up
-to LAT behind. Descriptors submitted after the abort are queued normally.
+to LAT behind. Descriptors submitted after the abort are queued normally,
+unless the context is halted (section 10.3).
 Other contexts are not touched.
 
 An abort whose write response arrives more than 16 cycles before a point's
@@ -721,7 +723,10 @@ An error response on a record write halts the context: STATUS[4] is set, the
 head stays at the failed record, the error code is 14, the error interrupt is
 raised, the queue and running sweep are discarded as by an abort, and
 records of the context that reach the writer afterwards are not written,
-although each still consumes its sequence number. A write of the ring base or
+although each still consumes its sequence number. Records that the writer
+took before the error response, at most twelve beyond the failed one, are
+still written in sequence order. Their OKAY responses count in POINTS_DONE
+and leave the head at the failed record. A write of the ring base or
 size restarts the ring. Until then a submit to the context is rejected with
 code 14.
 

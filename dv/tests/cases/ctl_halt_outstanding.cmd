@@ -1,0 +1,42 @@
+# A record write error while later records of the same context are already
+# outstanding: the head stays at the failed record
+seed 173
+timeout 600000
+
+axilat 400 400
+wr 0x1020 0x00100000
+wr 0x1028 6
+wr 0x1120 0x00110000
+wr 0x1128 6
+wr 0x0024 0x0000FFFF
+wr 0x0004 1
+
+# Slot 2 of context 0 answers SLVERR
+axierr wr 0x00100080 0x001000C0
+
+# Context 0: 12 shortest points
+wr 0x1000 0x01000100
+wr 0x1004 0x000C0000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+poll 0x1038 0x00000E10 0x0000FF1F 50000
+wait 3000
+rd 0x102C 2
+rdlog 0x1040
+rd 0x0020 0x00000100
+
+# Restart, and the context runs again from slot 0
+axierr off
+wr 0x1020 0x00140000
+rd 0x102C 0
+wr 0x1000 0x01000100
+wr 0x1004 0x00030000
+wr 0x101C 64
+waitrec 0 0 3 100000
+poll 0x1038 0x00000000 0x0000000F 20000
+rd 0x102C 3
+rdlog 0x1040

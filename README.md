@@ -453,6 +453,17 @@ reports it as a known issue.
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
   and the top-level memory model never sends one, so no top-level case
   reaches the drop.
+- ``test-ctl_halt_outstanding`` fails in the record checker. After a record
+  write error the writer still writes records that it took before the error
+  response (Tayberry-NEXT Engine Interface Specification, section 10.3), and
+  the checker ends a context's records at the first failed one, so it
+  rejects them and the RING_HEAD and POINTS_DONE reads that count them.
+- With R = 16 the next point starts five cycles after the cycle of the
+  previous point's last sample, one cycle more than the four of the
+  specification (section 4.1), because its four ramp-down cycles are too
+  few to select and claim the next point. With R = 1024 it starts one cycle
+  after. This was measured with a probe on `test-ctl_back_to_back`, and no
+  case checks it.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
   synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
   kernel generator keeps two sine generators for one pair per cycle, the
