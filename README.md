@@ -460,9 +460,9 @@ reports it as a known issue.
   rejects them and the RING_HEAD and POINTS_DONE reads that count them.
 - With R = 16 the next point starts five cycles after the cycle of the
   previous point's last sample, one cycle more than the four of the
-  specification (section 4.1), because its four ramp-down cycles are too
-  few to select and claim the next point. With R = 1024 it starts one cycle
-  after. This was measured with a probe on `test-ctl_back_to_back`, and no
+  specification (section 4.1). With R = 1024 it starts one cycle after. The
+  ramp down at R = 16 lasts four cycles, which the scheduler uses to select
+  and claim the next point, and the cause was not analysed further. This was measured with a probe on `test-ctl_back_to_back`, and no
   case checks it.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
   synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
