@@ -242,10 +242,10 @@ use. The number of point slots is the parameter ``SLOTS`` of ``tnx_vec``
 -----------------------
 
 ``tnx_dma`` assigns the sequence number when it assembles a record, writes it
-as one four-beat burst, pulses ``o_credit_return`` when the last W beat is
-accepted, and pulses ``o_rec_done_valid`` when its B response arrives, with
-the context, the last and interrupt flags of the point, and ``err`` for an
-error response. The ring head advances on OKAY, in order. After an error
+as one four-beat burst, pulses ``o_credit_return`` in the cycle after the
+last W beat is accepted, and pulses ``o_rec_done_valid`` when its B response
+arrives, with the context, the last and interrupt flags of the point, and
+``err`` for an error response. The ring head advances on OKAY, in order. After an error
 response the context's ring is halted: the head stays at the failed record,
 ``o_ring_credit`` of the context is low, and records of that context that
 arrive later are discarded without a write, each with an
@@ -714,6 +714,30 @@ The engine's divider ``tnx_ctx_div`` forms the window step in 33 steps
 between the acceptance of the submit write and its OKAY response, about 36
 cycles. The job enters the queue with its step and length, and it starts in
 the cycle after it is queued or in the cycle after the end of the job before.
+
+A register write takes effect in the cycle in which the later of its AW and
+W transfers is accepted. The half accepted first waits in a holding
+register and the other is taken from the port, so the submit checks, the
+abort and an IRQ_STATUS clear all see the queue and interrupt state of the
+accept cycle. In the end cycle of a job the queue registers still hold the
+job as running, so a submit to a full queue in that cycle is refused with
+code 1, an abort in that cycle discards the waiting job while the ending job
+keeps its own end code, and a clear in that cycle leaves the new IRQ_STATUS
+bit set. The ready outputs depend only on the holding registers. The checks
+of the staged fields are formed from registers ahead of the write, so the
+logic between the port and the register enables is the address decode and
+the select of the holding register.
+
+An abort accepted in the cycle before the end of a job reaches the
+sequencer as ``o_job_abort`` in the end cycle, where it can no longer stop
+the job. The register block then records a job that would end done as
+aborted, with the aborted interrupt bit, so an abort accepted before the end
+cycle never leaves a done result.
+
+STATUS[6:4] follows the pass of the sequencer, which reads 0 in the start
+cycle of a job and again in its end cycle, while the queue holds the job as
+running in both. STATUS gives pass 1 in the start cycle and pass 5 in the
+end cycle instead, so it shows a pass exactly while STATUS[0] is set.
 
 7.2 Passes and Buffers
 ----------------------

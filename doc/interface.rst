@@ -315,8 +315,8 @@ instances play at once.
 
 A point may be selected only while the instance holds one of its eight
 pipeline credits. A credit is taken when the point is handed to the
-synthesizer and returned when its record's last W beat is accepted, or when
-the point is withdrawn by an abort. A context is backlogged when it has a
+synthesizer and returned in the cycle after its record's last W beat is
+accepted, or when the point is withdrawn by an abort. A context is backlogged when it has a
 point ready, its ring has room for one more record beyond those in flight, and
 it is not being aborted.
 
@@ -1244,6 +1244,8 @@ Staging write and submit               writes are accepted one at a time, so a
 Submit while a job runs and one waits  refused with code 1
 Submit in the cycle a job ends         the queue before the end decides, so a
                                        full queue refuses the submit
+Abort in the cycle a job ends          the ending job keeps its own end code,
+                                       and the waiting job is discarded
 Abort and an error response            the earlier sets the end code, and
                                        when they meet within the end bound of
                                        section 14.6.2 either code is allowed

@@ -121,6 +121,8 @@ module tnx_dtf_regs #(
     wire              w_fire;
     wire              b_fire;
     wire              write_exec;
+    wire [ADDR_W-1:0] write_addr;
+    wire [      31:0] write_data;
     wire              submit_accept;
     wire              submit_done;
     reg               write_ok;
@@ -129,8 +131,12 @@ module tnx_dtf_regs #(
     assign w_fire     = s_axil_wvalid && s_axil_wready;
     assign b_fire     = bvalid_reg && s_axil_bready;
 
-    // A write takes effect in the cycle both halves are held
-    assign write_exec = aw_held_reg && w_held_reg && !write_busy_reg;
+    // A write takes effect in the cycle its later half is accepted, so that
+    // its checks see the queue and interrupt state of that cycle. A half
+    // accepted earlier comes from its holding register.
+    assign write_exec = (aw_held_reg || aw_fire) && (w_held_reg || w_fire) && !write_busy_reg;
+    assign write_addr = aw_held_reg ? aw_addr_reg : {s_axil_awaddr[ADDR_W-1:2], 2'b00};
+    assign write_data = w_held_reg ? w_data_reg : s_axil_wdata;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -188,13 +194,13 @@ module tnx_dtf_regs #(
     reg  stage_write;
     wire ctrl_write;
 
-    assign ctrl_write = write_exec && (aw_addr_reg == `TNX_DTF_REG_CTRL);
+    assign ctrl_write = write_exec && (write_addr == `TNX_DTF_REG_CTRL);
 
     always @(*) begin
         stage_write = 1'b0;
         write_ok    = 1'b1;
-        case (aw_addr_reg)
-            `TNX_DTF_REG_CTRL:       write_ok = !w_data_reg[CTRL_SUBMIT] || submit_accept;
+        case (write_addr)
+            `TNX_DTF_REG_CTRL:       write_ok = !write_data[CTRL_SUBMIT] || submit_accept;
             `TNX_DTF_REG_IRQ_STATUS: write_ok = 1'b1;
             `TNX_DTF_REG_IRQ_ENABLE: write_ok = 1'b1;
             `TNX_DTF_REG_IN_ADDR_LO, `TNX_DTF_REG_IN_ADDR_HI, `TNX_DTF_REG_IN_STRIDE, `TNX_DTF_REG_IN_RING, `TNX_DTF_REG_IN_START, `TNX_DTF_REG_IN_COUNT,
@@ -256,28 +262,28 @@ module tnx_dtf_regs #(
             loss_step_reg   <= {`TNX_DTF_STEP_W{1'b0}};
             threshold_reg   <= {`TNX_DTF_LOSS_W{1'b0}};
         end else if (stage_exec) begin
-            case (aw_addr_reg)
-                `TNX_DTF_REG_IN_ADDR_LO:  in_addr_lo_reg <= w_data_reg;
-                `TNX_DTF_REG_IN_ADDR_HI:  in_addr_hi_reg <= w_data_reg[7:0];
-                `TNX_DTF_REG_IN_STRIDE:   in_stride_reg <= w_data_reg[`TNX_DTF_STRIDE_W-1:0];
-                `TNX_DTF_REG_IN_RING:     in_ring_reg <= w_data_reg[`TNX_DTF_RING_W-1:0];
-                `TNX_DTF_REG_IN_START:    in_start_reg <= w_data_reg[`TNX_DTF_START_W-1:0];
-                `TNX_DTF_REG_IN_COUNT:    in_count_reg <= w_data_reg[COUNT_W-1:0];
-                `TNX_DTF_REG_IN_MASK:     in_mask_reg <= w_data_reg[`TNX_DTF_MASK_W-1:0];
+            case (write_addr)
+                `TNX_DTF_REG_IN_ADDR_LO:  in_addr_lo_reg <= write_data;
+                `TNX_DTF_REG_IN_ADDR_HI:  in_addr_hi_reg <= write_data[7:0];
+                `TNX_DTF_REG_IN_STRIDE:   in_stride_reg <= write_data[`TNX_DTF_STRIDE_W-1:0];
+                `TNX_DTF_REG_IN_RING:     in_ring_reg <= write_data[`TNX_DTF_RING_W-1:0];
+                `TNX_DTF_REG_IN_START:    in_start_reg <= write_data[`TNX_DTF_START_W-1:0];
+                `TNX_DTF_REG_IN_COUNT:    in_count_reg <= write_data[COUNT_W-1:0];
+                `TNX_DTF_REG_IN_MASK:     in_mask_reg <= write_data[`TNX_DTF_MASK_W-1:0];
                 `TNX_DTF_REG_JOB_CTRL: begin
-                    window_reg      <= w_data_reg[2:0];
-                    irq_on_done_reg <= w_data_reg[8];
+                    window_reg      <= write_data[2:0];
+                    irq_on_done_reg <= write_data[8];
                 end
-                `TNX_DTF_REG_CHIRP_A:     chirp_a_reg <= w_data_reg;
-                `TNX_DTF_REG_CHIRP_B:     chirp_b_reg <= w_data_reg;
-                `TNX_DTF_REG_PHASE_G0:    phase_g0_reg <= w_data_reg;
-                `TNX_DTF_REG_PHASE_G1:    phase_g1_reg <= w_data_reg;
-                `TNX_DTF_REG_OUT_ADDR_LO: out_addr_lo_reg <= w_data_reg;
-                `TNX_DTF_REG_OUT_ADDR_HI: out_addr_hi_reg <= w_data_reg[7:0];
-                `TNX_DTF_REG_OUT_COUNT:   out_count_reg <= w_data_reg[COUNT_W-1:0];
-                `TNX_DTF_REG_LOSS_START:  loss_start_reg <= w_data_reg[`TNX_DTF_LOSS_W-1:0];
-                `TNX_DTF_REG_LOSS_STEP:   loss_step_reg <= w_data_reg[`TNX_DTF_STEP_W-1:0];
-                `TNX_DTF_REG_THRESHOLD:   threshold_reg <= w_data_reg[`TNX_DTF_LOSS_W-1:0];
+                `TNX_DTF_REG_CHIRP_A:     chirp_a_reg <= write_data;
+                `TNX_DTF_REG_CHIRP_B:     chirp_b_reg <= write_data;
+                `TNX_DTF_REG_PHASE_G0:    phase_g0_reg <= write_data;
+                `TNX_DTF_REG_PHASE_G1:    phase_g1_reg <= write_data;
+                `TNX_DTF_REG_OUT_ADDR_LO: out_addr_lo_reg <= write_data;
+                `TNX_DTF_REG_OUT_ADDR_HI: out_addr_hi_reg <= write_data[7:0];
+                `TNX_DTF_REG_OUT_COUNT:   out_count_reg <= write_data[COUNT_W-1:0];
+                `TNX_DTF_REG_LOSS_START:  loss_start_reg <= write_data[`TNX_DTF_LOSS_W-1:0];
+                `TNX_DTF_REG_LOSS_STEP:   loss_step_reg <= write_data[`TNX_DTF_STEP_W-1:0];
+                `TNX_DTF_REG_THRESHOLD:   threshold_reg <= write_data[`TNX_DTF_LOSS_W-1:0];
                 default:                  ;
             endcase
         end
@@ -286,47 +292,51 @@ module tnx_dtf_regs #(
     // ------------------------------------------------------------------------
     // Submit checks, lowest code first
     // ------------------------------------------------------------------------
-    reg  [ERR_W-1:0] check_code;
+    reg  [ERR_W-1:0] stage_code;
+    wire [ERR_W-1:0] check_code;
     wire             running;
     wire             waiting;
     wire             submit;
     wire             abort;
     wire             start_outside;
 
-    assign submit = ctrl_write && w_data_reg[CTRL_SUBMIT];
-    assign abort = ctrl_write && w_data_reg[CTRL_ABORT];
+    assign submit = ctrl_write && write_data[CTRL_SUBMIT];
+    assign abort = ctrl_write && write_data[CTRL_ABORT];
 
     // Ring sizes above 16 fail the ring check first, so the shift only matters
     // for sizes up to 16
     assign start_outside = (in_ring_reg != {`TNX_DTF_RING_W{1'b0}})
                          && ((in_start_reg >> in_ring_reg) != {`TNX_DTF_START_W{1'b0}});
 
+    // Codes of the staged fields, which no write can change in the cycle it
+    // is checked
     always @(*) begin
-        if (running && waiting) begin
-            check_code = `TNX_DTF_ERR_FULL;
-        end else if (w_data_reg[CTRL_ABORT]) begin
-            check_code = `TNX_DTF_ERR_ABORT;
-        end else if ((in_count_reg < 12'd2) || (in_count_reg > COUNT_MAX)) begin
-            check_code = `TNX_DTF_ERR_N;
+        if ((in_count_reg < 12'd2) || (in_count_reg > COUNT_MAX)) begin
+            stage_code = `TNX_DTF_ERR_N;
         end else if ((out_count_reg == {COUNT_W{1'b0}}) || (out_count_reg > COUNT_MAX)) begin
-            check_code = `TNX_DTF_ERR_M;
+            stage_code = `TNX_DTF_ERR_M;
         end else if (in_addr_lo_reg[2:0] != 3'd0) begin
-            check_code = `TNX_DTF_ERR_IN_ALIGN;
+            stage_code = `TNX_DTF_ERR_IN_ALIGN;
         end else if (out_addr_lo_reg[7:0] != 8'd0) begin
-            check_code = `TNX_DTF_ERR_OUT_ALIGN;
+            stage_code = `TNX_DTF_ERR_OUT_ALIGN;
         end else if ((in_stride_reg < STRIDE_MIN) || (in_stride_reg > STRIDE_MAX)
                      || (in_stride_reg[2:0] != 3'd0)) begin
-            check_code = `TNX_DTF_ERR_STRIDE;
+            stage_code = `TNX_DTF_ERR_STRIDE;
         end else if (in_ring_reg > RING_MAX) begin
-            check_code = `TNX_DTF_ERR_RING;
+            stage_code = `TNX_DTF_ERR_RING;
         end else if (start_outside) begin
-            check_code = `TNX_DTF_ERR_START;
+            stage_code = `TNX_DTF_ERR_START;
         end else if (window_reg > WINDOW_MAX) begin
-            check_code = `TNX_DTF_ERR_WINDOW;
+            stage_code = `TNX_DTF_ERR_WINDOW;
         end else begin
-            check_code = `TNX_DTF_ERR_NONE;
+            stage_code = `TNX_DTF_ERR_NONE;
         end
     end
+
+    // The queue registers still hold their state from before a job end in
+    // this cycle, which is the state that decides the submit
+    assign check_code = (running && waiting) ? `TNX_DTF_ERR_FULL :
+                        write_data[CTRL_ABORT] ? `TNX_DTF_ERR_ABORT : stage_code;
 
     assign submit_accept = submit && (check_code == `TNX_DTF_ERR_NONE);
 
@@ -429,9 +439,16 @@ module tnx_dtf_regs #(
     reg  [       COUNT_W-1:0] result_written_reg;
     reg  [              31:0] result_cycles_reg;
 
+    wire                      abort_late;
+    wire [         END_W-1:0] end_code;
     wire                      end_done;
 
-    assign end_done = (i_end_code == `TNX_DTF_END_DONE);
+    // An abort accepted in the cycle before the end reaches the sequencer
+    // only in the end cycle, where it no longer stops the job, so a job that
+    // would end done is recorded as aborted here
+    assign abort_late = o_job_abort && (i_end_code == `TNX_DTF_END_DONE);
+    assign end_code   = abort_late ? `TNX_DTF_END_ABORTED : i_end_code;
+    assign end_done   = (end_code == `TNX_DTF_END_DONE);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -446,7 +463,7 @@ module tnx_dtf_regs #(
             result_written_reg  <= {COUNT_W{1'b0}};
             result_cycles_reg   <= 32'd0;
         end else if (end_now) begin
-            result_code_reg <= i_end_code;
+            result_code_reg <= end_code;
             result_number_reg <= run_number;
             result_peak_reg <= end_done ? i_peak_bin : {`TNX_DTF_BIN_W{1'b0}};
             result_peak_mag_reg <= end_done ? i_peak_mag : {`TNX_DTF_MAG_W{1'b0}};
@@ -474,17 +491,17 @@ module tnx_dtf_regs #(
     always @(*) begin
         irq_set = {IRQ_W{1'b0}};
         irq_set[IRQ_DONE] = end_now && end_done && run_irq;
-        irq_set[IRQ_ERROR]   = end_now && ((i_end_code == `TNX_DTF_END_READ)
-                                         || (i_end_code == `TNX_DTF_END_WRITE));
-        irq_set[IRQ_ABORTED] = end_now && (i_end_code == `TNX_DTF_END_ABORTED);
+        irq_set[IRQ_ERROR]   = end_now && ((end_code == `TNX_DTF_END_READ)
+                                         || (end_code == `TNX_DTF_END_WRITE));
+        irq_set[IRQ_ABORTED] = end_now && (end_code == `TNX_DTF_END_ABORTED);
     end
 
     // A bit set in the cycle of its clear stays set
-    assign irq_clear = (write_exec && (aw_addr_reg == `TNX_DTF_REG_IRQ_STATUS)) ? w_data_reg[IRQ_W-1:0]
-                                                                     : {IRQ_W{1'b0}};
+    assign irq_clear = (write_exec && (write_addr == `TNX_DTF_REG_IRQ_STATUS)) ? write_data[IRQ_W-1:0]
+                                                                   : {IRQ_W{1'b0}};
     assign irq_status_next = (irq_status_reg & ~irq_clear) | irq_set;
-    assign irq_enable_next = (write_exec && (aw_addr_reg == `TNX_DTF_REG_IRQ_ENABLE)) ? w_data_reg[IRQ_W-1:0]
-                                                                           : irq_enable_reg;
+    assign irq_enable_next = (write_exec && (write_addr == `TNX_DTF_REG_IRQ_ENABLE)) ? write_data[IRQ_W-1:0]
+                                                                         : irq_enable_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -513,9 +530,14 @@ module tnx_dtf_regs #(
     wire        r_fire;
     wire [ 2:0] status_pass;
 
-    assign ar_fire     = s_axil_arvalid && s_axil_arready;
-    assign r_fire      = rvalid_reg && s_axil_rready;
-    assign status_pass = running ? i_pass : `TNX_DTF_PASS_IDLE;
+    assign ar_fire = s_axil_arvalid && s_axil_arready;
+    assign r_fire = rvalid_reg && s_axil_rready;
+
+    // The sequencer shows a job's pass from the cycle after its start and
+    // drops it in its end cycle, so those two cycles are filled in here
+    assign status_pass = !running ? `TNX_DTF_PASS_IDLE :
+                         o_job_start ? `TNX_DTF_PASS_KERNEL :
+                         end_now ? `TNX_DTF_PASS_ENDING : i_pass;
 
     // Register values of the cycle the address is accepted
     always @(*) begin

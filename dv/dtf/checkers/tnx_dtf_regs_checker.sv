@@ -215,7 +215,12 @@ module tnx_dtf_regs_checker (
     input wire        waiting,
     input wire        irq,
     input wire [ 2:0] irq_status_reg,
-    input wire [ 2:0] irq_enable_reg
+    input wire [ 2:0] irq_enable_reg,
+    input wire [ 2:0] irq_set,
+    input wire [ 2:0] status_pass,
+    input wire        end_now,
+    input wire        o_job_abort,
+    input wire [ 2:0] result_code_reg
 );
 
     reg        past_reg;
@@ -225,6 +230,8 @@ module tnx_dtf_regs_checker (
     reg [31:0] prev_rdata_reg;
     reg [ 1:0] prev_rresp_reg;
     reg [ 4:0] writes_open_reg;
+    reg [ 2:0] prev_irq_set_reg;
+    reg        prev_abort_end_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -245,6 +252,8 @@ module tnx_dtf_regs_checker (
         prev_bresp_reg <= s_axil_bresp;
         prev_rdata_reg <= s_axil_rdata;
         prev_rresp_reg <= s_axil_rresp;
+        prev_irq_set_reg <= irq_set;
+        prev_abort_end_reg <= o_job_abort && end_now;
     end
 
 `ifndef FORMAL
@@ -285,6 +294,18 @@ module tnx_dtf_regs_checker (
 
     a_irq_level :
     assert property (irq == |(irq_status_reg & irq_enable_reg));
+
+    // A bit set in the cycle of a clear stays set
+    a_irq_set_kept :
+    assert property (|irq_set |=> (irq_status_reg & $past(irq_set)) == $past(irq_set));
+
+    // STATUS shows a pass exactly while a job runs
+    a_status_pass :
+    assert property (running == (status_pass != `TNX_DTF_PASS_IDLE));
+
+    // An abort accepted before the end never leaves a done result
+    a_abort_not_done :
+    assert property (o_job_abort && end_now |=> result_code_reg != `TNX_DTF_END_DONE);
 `endif
 
     always @(posedge clk) begin
@@ -295,9 +316,14 @@ module tnx_dtf_regs_checker (
             f_one_read : assert (!s_axil_rvalid || !s_axil_arready);
             f_submit_room : assert (!submit_accept || !(running && waiting));
             f_irq_level : assert (irq == |(irq_status_reg & irq_enable_reg));
+            f_status_pass : assert (running == (status_pass != `TNX_DTF_PASS_IDLE));
         end
         if (rst_n && past_reg) begin
-            f_b_hold : assert (!prev_b_wait_reg || (s_axil_bvalid && (s_axil_bresp == prev_bresp_reg)));
+            f_irq_set_kept : assert ((irq_status_reg & prev_irq_set_reg) == prev_irq_set_reg);
+            f_abort_not_done :
+            assert (!prev_abort_end_reg || (result_code_reg != `TNX_DTF_END_DONE));
+            f_b_hold :
+            assert (!prev_b_wait_reg || (s_axil_bvalid && (s_axil_bresp == prev_bresp_reg)));
             f_r_hold :
             assert (!prev_r_wait_reg || (s_axil_rvalid && (s_axil_rdata == prev_rdata_reg)
                                                    && (s_axil_rresp == prev_rresp_reg)));
@@ -327,28 +353,33 @@ bind tnx_dtf_regs_queue tnx_dtf_queue_checker #(
 );
 
 bind tnx_dtf_regs tnx_dtf_regs_checker u_regs_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .write_exec    (write_exec),
-    .aw_held_reg   (aw_held_reg),
-    .w_held_reg    (w_held_reg),
-    .submit_accept (submit_accept),
-    .running       (running),
-    .waiting       (waiting),
-    .irq           (irq),
-    .irq_status_reg(irq_status_reg),
-    .irq_enable_reg(irq_enable_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .write_exec     (write_exec),
+    .aw_held_reg    (aw_held_reg),
+    .w_held_reg     (w_held_reg),
+    .submit_accept  (submit_accept),
+    .running        (running),
+    .waiting        (waiting),
+    .irq            (irq),
+    .irq_status_reg (irq_status_reg),
+    .irq_enable_reg (irq_enable_reg),
+    .irq_set        (irq_set),
+    .status_pass    (status_pass),
+    .end_now        (end_now),
+    .o_job_abort    (o_job_abort),
+    .result_code_reg(result_code_reg)
 );

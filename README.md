@@ -501,16 +501,5 @@ reports it as a known issue.
   exact cycle of a job's end is reached only by a train of submits. The
   JOB_COUNT wrap and address widths other than 40 and 33 bits are not
   tested.
-- ``test-dtf-status_pass_at_end`` fails. STATUS reads 0x01 (a job running
-  in pass 0) in the cycle in which a job ends and when a waiting job starts
-  as the previous one ends, where the specification allows only the running
-  pass or idle (Tayberry-NEXT Engine Interface Specification, section
-  14.5.2).
-- ``test-dtf-end_cycle_write`` fails. A submit or an IRQ_STATUS clear whose
-  write is accepted in the cycle in which a job ends acts one cycle late: a
-  submit to a full queue is accepted, and the clear removes the bit set by
-  that end. The specification checks a submit in the cycle its write is
-  accepted and keeps the new bit (Tayberry-NEXT Engine Interface
-  Specification, section 14.8).
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
