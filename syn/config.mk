@@ -137,8 +137,14 @@ export GDS_ALLOW_EMPTY        = fake.*
 # Repair margins
 # Setup and hold are repaired to a small positive slack before routing, because
 # detailed routing and extraction move the slack by a few picoseconds.
+# The context unit's first layout at a 10 ps hold margin missed hold at BC by
+# 1.4 ps after detailed routing, on register-to-SRAM data paths whose macro
+# clock arrives late through a balancing chain, so the units with SRAM macros
+# laid out after it repair hold to 40 ps.
+HOLD_SLACK_MARGIN_ctx         = 40
+HOLD_SLACK_MARGIN_vec         = 40
 export SETUP_SLACK_MARGIN     = 20
-export HOLD_SLACK_MARGIN      = 10
+export HOLD_SLACK_MARGIN      = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),10)
 
 # Per-corner slack and unrouted nets for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL  = $(SYN_ROOT)/pnr_corners.tcl
