@@ -107,9 +107,11 @@ Monitor          Check
 ================ ============================================================
 AXI4 master      AWVALID, WVALID and ARVALID held, and their payloads stable,
                  until ready; INCR bursts of 16-byte beats, at most 16 beats,
-                 no 4 KB crossing; WLAST on exactly the last beat; ARID 1 to
-                 3 and single beats for ARID 1; valids, BREADY and RREADY low
-                 in reset
+                 no 4 KB crossing; AWCACHE and ARCACHE 0b0011, AWPROT and
+                 ARPROT 0, AWID 0; WLAST on exactly the last beat; every read
+                 inside a read window, with the ARID of that window, and
+                 single beats for ARID 1; valids, BREADY and RREADY low in
+                 reset
 AXI4-Lite slave  BVALID and RVALID held, BRESP, RRESP and RDATA stable, until
                  ready; responses OKAY or SLVERR; a response only after its
                  request; ready and valid outputs low in reset
@@ -117,11 +119,27 @@ Records          every write burst is a 4-beat record with AWID 0 at a
                  64-byte aligned address inside its context's ring, at the
                  ring index the bench expects; per-context sequence numbers
                  from 0 after reset without gaps or repeats
-Converters       DAC words zero and sideband valid bits low in reset
+Converters       DAC words zero, sideband valid bits and ``irq`` low in
+                 reset
 ================ ============================================================
 
 Reset checks start one edge into a reset, because registered outputs of a
 synchronous reset clear at its first edge.
+
+The AXI4 monitor keeps a read window per instance for every client read
+that the host started since reset. The windows are listed in the following
+table, with the address registers and descriptor words taken from the writes
+that received OKAY. A window opens when the starting write is presented, so
+a refused write leaves a window that is never read.
+
+================================= ======================================= ====
+Starting write                    Window                                  ARID
+================================= ======================================= ====
+DESC7 of a list descriptor        list address to the end of its last     1
+                                  entry, in whole 16-byte beats
+CAL_CTRL with bit 0 set           CAL_ADDR to CAL_ADDR + 64 x CAL_POINTS  2
+LIM_CTRL with bit 8 set           LIM_ADDR to LIM_ADDR + 512              3
+================================= ======================================= ====
 
 The record monitor learns each ring from the RING_BASE_LO, RING_BASE_HI and
 RING_SIZE writes that received OKAY. The ring index restarts at 0 on such a
@@ -237,18 +255,22 @@ value.
 ``dv/tests/soak.py`` into ``build/soak/cases`` and runs each as
 ``make test-<case>`` runs a committed case, on the same builds and with the
 same verdict, two at a time (``JOBS``). It prints one line per seed with its
-verdict, instance count, cycles and first failure, then the totals, and it
-fails when any seed fails. A seed without a result (a generator or build
-failure, a crash or a wall-clock time-out) counts as failed. The target is
-not part of ``make test``.
+verdict, instance count, cycles, records, aborted records and first failure,
+then the totals, and it fails when any seed fails. A seed without a result (a
+generator or build failure, a crash or a wall-clock time-out) counts as
+failed. ``SOAK_SCALE`` (default 1) scales the busy-cycle budget of every
+seed, so ``SOAK_SCALE=0.3`` gives a short trial run. The target is not part
+of ``make test``, and its results are given in the Verification Plan,
+section 17.
 
 A seed picks one instance (65 %) or four, and every choice below is drawn
 from it. The plant is that of the random mix cases, with noise of 0.5 LSB,
 and four instances have only their own pair's paths. The DAC trace is on for
 every four-instance case and for 40 % of the others. The case is cut into
 rounds until the points of the busiest instance add up to about 1,000,000
-cycles (one instance) or 180,000 cycles (four), at most twelve rounds. The
-random content of a case is listed in the following table.
+cycles (one instance) or 180,000 cycles (four), at most twelve rounds. Half
+of the waits of an abort salvo count towards this budget. The random content
+of a case is listed in the following table.
 
 ==================== =========================================================
 Item                 Choice
@@ -272,6 +294,13 @@ sweeps               linear of 1 to 59 points up or down, including 0 and
 abort volleys        1 to 3 per round (2 to 5 with four instances), each an
                      abort followed by 6 to 14 short sweeps of long dwell and
                      high weight, each aborted after a random wait
+abort salvos         one per round on one instance with 4 to 9 steps, two
+                     on four instances with 16 to 26 steps, and one before a
+                     reset in a round that has had none. A salvo takes one
+                     context of every instance. Each step submits a sweep
+                     of 1 to 3 points with D from 8,192 to 23,999 and weight
+                     8 to 15 to each of them, waits from a quarter to one
+                     and a quarter of the point length and aborts them all
 rejected submits     one of the checks of codes 2 to 10, with SLVERR
 events in a round    6 to 17 of: aborts (45 %), enable cleared for up to
                      3,000 cycles, a bank swap while sweeps run, counter and
@@ -280,10 +309,43 @@ events in a round    6 to 17 of: aborts (45 %), enable cleared for up to
                      calibration load into the inactive bank before any swap
                      of the round, a limit load of a line that no descriptor
                      of the round names
-resets               up to 3 per seed, in 25 % of the rounds, with the reset
-                     values of the global registers and of one context read
-                     after each, then every setting, ring, line and table
-                     written again
+loads during a load  a calibration load of 64 or more points written in a
+                     round is followed at once by a swap, a second load and,
+                     in half the cases, a write that sets both bits, each
+                     with SLVERR, and CAL_STATUS must show the load running
+                     and the old active bank
+bank hold            in 80 % of the rounds on one instance and in every
+                     round on four. A context is aborted, polled until idle
+                     and left for 1,200 cycles, then given a sweep of 2 to
+                     5 points with D from 4,096 to 16,383, and its STATUS
+                     is polled until the sweep runs. The banks are swapped
+                     and a load is written at once, with SLVERR, and
+                     CAL_STATUS must show the held bank in use
+line hold            as often as the bank hold. A sweep of 1 to 5 points
+                     with D from 4,096 to 16,383 names a valid line that no
+                     other descriptor of the round names (loaded first when
+                     there is none), and a load of that line receives SLVERR
+                     with its LIM_INUSE bit set. The sweep of either hold is
+                     aborted in half the cases. After the round, CAL_STATUS
+                     [5:3] and LIM_INUSE must read 0, and the held bank and
+                     line are loaded again with OKAY
+failed line load     in 30 % of the rounds whose read error window is free,
+                     a line that no descriptor names is loaded from a read
+                     error window. LIM_STATUS must show it invalid with
+                     bit 17 set, and a submit naming it is refused with
+                     code 11
+resets               up to 3 per seed, in 25 % of the rounds, and at least
+                     one, at the end of the first round on four instances
+                     and of the second on one. ``rst_n`` is low for 1 to 200
+                     cycles. A calibration load of 200 points (40 %, when
+                     no swap has been made in the round, with STATUS[1]
+                     read high) or a limit load (40 %, within 16 cycles of
+                     its response) is running when the reset comes. The
+                     reset is a ``resetrd`` of STATUS (30 %), a ``resetwr``
+                     of GUARD_BINS (30 %) or a plain ``reset``. The reset
+                     values of the global registers and of one context are
+                     read after it, then every setting, ring, line and
+                     table is written again
 ADC trace            in one of the first three rounds of a seed with the DAC
                      trace, and the captures checked against NumPy
 rings                2^10 to 2^12 records, some rewritten between rounds. One
@@ -292,7 +354,8 @@ rings                2^10 to 2^12 records, some rewritten between rounds. One
 record write error   in 25 % of the rounds, every record of one context's
                      ring answered with SLVERR. The context must halt and
                      refuse a submit with code 14, and its ring is written
-                     again after the round
+                     again after the round. It takes part in no abort,
+                     salvo or hold
 memory port          any ``axilat`` range within 1 to 80 cycles, and 0 to
                      90 % backpressure on each channel
 ==================== =========================================================
@@ -305,27 +368,26 @@ refused until that response (``soak_ring_write_status``). Waits on the
 design take the case's watchdog limit, which is four times the estimated
 busy cycles plus 400,000.
 
+Every response the soak expects follows from the order of its commands and
+the lengths of the points and loads, whatever the memory timing. A hold
+sweep starts on a context that has been idle for 1,200 cycles, more than the
+submit-to-start bound, so the reference model binds it to the bank before
+the swap, and its first point plays for more than 1,000 cycles, far longer
+than the swap and load writes that follow its start. A calibration load of
+64 points reads at least 256 beats, and a limit load reads 32.
+
 A failing seed is reduced by hand to a short case and kept as
-``dv/tests/cases/soak_<what>.cmd``.
+``dv/tests/cases/soak_<what>.cmd``, or under the prefix of the unit or
+check that it concerns.
 
-The run of ``make soak JOBS=2 SOAK_SEEDS="1 2 ... 16"`` took 14 minutes on
-a shared machine. Seeds 1 to 6 and 9 to 16 passed, with 29 to 99 aborted
-records a seed on one instance and 2 to 13 on four. Seeds 7 and 8 (four
-instances) failed with a false conflict on the DAC: the record checker took a
-cut point that was followed at once by its instance's next point as full
-length. The checker now ends such a span before the next point, and ``make
-soak JOBS=2 SOAK_SEEDS="7 8 17 18 19 20"`` then passed every seed, with the
-same cycle counts for seeds 7 and 8 as before and 14 to 115 aborted records
-a seed. An earlier run, stopped part-way, failed five seeds because the
-checker matches a record to its sweep by frequency, index, kind and
-standard, and gave records of two aborted sweeps of one context that both
-started at 0 or 800 MHz to the wrong sweep. The generator now gives every
-sweep of a context its own start frequency, and the checker keeps that
-limit.
-
-The soak leaves out crosstalk between instances, loads into a bank or line
-in use (and their SLVERR), resets during a table load and the ``resetwr``
-and ``resetrd`` commands.
+The soak leaves out crosstalk between instances and every stimulus whose
+expected response depends on timing: a load shortly after a swap while
+sweeps of other contexts may still hold the bank, a load of a line whose
+last descriptor may be ending, a submit naming a line whose load may still
+run, and a swap within 1,147 cycles of a submit to an idle context. The
+bench compares every write with one expected response and does not log
+write responses, so the reference model cannot follow either outcome. The
+soak also makes no calibration load that fails.
 
 8 Gate-Level Simulation
 =======================
@@ -460,7 +522,7 @@ The memory model answers every port in order, so the engine's handling of
 reordered responses of different IDs is not exercised. The record monitor
 checks placement and numbering only; frequencies, flags and channel values
 are left to the record checker. Register side effects are known to the bench
-only for the ring registers.
+only for the ring registers and the addresses of the read windows.
 
 10 Distance-to-Fault Engine Bench
 =================================
@@ -569,10 +631,14 @@ Command                                      Action
 ``expect either JOB CODE CODE``              for the checker: either end code is accepted
 ``expect discard JOB``                       for the checker: the waiting job is discarded
 ``expect throughput``                        for the checker: measure and check section 14.9
+``repeat COUNT`` ... ``endrepeat``           run the lines between them COUNT times
 ============================================ ==================================================
 
-Job numbers in ``expect`` lines count from the last reset command before
-them. The default watchdog is 400,000 cycles.
+Loops may nest, and the ``end`` of a case must lie outside every loop. The
+bench runs a loop from its own lines, and the checker unrolls it, so a reset
+inside a loop counts once per pass. Job numbers in ``expect`` lines count
+from the last reset command before them. The default watchdog is 400,000
+cycles.
 
 10.4 Trace
 ----------
@@ -606,13 +672,13 @@ Line                                            Event
 ------------
 
 ``check_dtf.py`` replays the register writes to know the staging registers,
-the JOB_COUNT value, the IRQ_ENABLE value and the codes that a submit may
-leave in SUBMIT_ERR, and checks every register read against them (with
-``irq`` against IRQ_STATUS AND IRQ_ENABLE in the cycle of a read of
-IRQ_STATUS), the response of every write against the access rules, and reads
-of unmapped addresses. STATUS must keep its field rules and never fall back
-to an earlier pass except to 0 or 1, and every RESULT_CODE read must show 0
-or the end of a reported job.
+the JOB_COUNT value and the IRQ_ENABLE value, and checks every register read
+against them, the response of every write against the access rules, and
+reads of unmapped addresses. STATUS must keep its field rules and never fall
+back to an earlier pass except to 0 or 1, and every RESULT_CODE read must
+show 0 or the end of a reported job. The results that ``waitend`` reads
+belong to the latest job of their number accepted before them, which holds
+across the wrap of JOB_COUNT because at most two jobs are queued.
 
 The checker gives every read request and write burst to a job in submit
 order. A job's requests stop at its cut, which is the abort that ended it,
@@ -635,6 +701,31 @@ of the previous job, and ends between its last response and 64 cycles after
 the later of that and the abort. A submitted job that neither reports an end
 nor is named as discarded, and a trace without its closing line, fail the
 case. Memory dumps are compared with the memory that the trace implies.
+
+The end cycle of a job is bounded from the ports. A job ends no earlier than
+its last response, and no earlier than the abort when it ends aborted. It
+ends within 64 cycles of the later of its last response and the cause of its
+end, and before the first request of the next job. A RESULT_CODE read that
+shows the job places its end before the read, and one that shows an earlier
+end places it at or after the read. A job with no end that fits these bounds
+fails the case.
+
+IRQ_STATUS is modelled from these end windows. The end of a job sets the
+done bit when it ends done and its submit had JOB_CTRL[8] set, the error bit
+for a read or write error and the aborted bit for an abort. A write of one
+clears a bit that an end set before the write was accepted, and an end in the
+cycle of the clear keeps its bit. Inside the end window of a job its bit may
+read either way. Every read of IRQ_STATUS is compared with the model, and
+``irq`` with the model AND IRQ_ENABLE in every cycle (checked wherever either
+side can change) and with the value read in the cycle of each read. ``irq``
+must be low from the first cycle of a reset until it ends.
+
+The job queue is modelled from the same windows, with a discarded job held
+until its abort. A submit answered OKAY fails when two earlier jobs are still
+queued for sure. A refused submit fails when a place is free for sure and no
+check of section 14.6.1 applies, and SUBMIT_ERR must then read a code that
+fits: 1 only when the queue may be full, and the lowest failing check only
+when the queue may have room.
 
 The checker prints one ``figure`` line per job with the worst band errors,
 the worst complex error relative to P (over all bins and outside the band),
@@ -712,9 +803,12 @@ start to its last write response.
 
 The bench does not time a submit, an IRQ_STATUS clear or a result read to
 the cycle in which a job ends, so those rows of section 14.8 are exercised
-only by submits repeated around a job's end (``queue_end_race``). STATUS
-and IRQ_STATUS are compared only where a case names their values. The pass
-at which an abort lands is known from STATUS a few cycles earlier, not from
-the ports. The start of a job and the end latency are bounded from the ports
-only to within 64 cycles each. The memory model answers in order, with one
-latency range for reads and writes.
+only by submits repeated around a job's end (``queue_end_race``). STATUS is
+compared only where a case reads it, and IRQ_STATUS, ``irq`` and the queue
+only to within the end window of each job. Discards are taken from the
+``expect discard`` lines and not derived. An ``expect`` line names a job by
+its number, so after a JOB_COUNT wrap it applies to every job of that
+number. The pass at which an abort lands is known from STATUS a few cycles
+earlier, not from the ports. The start of a job and the end latency are
+bounded from the ports only to within 64 cycles each. The memory model
+answers in order, with one latency range for reads and writes.

@@ -95,10 +95,17 @@ aborted record        only as the last record of an aborted group, with
                       magnitude, phase and margin 0, the aborted and no-limit
                       flags, and no overrange or zero flag
 sequence              0, 1, 2 ... per context after each reset, a gap only
-                      after a record that received an error response
+                      before the first record on a ring written after a
+                      halt
 ring                  record h of a ring configuration at base + 64 x (h mod
-                      size), never more than size - 1 records while the tail
-                      is not written
+                      size), a failed record and those after it included,
+                      never more than size - 1 records while the tail is not
+                      written
+halt                  after the first record of a ring configuration that
+                      received an error response, at most twelve records of
+                      that ring, numbered on from it without a gap, and none
+                      answered after the submit of a later sweep of the
+                      context
 header                tuning word, point index, kind and standard exact, last
                       flag on the last point, header deferred and aborted
                       flags equal to every channel's
@@ -110,7 +117,9 @@ calibration bank      every record of a sweep fits the same bank, which is
                       one of the banks of its start window (section 1)
 counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
                       RING_HEAD of every logged read, against the records
-                      completed before the read
+                      completed before the read. RING_HEAD counts only the
+                      OKAY records before the first failed record of its
+                      ring, and POINTS_DONE counts every OKAY record
 sweep start           a STATUS read taken more than 1,147 cycles after the
                       response of a submit to an idle context no longer
                       counts that descriptor as queued (section 14)
@@ -122,6 +131,12 @@ When no single bank fits them all, the sweep is reported with the number of
 records that each bank fits, followed by the failures of the bank that fits
 the most. The NumPy comparison of section 2.3 and the calibration flow checks
 use the bound bank.
+
+The records after a failed one are those that the writer took before the
+error response (Interface Specification, section 10.3). The specification
+gives no bound on how long after the error response their write addresses
+may be issued, and the record log holds only the response cycle, so the
+halt rule bounds them by count, order and the next submit only.
 
 Counter reads are compared with a window, because a record completes a few
 cycles before its OKAY is counted. The lower bound counts records completed

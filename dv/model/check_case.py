@@ -26,6 +26,7 @@ READ_SLACK        = 32
 SEARCH_CHUNK      = 1024
 MIN_START_GAP     = 64
 START_BOUND       = 1147
+HALT_TAIL         = 12
 MAX_LISTED        = 40
 
 
@@ -350,6 +351,8 @@ class Checker:
             if key in memo:
                 return memo[key]
             group, points = groups[g], expected_points[g]
+            # Records the writer took before an error response follow the
+            # failed one in the same group, so the scan goes on past it
             longest = 0
             ends_early = False
             while longest < len(points) and pos + longest < len(observed):
@@ -357,7 +360,9 @@ class Checker:
                 if not matches(record, points[longest]):
                     break
                 longest += 1
-                if record.aborted or not record.okay:
+                if not record.okay:
+                    ends_early = True
+                if record.aborted:
                     ends_early = True
                     break
             result = None
@@ -392,6 +397,7 @@ class Checker:
 
         self.check_sequence(label, observed)
         self.check_rings(label, context, observed)
+        self.check_halt_tails(label, context, observed)
 
     def explain_mismatch(self, label, groups, expected_points, observed):
         flat = [p for points in expected_points for p in points]
@@ -410,17 +416,26 @@ class Checker:
                   f"{len(complete)} of {len(groups)} groups must complete")
 
     def check_sequence(self, label, observed):
+        """Numbers follow one another, also in the records after a failed
+        one on its ring. The numbers that the halt consumed show as one gap
+        before the first record on a later ring."""
         expected = 0
-        gap_allowed = False
+        halted_ring = None
         for record in observed:
+            ring = record.point.sweep.ring
+            gap_allowed = halted_ring is not None and ring is not halted_ring
             if record.seq != expected and not (gap_allowed and record.seq > expected):
                 self.fail(f"{label}: record line {record.line} sequence {record.seq}, expected {expected}")
                 return
             expected = record.seq + 1
-            if not record.okay:
-                gap_allowed = True
+            if gap_allowed:
+                halted_ring = None
+            if not record.okay and halted_ring is None:
+                halted_ring = ring
 
     def check_rings(self, label, context, observed):
+        """Every record takes the next slot of its ring, also one that fails
+        and the records written after it."""
         written = {}
         for record in observed:
             ring = record.point.sweep.ring
@@ -429,13 +444,48 @@ class Checker:
             if record.addr != address:
                 self.fail(f"{label}: record line {record.line} at 0x{record.addr:x}, expected 0x{address:x}")
                 return
-            if record.okay:
-                written[ring.ident] = h + 1
-            if not ring.tail_written and written.get(ring.ident, 0) > ring.size - 1:
+            written[ring.ident] = h + 1
+            if not ring.tail_written and written[ring.ident] > ring.size - 1:
                 self.fail(f"{label}: more than {ring.size - 1} records in a ring whose tail never moved")
                 return
-        self.ring_counts = getattr(self, "ring_counts", {})
-        self.ring_counts.update(written)
+
+    def check_halt_tails(self, label, context, observed):
+        """After a failed record, at most HALT_TAIL records of its ring, none
+        answered after the submit of a later sweep of the context. Their
+        numbering is checked by check_sequence."""
+        for i, failed in enumerate(observed):
+            if failed.okay:
+                continue
+            ring = failed.point.sweep.ring
+            if any(not r.okay and r.point.sweep.ring is ring for r in observed[:i]):
+                continue
+            tail = [r for r in observed[i + 1:] if r.point.sweep.ring is ring]
+            where = f"{label}: record line {failed.line} (sequence {failed.seq}) failed"
+            self.notes.append(f"halt: {label} sequence {failed.seq} failed, {len(tail)} records "
+                              f"written after it on its ring")
+            if len(tail) > HALT_TAIL:
+                self.fail(f"{where}, and {len(tail)} records followed it on the halted ring, "
+                          f"at most {HALT_TAIL} allowed")
+            later = [s.command for s in context.sweeps if s.ring is not ring and s.command > ring.command]
+            if later:
+                submit = min(later)
+                high = self.bracket(submit)[1]
+                late = [r for r in tail if high is not None and r.cycle > high]
+                if late:
+                    line = self.model.commands[submit].line
+                    self.fail(f"{where}, and record line {late[0].line} was answered in cycle {late[0].cycle}, "
+                              f"after the submit of line {line}, which completed by cycle {high}")
+
+    def head_records(self, records, ring):
+        """OKAY records of a ring that moved its head, those before its first failure."""
+        moved = []
+        for record in records:
+            if record.point.sweep.ring is not ring:
+                continue
+            if not record.okay:
+                break
+            moved.append(record)
+        return moved
 
     # -------------------------------------------------------------------------
     # One record against its point
@@ -791,7 +841,7 @@ class Checker:
                 self.check_worst(name, data, sure, maybe)
             elif offset == tm.CR_RING_HEAD:
                 ring = self.ring_at(context, command_index)
-                mine = [r for r in records if r.okay and r.point.sweep.ring is ring]
+                mine = self.head_records(records, ring)
                 low = sum(1 for r in mine if r.cycle <= cycle - READ_SLACK)
                 high = sum(1 for r in mine if r.cycle <= cycle)
                 allowed = {h % ring.size for h in range(low, high + 1)}
@@ -863,7 +913,7 @@ class Checker:
         for ring in context.rings:
             if ring.command >= command_index:
                 continue
-            mine = [r for r in records if r.okay and r.point.sweep.ring is ring]
+            mine = self.head_records(records, ring)
             tails = [t for t in ring.tails if t[0] < command_index]
 
             # A tail write can leave the ring full at any head it may have seen

@@ -27,6 +27,8 @@ module tnx_tb_axi_monitor
     input logic [7:0]        awlen,
     input logic [2:0]        awsize,
     input logic [1:0]        awburst,
+    input logic [3:0]        awcache,
+    input logic [2:0]        awprot,
     input logic              wvalid,
     input logic              wready,
     input logic [127:0]      wdata,
@@ -40,14 +42,17 @@ module tnx_tb_axi_monitor
     input logic [7:0]        arlen,
     input logic [2:0]        arsize,
     input logic [1:0]        arburst,
+    input logic [3:0]        arcache,
+    input logic [2:0]        arprot,
     input logic              rready
 );
 
-    localparam int MAX_BEATS = 16;
-    localparam int BEAT_SIZE = 4;
-    localparam int PAGE      = 4096;
-    localparam int LIST_ID   = 1;
-    localparam int LOAD_ID_MAX = 3;
+    localparam int       MAX_BEATS = 16;
+    localparam int       BEAT_SIZE = 4;
+    localparam int       PAGE      = 4096;
+    localparam bit [3:0] RECORD_ID = 4'd0;
+    localparam bit [3:0] CACHE     = 4'b0011;
+    localparam bit [2:0] PROT      = 3'b000;
 
     typedef struct packed {
         logic [3:0]        id;
@@ -55,6 +60,8 @@ module tnx_tb_axi_monitor
         logic [7:0]        len;
         logic [2:0]        size;
         logic [1:0]        burst;
+        logic [3:0]        cache;
+        logic [2:0]        prot;
     } addr_beat_t;
 
     typedef struct packed {
@@ -77,8 +84,8 @@ module tnx_tb_axi_monitor
     int         w_lengths [$];
     int         w_count    = 0;
 
-    assign aw_now = '{awid, awaddr, awlen, awsize, awburst};
-    assign ar_now = '{arid, araddr, arlen, arsize, arburst};
+    assign aw_now = '{awid, awaddr, awlen, awsize, awburst, awcache, awprot};
+    assign ar_now = '{arid, araddr, arlen, arsize, arburst, arcache, arprot};
     assign w_now  = '{wdata, wstrb, wlast};
 
     function automatic void check_burst(string channel, addr_beat_t beat);
@@ -93,6 +100,42 @@ module tnx_tb_axi_monitor
         if (offset + (64'(beat.len) + 1) * 16 > 64'(PAGE))
             tb_error($sformatf("inst %0d: %s burst at %0h, %0d beats crosses 4 KB", INDEX, channel,
                                beat.addr, int'(beat.len) + 1));
+        if (beat.cache != CACHE)
+            tb_error($sformatf("inst %0d: %s cache 0x%0h is not 0x3", INDEX, channel, beat.cache));
+        if (beat.prot != PROT)
+            tb_error($sformatf("inst %0d: %s protection %0d is not 0", INDEX, channel, beat.prot));
+    endfunction
+
+    // A read must lie in a list, calibration table or limit line that the
+    // host pointed the instance at, and carry the ARID of that client
+    function automatic void check_read_client(addr_beat_t beat);
+        longint unsigned low;
+        longint unsigned high;
+        bit [15:0]       readers;
+        string           names;
+
+        low     = 64'(beat.addr);
+        high    = low + (64'(beat.len) + 1) * 16;
+        readers = '0;
+        foreach (read_windows[INDEX][w])
+            if (low >= read_windows[INDEX][w].low && high <= read_windows[INDEX][w].high)
+                readers[read_windows[INDEX][w].id] = 1'b1;
+        if (readers == '0) begin
+            tb_error($sformatf("inst %0d: read at %0h of %0d beats, ARID %0d, outside every %s", INDEX,
+                               beat.addr, int'(beat.len) + 1, beat.id,
+                               "list, calibration table and limit line"));
+            return;
+        end
+        if (!readers[beat.id]) begin
+            names = "";
+            if (readers[LIST_ID]) names = {names, " list (1)"};
+            if (readers[CAL_ID]) names = {names, " calibration (2)"};
+            if (readers[LIMIT_ID]) names = {names, " limit (3)"};
+            tb_error($sformatf("inst %0d: read at %0h with ARID %0d, where the host placed:%s", INDEX,
+                               beat.addr, beat.id, names));
+        end
+        if (beat.id == LIST_ID && beat.len != 0)
+            tb_error($sformatf("inst %0d: list read of %0d beats", INDEX, int'(beat.len) + 1));
     endfunction
 
     always @(posedge clk) begin
@@ -132,14 +175,13 @@ module tnx_tb_axi_monitor
             // Burst shape
             if (awvalid && awready) begin
                 check_burst("AW", aw_now);
+                if (awid != RECORD_ID)
+                    tb_error($sformatf("inst %0d: write with AWID %0d", INDEX, awid));
                 aw_lengths.push_back(int'(awlen) + 1);
             end
             if (arvalid && arready) begin
                 check_burst("AR", ar_now);
-                if (arid < 4'(LIST_ID) || arid > 4'(LOAD_ID_MAX))
-                    tb_error($sformatf("inst %0d: read with ARID %0d", INDEX, arid));
-                if (arid == 4'(LIST_ID) && arlen != 0)
-                    tb_error($sformatf("inst %0d: list read of %0d beats", INDEX, int'(arlen) + 1));
+                check_read_client(ar_now);
             end
 
             // WLAST placement

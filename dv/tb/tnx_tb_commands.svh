@@ -11,6 +11,19 @@ localparam bit [15:0] CTX_STRIDE     = 16'h0100;
 localparam bit [7:0]  CR_RING_BASE_LO = 8'h20;
 localparam bit [7:0]  CR_RING_BASE_HI = 8'h24;
 localparam bit [7:0]  CR_RING_SIZE    = 8'h28;
+localparam bit [7:0]  CR_DESC7        = 8'h1C;
+localparam bit [15:0] GR_CAL_ADDR_LO  = 16'h0040;
+localparam bit [15:0] GR_CAL_ADDR_HI  = 16'h0044;
+localparam bit [15:0] GR_CAL_POINTS   = 16'h0058;
+localparam bit [15:0] GR_CAL_CTRL     = 16'h005C;
+localparam bit [15:0] GR_LIM_ADDR_LO  = 16'h0080;
+localparam bit [15:0] GR_LIM_ADDR_HI  = 16'h0084;
+localparam bit [15:0] GR_LIM_CTRL     = 16'h0088;
+localparam int        DESC_WORDS      = 8;
+localparam int        DESC_LIST_BIT   = 12;
+localparam int        CAL_POINT_BYTES = 64;
+localparam int        LIMIT_BYTES     = 512;
+localparam int        LIST_ENTRY_BYTES = 8;
 localparam int        RING_SIZE_RESET = 4;
 localparam int        TAP_MAX         = 256;
 
@@ -29,14 +42,28 @@ int         current_inst = 0;
 bit [31:0]  shadow_base_lo [MAX_INST][CTX_N];
 bit [31:0]  shadow_base_hi [MAX_INST][CTX_N];
 bit [31:0]  shadow_size    [MAX_INST][CTX_N];
+bit [31:0]  shadow_desc    [MAX_INST][CTX_N][DESC_WORDS];
+bit [31:0]  shadow_cal_lo  [MAX_INST];
+bit [31:0]  shadow_cal_hi  [MAX_INST];
+bit [31:0]  shadow_cal_points [MAX_INST];
+bit [31:0]  shadow_lim_lo  [MAX_INST];
+bit [31:0]  shadow_lim_hi  [MAX_INST];
 
 function automatic void reset_shadows();
-    for (int i = 0; i < MAX_INST; i++)
+    for (int i = 0; i < MAX_INST; i++) begin
         for (int c = 0; c < CTX_N; c++) begin
             shadow_base_lo[i][c] = '0;
             shadow_base_hi[i][c] = '0;
             shadow_size[i][c]    = RING_SIZE_RESET;
+            for (int w = 0; w < DESC_WORDS; w++) shadow_desc[i][c][w] = '0;
         end
+        shadow_cal_lo[i]     = '0;
+        shadow_cal_hi[i]     = '0;
+        shadow_cal_points[i] = '0;
+        shadow_lim_lo[i]     = '0;
+        shadow_lim_hi[i]     = '0;
+    end
+    read_windows_clear();
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -242,6 +269,7 @@ endfunction
 // ----------------------------------------------------------------------------
 task automatic host_write(int inst, bit [15:0] address, bit [31:0] data, bit no_skew,
                           output bit [1:0] resp);
+    note_read_start(inst, address, data);
     case (inst)
         0:       slot[0].u_host.write_raw(address, data, no_skew, resp);
         1:       slot[1].u_host.write_raw(address, data, no_skew, resp);
@@ -250,6 +278,37 @@ task automatic host_write(int inst, bit [15:0] address, bit [31:0] data, bit no_
     endcase
     if (resp == RESP_OKAY) note_register_write(inst, address, data);
 endtask
+
+// Memory address of a LO/HI register pair, as far as the master drives it
+function automatic longint unsigned table_address(bit [31:0] low, bit [31:0] high);
+    return 64'({high[ADDR_W-33:0], low[31:4], 4'b0});
+endfunction
+
+// Writes that start reads open the read window of their client
+function automatic void note_read_start(int inst, bit [15:0] address, bit [31:0] data);
+    int              ctx;
+    longint unsigned low;
+    longint unsigned entries;
+
+    address[1:0] = 2'b00;
+    if (address == GR_CAL_CTRL && data[0]) begin
+        low = table_address(shadow_cal_lo[inst], shadow_cal_hi[inst]);
+        read_window_add(inst, CAL_ID, low, low + 64'(shadow_cal_points[inst][10:0]) * CAL_POINT_BYTES);
+    end
+    if (address == GR_LIM_CTRL && data[8]) begin
+        low = table_address(shadow_lim_lo[inst], shadow_lim_hi[inst]);
+        read_window_add(inst, LIMIT_ID, low, low + 64'(LIMIT_BYTES));
+    end
+    if (address < CTX_BASE || address >= CTX_BASE + 16'(CTX_N) * CTX_STRIDE) return;
+    ctx = int'(address[10:8]);
+    if (address[7:0] != CR_DESC7 || !shadow_desc[inst][ctx][0][DESC_LIST_BIT]) return;
+
+    // List entries are read as whole 16-byte beats
+    low     = 64'({shadow_desc[inst][ctx][3][ADDR_W-33:0], shadow_desc[inst][ctx][2]});
+    entries = 64'(shadow_desc[inst][ctx][1][31:16]);
+    read_window_add(inst, LIST_ID, low & ~64'hF,
+                    (low + entries * LIST_ENTRY_BYTES + 64'hF) & ~64'hF);
+endfunction
 
 task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
                          output bit [1:0] resp);
@@ -261,15 +320,25 @@ task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
     endcase
 endtask
 
-// Ring registers that were accepted move the bench's view of the ring
+// Accepted writes move the bench's view of the rings and staging registers
 function automatic void note_register_write(int inst, bit [15:0] address, bit [31:0] data);
     int              ctx;
     bit [7:0]        offset;
     longint unsigned base;
 
+    address[1:0] = 2'b00;
+    case (address)
+        GR_CAL_ADDR_LO: shadow_cal_lo[inst] = data;
+        GR_CAL_ADDR_HI: shadow_cal_hi[inst] = data;
+        GR_CAL_POINTS:  shadow_cal_points[inst] = data;
+        GR_LIM_ADDR_LO: shadow_lim_lo[inst] = data;
+        GR_LIM_ADDR_HI: shadow_lim_hi[inst] = data;
+        default:        ;
+    endcase
     if (address < CTX_BASE || address >= CTX_BASE + 16'(CTX_N) * CTX_STRIDE) return;
     ctx    = int'(address[10:8]);
     offset = address[7:0];
+    if (offset <= CR_DESC7) shadow_desc[inst][ctx][offset[4:2]] = data;
     case (offset)
         CR_RING_BASE_LO: shadow_base_lo[inst][ctx] = data;
         CR_RING_BASE_HI: shadow_base_hi[inst][ctx] = data;

@@ -145,6 +145,40 @@ package tnx_tb_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Read windows
+    // ------------------------------------------------------------------------
+    // The lists, calibration tables and limit lines that the host pointed an
+    // instance at since its last reset, each with the ARID of its reader.
+    // A window is added when the write that starts its reads is presented,
+    // before its response, so a refused write leaves a window that is
+    // never read.
+    localparam bit [3:0] LIST_ID  = 4'd1;
+    localparam bit [3:0] CAL_ID   = 4'd2;
+    localparam bit [3:0] LIMIT_ID = 4'd3;
+
+    typedef struct {
+        bit [3:0]        id;
+        longint unsigned low;
+        longint unsigned high;
+    } read_window_t;
+
+    read_window_t    read_windows [MAX_INST][$];
+
+    function automatic void read_window_add(int inst, bit [3:0] id, longint unsigned low,
+                                            longint unsigned high);
+        read_window_t window;
+        if (high <= low) return;
+        window.id   = id;
+        window.low  = low;
+        window.high = high;
+        read_windows[inst].push_back(window);
+    endfunction
+
+    function automatic void read_windows_clear();
+        for (int i = 0; i < MAX_INST; i++) read_windows[i].delete();
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Plant settings
     // ------------------------------------------------------------------------
     bit              path_on    [MAX_INST][STREAM_N];

@@ -275,6 +275,8 @@ module tnx_tb_top
                 .awlen   (axi_awlen),
                 .awsize  (axi_awsize),
                 .awburst (axi_awburst),
+                .awcache (axi_awcache),
+                .awprot  (axi_awprot),
                 .wvalid  (axi_wvalid),
                 .wready  (axi_wready),
                 .wdata   (axi_wdata),
@@ -288,6 +290,8 @@ module tnx_tb_top
                 .arlen   (axi_arlen),
                 .arsize  (axi_arsize),
                 .arburst (axi_arburst),
+                .arcache (axi_arcache),
+                .arprot  (axi_arprot),
                 .rready  (axi_rready)
             );
 
@@ -400,17 +404,21 @@ module tnx_tb_top
     endfunction
 
     // ------------------------------------------------------------------------
-    // Converter and sideband in reset
+    // Converter, sideband and interrupt in reset
     // ------------------------------------------------------------------------
     // Registered outputs clear at the first edge of a synchronous reset, so
-    // the check starts one edge in.
+    // the check starts one edge in. The interrupt follows IRQ_STATUS and
+    // IRQ_ENABLE, which hold their reset value of 0 from that edge on.
     logic reset_held = 1'b0;
 
     always @(posedge clk) begin
         if (!rst_n && reset_held) begin
-            for (int i = 0; i < NINST; i++)
+            for (int i = 0; i < NINST; i++) begin
                 if (dac_data[i] != '0)
                     tb_error($sformatf("inst %0d: DAC word not zero during reset", i));
+                if (irq_bus[i])
+                    tb_error($sformatf("inst %0d: irq high during reset", i));
+            end
             if ((tone_active_valid | tone_claim_valid) != '0)
                 tb_error("sideband valid asserted during reset");
         end

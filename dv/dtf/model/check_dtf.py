@@ -4,9 +4,11 @@
 # Checks a distance-to-fault bench trace against the model
 # =============================================================================
 
+import bisect
 import math
 import os
 import sys
+from collections import deque
 from dataclasses import dataclass, field
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -17,6 +19,12 @@ START_BOUND     = 64
 THROUGHPUT_MAX  = 100000
 MAX_LISTED      = 30
 PAGE            = 4096
+QUEUE_DEPTH     = 2
+NEVER           = 1 << 62
+IRQ_DONE        = 0x1
+IRQ_ERROR       = 0x2
+IRQ_ABORTED     = 0x4
+IRQ_FIELDS      = 0x7
 
 
 # =============================================================================
@@ -31,30 +39,63 @@ class Expectations:
     addr_w: int = 40
 
 
-def read_case(path):
-    expect = Expectations()
-    epoch = 0
+def case_commands(path):
+    """Case lines as (line number, words) in run order, loops unrolled."""
+    lines = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             words = text.split("#", 1)[0].split()
-            if not words:
-                continue
-            if words[0] in ("reset", "resetwr", "resetrd"):
-                epoch += 1
-            if words[0] == "addrw":
-                expect.addr_w = int(words[1], 0)
-            if words[0] != "expect":
-                continue
-            if words[1] == "end" and len(words) == 4:
-                expect.ends[(epoch, int(words[2], 0))] = int(words[3], 0)
-            elif words[1] == "either" and len(words) >= 5:
-                expect.either[(epoch, int(words[2], 0))] = {int(w, 0) for w in words[3:]}
-            elif words[1] == "discard" and len(words) == 3:
-                expect.discards.add((epoch, int(words[2], 0)))
-            elif words[1] == "throughput" and len(words) == 2:
-                expect.throughput = True
-            else:
-                raise SystemExit(f"{path}:{number}: unknown expectation '{text.strip()}'")
+            if words:
+                lines.append((number, words))
+    commands, _ = unroll(path, lines, 0, None)
+    return commands
+
+
+def unroll(path, lines, index, opener):
+    commands = []
+    while index < len(lines):
+        number, words = lines[index]
+        if words[0] == "repeat":
+            if len(words) != 2:
+                raise SystemExit(f"{path}:{number}: malformed repeat")
+            body, index = unroll(path, lines, index + 1, number)
+            commands.extend(body * int(words[1], 0))
+            continue
+        if words[0] == "endrepeat":
+            if opener is None:
+                raise SystemExit(f"{path}:{number}: endrepeat without repeat")
+            return commands, index + 1
+        if words[0] == "end":
+            if opener is not None:
+                raise SystemExit(f"{path}:{number}: case end inside the repeat of line {opener}")
+            return commands, len(lines)
+        commands.append((number, words))
+        index += 1
+    if opener is not None:
+        raise SystemExit(f"{path}:{opener}: repeat without endrepeat")
+    return commands, index
+
+
+def read_case(path):
+    expect = Expectations()
+    epoch = 0
+    for number, words in case_commands(path):
+        if words[0] in ("reset", "resetwr", "resetrd"):
+            epoch += 1
+        if words[0] == "addrw":
+            expect.addr_w = int(words[1], 0)
+        if words[0] != "expect":
+            continue
+        if words[1] == "end" and len(words) == 4:
+            expect.ends[(epoch, int(words[2], 0))] = int(words[3], 0)
+        elif words[1] == "either" and len(words) >= 5:
+            expect.either[(epoch, int(words[2], 0))] = {int(w, 0) for w in words[3:]}
+        elif words[1] == "discard" and len(words) == 3:
+            expect.discards.add((epoch, int(words[2], 0)))
+        elif words[1] == "throughput" and len(words) == 2:
+            expect.throughput = True
+        else:
+            raise SystemExit(f"{path}:{number}: unknown expectation '{' '.join(words)}'")
     return expect
 
 
@@ -105,6 +146,20 @@ class JobRun:
     end_marker: int = None
     reads: list = field(default_factory=list)
     writes: list = field(default_factory=list)
+    abort_at: float = math.inf
+    end_low: int = 0
+    end_high: int = NEVER
+
+
+@dataclass
+class Submit:
+    epoch: int
+    cycle: int
+    accept: int
+    resp: int
+    static: int
+    run: JobRun = None
+    codes: set = None
 
 
 class Checker:
@@ -120,15 +175,25 @@ class Checker:
         self.epoch = -1
         self.job_count = 0
         self.jobs = []
+        self.epoch_jobs = []
+        self.numbered = {}
+        self.snapshot = {}
+        self.memory_changed = False
         self.aborts = []
         self.resets = []
+        self.rises = []
+        self.end_cycle = None
+        self.submits = []
+        self.submit_err_reads = []
+        self.irq_clears = []
+        self.enable_writes = []
+        self.irq_reads = []
         self.reads = []
         self.writes = []
-        self.open_reads = []
-        self.open_writes = []
+        self.open_reads = deque()
+        self.open_writes = deque()
         self.w_pending = []
-        self.b_pending = []
-        self.submit_codes = None
+        self.b_pending = deque()
         self.finished = False
         self.pending_results = None
         self.dumps = []
@@ -168,16 +233,20 @@ class Checker:
             if words[2] == "0":
                 self.epoch += 1
                 self.resets.append(cycle)
+                self.rises.append(None)
+                self.epoch_jobs.append([])
                 self.job_count = 0
                 self.staging = dm.Staging()
                 self.irq_enable = 0
-                self.submit_codes = None
-                self.open_reads = []
-                self.open_writes = []
+                self.open_reads = deque()
+                self.open_writes = deque()
                 self.w_pending = []
-                self.b_pending = []
+                self.b_pending = deque()
+            elif self.rises[self.epoch] is None:
+                self.rises[self.epoch] = cycle
         elif tag == "M":
             self.memory[int(words[2], 16)] = int(words[3], 16)
+            self.memory_changed = True
         elif tag == "D":
             self.dumps.append((int(words[2], 16), int(words[3], 16)))
         elif tag == "LW":
@@ -202,7 +271,7 @@ class Checker:
                 self.error(f"cycle {cycle}: RLAST {words[3]} on beat {len(read.beats)} of "
                            f"{read.length + 1} (memory model)")
             if len(read.beats) == read.length + 1:
-                self.open_reads.pop(0)
+                self.open_reads.popleft()
         elif tag == "AW":
             write = Write(cycle, int(words[2], 16), *[int(w) for w in words[3:10]], epoch=self.epoch)
             self.writes.append(write)
@@ -215,12 +284,12 @@ class Checker:
             write = self.open_writes[0]
             write.beats.append((cycle, int(words[2], 16), int(words[3], 16), int(words[4])))
             if int(words[4]):
-                self.open_writes.pop(0)
+                self.open_writes.popleft()
         elif tag == "B":
             if not self.b_pending:
                 self.error(f"cycle {cycle}: write response without a burst")
                 return
-            write = self.b_pending.pop(0)
+            write = self.b_pending.popleft()
             write.resp, write.resp_cycle = int(words[2]), cycle
             if write.resp == 0:
                 self.apply_write(write)
@@ -228,10 +297,12 @@ class Checker:
             self.irq_changes.append((cycle, int(words[2])))
         elif tag == "F":
             self.finished = True
+            self.end_cycle = cycle
         else:
             raise ValueError(f"unknown tag {tag}")
 
     def apply_write(self, write):
+        self.memory_changed = True
         for index, (_, data, strobe, _) in enumerate(write.beats):
             line = write.addr + 16 * index
             for half in range(2):
@@ -254,17 +325,12 @@ class Checker:
         if offset == dm.REG_CTRL:
             if data & 1:
                 static = dm.static_submit_code(self.staging.values, data)
+                run = None
                 if resp == 0:
                     if static:
                         self.error(f"cycle {cycle}: submit accepted although check {static} applies")
-                    self.submit_codes = {0}
-                    job = dm.Job.from_staging(self.staging.values, self.job_count & 0xFFFF,
-                                              self.expect.addr_w)
-                    self.jobs.append(JobRun(self.epoch, self.job_count & 0xFFFF, accept, cycle, job,
-                                            dict(self.memory)))
-                    self.job_count += 1
-                else:
-                    self.submit_codes = {dm.ERR_FULL} | ({static} if static else set())
+                    run = self.add_job(cycle, accept)
+                self.submits.append(Submit(self.epoch, cycle, accept, resp, static, run))
             elif resp != 0:
                 self.error(f"cycle {cycle}: CTRL write {data:08x} answered {resp}")
             if data & 2 and resp == 0 or data & 3 == 3:
@@ -277,13 +343,30 @@ class Checker:
         if resp == 0:
             self.staging.write(offset, data)
             if offset == dm.REG_IRQ_ENABLE:
-                self.irq_enable = data & 0x7
+                self.irq_enable = data & IRQ_FIELDS
+                self.enable_writes.append((self.epoch, accept, data & IRQ_FIELDS))
+            if offset == dm.REG_IRQ_STATUS:
+                self.irq_clears.append((self.epoch, accept, data & IRQ_FIELDS))
 
-    def irq_level(self, cycle):
-        for change, level in reversed(self.irq_changes):
-            if change <= cycle:
-                return level
-        return 0
+    def add_job(self, cycle, accept):
+        """Copy of the staging registers and of memory at an accepted submit."""
+        number = self.job_count & 0xFFFF
+        job = dm.Job.from_staging(self.staging.values, number, self.expect.addr_w)
+        if self.memory_changed:
+            self.snapshot = dict(self.memory)
+            self.memory_changed = False
+        run = JobRun(self.epoch, number, accept, cycle, job, self.snapshot)
+        self.jobs.append(run)
+        self.epoch_jobs[self.epoch].append(run)
+        self.numbered.setdefault((self.epoch, number), []).append(run)
+        self.job_count += 1
+        return run
+
+    def numbered_before(self, epoch, number, cycle):
+        """Latest job of that number accepted before the cycle."""
+        runs = self.numbered.get((epoch, number), [])
+        index = bisect.bisect_left([run.accept for run in runs], cycle) - 1
+        return runs[index] if index >= 0 else None
 
     def register_read(self, cycle, address, data, resp, accept):
         offset = address & 0xFFC
@@ -312,29 +395,24 @@ class Checker:
         elif offset == dm.REG_JOB_COUNT:
             wanted = self.job_count & 0xFFFF
         elif offset == dm.REG_SUBMIT_ERR:
-            allowed = self.submit_codes if self.submit_codes is not None else {0}
-            if data not in allowed:
-                self.error(f"cycle {cycle}: SUBMIT_ERR {data} not in {sorted(allowed)}")
+            self.submit_err_reads.append((self.epoch, cycle, accept, data))
             return
         elif offset == dm.REG_STATUS:
             self.check_status(cycle, data)
         elif offset == dm.REG_IRQ_STATUS:
-            if data & ~0x7:
+            if data & ~IRQ_FIELDS:
                 self.error(f"cycle {cycle}: IRQ_STATUS {data:08x} has bits outside its fields")
-            level = self.irq_level(accept)
-            if level != bool(data & self.irq_enable):
-                self.error(f"cycle {cycle}: irq {level} with IRQ_STATUS {data:x} and "
-                           f"IRQ_ENABLE {self.irq_enable:x}")
+            self.irq_reads.append((self.epoch, cycle, accept, data))
         if wanted is not None and data != wanted:
             self.error(f"cycle {cycle}: read {address:03x} gave {data:08x}, expected {wanted:08x}")
         if offset == dm.REG_RESULT_CODE:
             if data & 0xFFF8 or data & 0x7 > dm.END_WRITE:
                 self.error(f"cycle {cycle}: RESULT_CODE {data:08x}")
-            self.code_reads.append((self.epoch, cycle, data))
-        if offset in dm.RESULT_REGS and not any(run.epoch == self.epoch for run in self.jobs):
+            self.code_reads.append((self.epoch, cycle, accept, data))
+        if offset in dm.RESULT_REGS and not self.epoch_jobs[self.epoch]:
             if data != 0:
                 self.error(f"cycle {cycle}: result {address:03x} reads {data:08x} before any job")
-        if offset == dm.REG_STATUS and not any(run.epoch == self.epoch for run in self.jobs) and data:
+        if offset == dm.REG_STATUS and not self.epoch_jobs[self.epoch] and data:
             self.error(f"cycle {cycle}: STATUS {data:08x} before any submit")
 
     def check_status(self, cycle, data):
@@ -348,13 +426,15 @@ class Checker:
         self.last_status = (self.epoch, stage)
 
     def attach_results(self, marker, number, values):
-        for run in self.jobs:
-            if run.epoch == self.epoch and run.number == number and run.results is None:
-                run.results = values
-                run.end_marker = marker
-                return
-        self.error(f"cycle {marker}: results of job {number}, which was not submitted or was "
-                   f"already reported")
+        """Results belong to the latest job of their number, because the
+        queue holds two jobs and job numbers repeat only after 65,536."""
+        run = self.numbered_before(self.epoch, number, marker)
+        if run is None or run.results is not None:
+            self.error(f"cycle {marker}: results of job {number}, which was not submitted or was "
+                       f"already reported")
+            return
+        run.results = values
+        run.end_marker = marker
 
     # -------------------------------------------------------------------------
     # Attribution of memory transactions to jobs
@@ -365,23 +445,29 @@ class Checker:
         code = self.expected_end(run)
         either = self.expect.either.get((run.epoch, run.number), set())
         if code == dm.END_ABORTED or dm.END_ABORTED in either:
-            for epoch, accept in self.aborts:
-                if epoch == run.epoch and accept >= run.accept:
-                    cut = min(cut, accept)
-                    break
+            run.abort_at = self.abort_after(run.epoch, run.accept)
+            cut = min(cut, run.abort_at)
         if run.epoch + 1 < len(self.resets):
             cut = min(cut, self.resets[run.epoch + 1])
         return cut
+
+    def abort_after(self, epoch, cycle):
+        """First abort accepted at or after the cycle, within the epoch."""
+        index = bisect.bisect_left(self.aborts, (epoch, cycle))
+        if index < len(self.aborts) and self.aborts[index][0] == epoch:
+            return self.aborts[index][1]
+        return math.inf
 
     def expected_end(self, run):
         return self.expect.ends.get((run.epoch, run.number))
 
     def attribute(self):
+        self.aborts.sort()
         for epoch in range(len(self.resets)):
-            runs = [run for run in self.jobs
-                    if run.epoch == epoch and (epoch, run.number) not in self.expect.discards]
-            reads = [read for read in self.reads if read.epoch == epoch]
-            writes = [write for write in self.writes if write.epoch == epoch]
+            runs = [run for run in self.epoch_jobs[epoch]
+                    if (epoch, run.number) not in self.expect.discards]
+            reads = deque(read for read in self.reads if read.epoch == epoch)
+            writes = deque(write for write in self.writes if write.epoch == epoch)
             for index, run in enumerate(runs):
                 run.cut = self.cut_time(run)
                 following = runs[index + 1].accept if index + 1 < len(runs) else math.inf
@@ -441,10 +527,10 @@ class Checker:
                             if job.stride == 8 else f"entry at {singles[done]:x}")
                 self.error(f"job {run.number}: read at cycle {read.cycle} addr {read.addr:x} "
                            f"len {read.length} size {read.size}, expected {expected}")
-                reads.pop(0)
+                reads.popleft()
                 break
             done += beats
-            run.reads.append(reads.pop(0))
+            run.reads.append(reads.popleft())
             for cycle, resp, _ in read.beats:
                 if resp != 0:
                     run.read_error_at = min(run.read_error_at, cycle)
@@ -465,9 +551,9 @@ class Checker:
             if write.addr != address or write.length != beats - 1:
                 self.error(f"job {run.number}: write burst at cycle {write.cycle} addr {write.addr:x} "
                            f"len {write.length}, expected {address:x} len {beats - 1}")
-                writes.pop(0)
+                writes.popleft()
                 break
-            run.writes.append((writes.pop(0), first, entries))
+            run.writes.append((writes.popleft(), first, entries))
             if write.resp is not None and write.resp != 0:
                 run.write_error_at = min(run.write_error_at, write.resp_cycle)
 
@@ -603,6 +689,243 @@ class Checker:
         return last_response
 
     # -------------------------------------------------------------------------
+    # End cycles seen from the ports
+    # -------------------------------------------------------------------------
+    def live_jobs(self, epoch):
+        return [run for run in self.epoch_jobs[epoch]
+                if (epoch, run.number) not in self.expect.discards]
+
+    def can_end(self, run):
+        """Whether a job that reported no end had everything it waits for."""
+        if any(len(read.beats) != read.length + 1 for read in run.reads):
+            return False
+        if any(write.resp is None for write, _, _ in run.writes):
+            return False
+        stopped = min(run.abort_at, run.read_error_at, run.write_error_at) < math.inf
+        return stopped or (run.reads_complete and len(run.writes) == len(dm.write_bursts(run.job)))
+
+    def end_windows(self):
+        """Bounds on each job's end cycle: after its last response and its
+        cause, within the end bound of them, before the next job's first
+        request, and on the right side of every RESULT_CODE read."""
+        for epoch in range(len(self.resets)):
+            runs = self.live_jobs(epoch)
+            place = {id(run): index for index, run in enumerate(runs)}
+            for run in runs:
+                responses = [beat[0] for read in run.reads for beat in read.beats]
+                responses += [write.resp_cycle for write, _, _ in run.writes if write.resp is not None]
+                last = max(responses, default=run.accept)
+                causes = [cause for cause in (run.abort_at, run.read_error_at, run.write_error_at)
+                          if cause < math.inf]
+                run.end_low = max(run.accept, last)
+                if run.abort_at < math.inf and self.end_codes(run) == {dm.END_ABORTED}:
+                    run.end_low = max(run.end_low, run.abort_at)
+                run.end_high = max([last] + causes) + END_BOUND
+                if run.results is None and not self.can_end(run):
+                    run.end_low = run.end_high = NEVER
+            for index in range(len(runs) - 1):
+                rises = [request.rise for request in runs[index + 1].reads]
+                rises += [write.rise for write, _, _ in runs[index + 1].writes]
+                if rises:
+                    runs[index].end_high = min(runs[index].end_high, min(rises))
+            for code_epoch, _, accept, data in self.code_reads:
+                if code_epoch != epoch or not runs:
+                    continue
+                following = 0
+                if data:
+                    shown = self.numbered_before(epoch, data >> 16, accept)
+                    if shown is None or id(shown) not in place:
+                        continue
+                    shown.end_high = min(shown.end_high, accept - 1)
+                    following = place[id(shown)] + 1
+                if following < len(runs):
+                    runs[following].end_low = max(runs[following].end_low, accept)
+            for index in range(1, len(runs)):
+                runs[index].end_low = max(runs[index].end_low, runs[index - 1].end_low)
+            for index in range(len(runs) - 2, -1, -1):
+                runs[index].end_high = min(runs[index].end_high, runs[index + 1].end_high)
+            for run in runs:
+                if run.end_low > run.end_high and run.end_low < NEVER:
+                    self.error(f"job {run.number} accepted at cycle {run.accept}: no end cycle fits "
+                               f"its responses, the end bound, the next job's requests and the "
+                               f"RESULT_CODE reads ({run.end_low} > {run.end_high})")
+
+    # -------------------------------------------------------------------------
+    # Queue
+    # -------------------------------------------------------------------------
+    def check_queue(self):
+        """Refusal for a full queue only when two jobs may be queued, and
+        acceptance only when one place may be free."""
+        for epoch in range(len(self.resets)):
+            jobs = self.epoch_jobs[epoch]
+            accepts = [run.accept for run in jobs]
+            for submit in (entry for entry in self.submits if entry.epoch == epoch):
+                sure, maybe = 0, 0
+                index = bisect.bisect_left(accepts, submit.accept) - 1
+                while index >= 0:
+                    run = jobs[index]
+                    index -= 1
+                    if (epoch, run.number) in self.expect.discards:
+                        if self.abort_after(epoch, run.accept) >= submit.accept:
+                            sure += 1
+                            maybe += 1
+                        continue
+                    if run.end_high < submit.accept:
+                        break
+                    maybe += 1
+                    if run.end_low >= submit.accept:
+                        sure += 1
+                where = f"cycle {submit.cycle}: submit accepted at cycle {submit.accept}"
+                if submit.resp == 0:
+                    submit.codes = {dm.ERR_NONE}
+                    if sure >= QUEUE_DEPTH:
+                        self.error(f"{where} answered OKAY with {sure} jobs queued")
+                else:
+                    submit.codes = set()
+                    if maybe >= QUEUE_DEPTH:
+                        submit.codes.add(dm.ERR_FULL)
+                    if sure < QUEUE_DEPTH and submit.static:
+                        submit.codes.add(submit.static)
+                    if not submit.codes:
+                        self.error(f"{where} refused with room in the queue ({maybe} jobs at most) "
+                                   f"and no failing check")
+                if sure > QUEUE_DEPTH:
+                    self.error(f"{where} finds {sure} jobs that cannot have ended")
+
+        # SUBMIT_ERR shows the code of the last submit accepted before the read
+        order = [(submit.epoch, submit.accept) for submit in self.submits]
+        for epoch, cycle, accept, data in self.submit_err_reads:
+            index = bisect.bisect_left(order, (epoch, accept)) - 1
+            before = self.submits[index] if index >= 0 and order[index][0] == epoch else None
+            allowed = before.codes if before is not None else {dm.ERR_NONE}
+            if data not in allowed:
+                self.error(f"cycle {cycle}: SUBMIT_ERR {data} not in {sorted(allowed)}")
+
+    # -------------------------------------------------------------------------
+    # Interrupt
+    # -------------------------------------------------------------------------
+    def end_codes(self, run):
+        """End codes that a job may have reported, from its results, the
+        case's expectations or the trace."""
+        if run.results is not None:
+            return {run.results[0] & 0x7}
+        if (run.epoch, run.number) in self.expect.either:
+            return set(self.expect.either[(run.epoch, run.number)])
+        if self.expected_end(run) is not None:
+            return {self.expected_end(run)}
+        codes = {dm.END_READ if run.read_error_at < math.inf
+                 else dm.END_WRITE if run.write_error_at < math.inf else dm.END_DONE}
+        if self.abort_after(run.epoch, run.accept) <= run.end_high:
+            codes.add(dm.END_ABORTED)
+        return codes
+
+    def end_bits(self, run):
+        """IRQ_STATUS bits that a job's end sets for sure and may set."""
+        codes = self.end_codes(run)
+        bits = []
+        for code in codes:
+            bits.append({dm.END_DONE: IRQ_DONE if run.job.irq_on_done else 0,
+                         dm.END_ABORTED: IRQ_ABORTED, dm.END_READ: IRQ_ERROR,
+                         dm.END_WRITE: IRQ_ERROR}.get(code, 0))
+        sure = IRQ_FIELDS
+        for value in bits:
+            sure &= value
+        maybe = 0
+        for value in bits:
+            maybe |= value
+        return sure, maybe
+
+    def check_interrupts(self):
+        """IRQ_STATUS from the job ends and the clears, against every read of
+        it and every level of irq. An end whose cycle the ports bound only to
+        a window leaves its bit open inside that window."""
+        change_cycles = [cycle for cycle, _ in self.irq_changes]
+        levels = [level for _, level in self.irq_changes]
+
+        def irq_at(cycle):
+            index = bisect.bisect_right(change_cycles, cycle) - 1
+            return levels[index] if index >= 0 else 0
+
+        for epoch in range(len(self.resets)):
+            rise = self.rises[epoch]
+            close = self.resets[epoch + 1] if epoch + 1 < len(self.resets) else self.end_cycle
+            if rise is None or close is None:
+                continue
+            held = {self.resets[epoch] + 1}
+            held.update(cycle for cycle in change_cycles if self.resets[epoch] < cycle < rise)
+            for cycle in sorted(point for point in held if point < rise):
+                if irq_at(cycle):
+                    self.error(f"cycle {cycle}: irq high in reset")
+
+            runs = [run for run in self.live_jobs(epoch) if run.end_low < NEVER]
+            lows = [run.end_low for run in runs]
+            highs = [run.end_high for run in runs]
+            sure_sum = [[0] for _ in range(3)]
+            maybe_sum = [[0] for _ in range(3)]
+            for run in runs:
+                sure, maybe = self.end_bits(run)
+                for bit in range(3):
+                    sure_sum[bit].append(sure_sum[bit][-1] + (sure >> bit & 1))
+                    maybe_sum[bit].append(maybe_sum[bit][-1] + (maybe >> bit & 1))
+            clears = [[accept for clear_epoch, accept, mask in self.irq_clears
+                       if clear_epoch == epoch and mask >> bit & 1] for bit in range(3)]
+            enables = [(accept, value) for enable_epoch, accept, value in self.enable_writes
+                       if enable_epoch == epoch]
+            enable_cycles = [accept for accept, _ in enables]
+
+            def status(cycle):
+                """Bits set for sure, and bits that may be set, at a cycle."""
+                sure, maybe = 0, 0
+                for bit in range(3):
+                    index = bisect.bisect_left(clears[bit], cycle) - 1
+                    cleared = clears[bit][index] if index >= 0 else -1
+                    first = bisect.bisect_left(highs, cleared)
+                    last = bisect.bisect_left(lows, cycle)
+                    if first < last and maybe_sum[bit][last] > maybe_sum[bit][first]:
+                        maybe |= 1 << bit
+                    first = bisect.bisect_left(lows, cleared)
+                    last = bisect.bisect_left(highs, cycle)
+                    if first < last and sure_sum[bit][last] > sure_sum[bit][first]:
+                        sure |= 1 << bit
+                return sure, maybe | sure
+
+            def enable(cycle):
+                index = bisect.bisect_left(enable_cycles, cycle) - 1
+                return enables[index][1] if index >= 0 else 0
+
+            for read_epoch, cycle, accept, data in self.irq_reads:
+                if read_epoch != epoch:
+                    continue
+                sure, maybe = status(accept)
+                if data & ~maybe & IRQ_FIELDS or sure & ~data:
+                    self.error(f"cycle {cycle}: IRQ_STATUS {data:x}, the job ends and clears give "
+                               f"{sure:x} set and {(maybe & ~sure):x} open")
+                if irq_at(accept) != bool(data & enable(accept)):
+                    self.error(f"cycle {cycle}: irq {irq_at(accept)} with IRQ_STATUS {data:x} and "
+                               f"IRQ_ENABLE {enable(accept):x}")
+
+            points = {rise}
+            points.update(cycle for cycle in change_cycles if rise <= cycle <= close)
+            points.update(run.end_low + 1 for run in runs)
+            points.update(run.end_high + 1 for run in runs)
+            points.update(accept + 1 for bit in range(3) for accept in clears[bit])
+            points.update(accept + 1 for accept in enable_cycles)
+            reported = 0
+            for cycle in sorted(point for point in points if rise <= point <= close):
+                sure, maybe = status(cycle)
+                mask = enable(cycle)
+                level = irq_at(cycle)
+                if level == bool(sure & mask) or (level and maybe & mask):
+                    continue
+                reported += 1
+                if reported <= MAX_LISTED:
+                    self.error(f"cycle {cycle}: irq {level}, IRQ_STATUS from the job ends and "
+                               f"clears {sure:x} set and {(maybe & ~sure):x} open, IRQ_ENABLE "
+                               f"{mask:x}")
+            if reported > MAX_LISTED:
+                self.error(f"{reported - MAX_LISTED} more irq levels against the model")
+
+    # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
     def run(self):
@@ -612,9 +935,7 @@ class Checker:
         self.attribute()
         for epoch in range(len(self.resets)):
             previous = None
-            for run in self.jobs:
-                if run.epoch != epoch:
-                    continue
+            for run in self.epoch_jobs[epoch]:
                 if (epoch, run.number) in self.expect.discards:
                     if run.results is not None:
                         self.error(f"job {run.number}: discarded job reported an end")
@@ -622,10 +943,17 @@ class Checker:
                 last = self.check_job(run, previous)
                 if last is not None:
                     previous = (last,)
+        self.end_windows()
+        self.check_queue()
+        self.check_interrupts()
+
         # Every RESULT_CODE read shows no end yet or the end of a reported job
-        for epoch, cycle, data in self.code_reads:
-            ends = {run.results[0] for run in self.jobs if run.epoch == epoch and run.results}
-            if data != 0 and data not in ends:
+        ends = {}
+        for run in self.jobs:
+            if run.results:
+                ends.setdefault(run.epoch, set()).add(run.results[0])
+        for epoch, cycle, _, data in self.code_reads:
+            if data != 0 and data not in ends.get(epoch, set()):
                 self.error(f"cycle {cycle}: RESULT_CODE {data:08x} matches no reported job end")
         for address, value in self.dumps:
             low = self.memory.get(address, 0)
@@ -634,7 +962,7 @@ class Checker:
                 self.error(f"memory dump at {address:x} reads {value:032x}, expected "
                            f"{high:016x}{low:016x}")
         for (epoch, number) in list(self.expect.ends) + list(self.expect.discards):
-            if not any(run.epoch == epoch and run.number == number for run in self.jobs):
+            if (epoch, number) not in self.numbered:
                 self.error(f"expectation names job {number} after reset {epoch}, never accepted")
 
         for line in self.figures:

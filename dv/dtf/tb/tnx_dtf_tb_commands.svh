@@ -17,12 +17,14 @@ localparam bit [15:0] REG_SPACE       = 16'h1000;
 // ----------------------------------------------------------------------------
 typedef struct {
     int    number;
+    int    partner;
     string words [$];
 } case_line_t;
 
 case_line_t case_lines [$];
 string      case_path = "";
 string      out_dir   = ".";
+string      loop_note = "";
 
 // ----------------------------------------------------------------------------
 // Text helpers
@@ -132,7 +134,8 @@ function automatic void read_case();
         text = "";
         if ($fgets(text, fd) == 0) break;
         number++;
-        entry.number = number;
+        entry.number  = number;
+        entry.partner = -1;
         split_line(text, entry.words);
         if (entry.words.size() > 0) begin
             if (!check_syntax(entry)) finish_run();
@@ -140,6 +143,37 @@ function automatic void read_case();
         end
     end
     $fclose(fd);
+    if (!pair_loops()) finish_run();
+endfunction
+
+// Each repeat and its endrepeat hold the other's index. The case end must
+// lie outside every loop.
+function automatic bit pair_loops();
+    int open_loops [$];
+    int opener;
+    foreach (case_lines[n]) begin
+        case (case_lines[n].words[0])
+            "repeat": open_loops.push_back(n);
+            "endrepeat": begin
+                if (open_loops.size() == 0) begin
+                    tb_error($sformatf("%s:%0d: endrepeat without repeat", case_path,
+                                       case_lines[n].number));
+                    return 1'b0;
+                end
+                opener                     = open_loops.pop_back();
+                case_lines[opener].partner = n;
+                case_lines[n].partner      = opener;
+            end
+            "end": break;
+            default: ;
+        endcase
+    end
+    if (open_loops.size() != 0) begin
+        tb_error($sformatf("%s:%0d: repeat without endrepeat", case_path,
+                           case_lines[open_loops[$]].number));
+        return 1'b0;
+    end
+    return 1'b1;
 endfunction
 
 // Arity and number formats, checked before the run starts
@@ -155,7 +189,7 @@ function automatic bit check_syntax(case_line_t entry);
     good  = 1'b1;
 
     case (name)
-        "seed", "timeout", "wait", "rdlog", "waitirq", "irq", "addrw":
+        "seed", "timeout", "wait", "rdlog", "waitirq", "irq", "addrw", "repeat":
             good = count == 1;
         "reset":
             good = count <= 1;
@@ -181,7 +215,7 @@ function automatic bit check_syntax(case_line_t entry);
             good = count == 1;
         "expect":
             good = count >= 1;
-        "end":
+        "end", "endrepeat":
             good = count == 0;
         default: begin
             tb_error($sformatf("%s:%0d: unknown command '%s'", case_path, entry.number, name));
@@ -250,10 +284,47 @@ function automatic longint unsigned number_at(case_line_t entry, int n);
     return value;
 endfunction
 
+// Loops run from their own lines, so a long case is not expanded in memory
 task automatic run_case();
-    foreach (case_lines[n]) begin
-        if (case_lines[n].words[0] == "end") break;
-        run_command(case_lines[n]);
+    int              n;
+    int              loop_first [$];
+    longint unsigned loop_count [$];
+    longint unsigned loop_pass  [$];
+
+    n = 0;
+    while (n < case_lines.size()) begin
+        case (case_lines[n].words[0])
+            "end": break;
+            "repeat": begin
+                if (number_at(case_lines[n], 1) == 0) begin
+                    n = case_lines[n].partner + 1;
+                end else begin
+                    loop_first.push_back(n + 1);
+                    loop_count.push_back(number_at(case_lines[n], 1));
+                    loop_pass.push_back(1);
+                    n++;
+                end
+            end
+            "endrepeat": begin
+                if (loop_pass[$] < loop_count[$]) begin
+                    loop_pass[$] += 1;
+                    n = loop_first[$];
+                end else begin
+                    void'(loop_first.pop_back());
+                    void'(loop_count.pop_back());
+                    void'(loop_pass.pop_back());
+                    n++;
+                end
+            end
+            default: begin
+                loop_note = "";
+                foreach (loop_pass[depth])
+                    loop_note = {loop_note, $sformatf(" pass %0d/%0d", loop_pass[depth],
+                                                      loop_count[depth])};
+                run_command(case_lines[n]);
+                n++;
+            end
+        endcase
     end
 endtask
 
@@ -313,7 +384,7 @@ task automatic run_command(case_line_t entry);
 
     name  = entry.words[0];
     count = entry.words.size() - 1;
-    where = $sformatf("%s:%0d", case_path, entry.number);
+    where = $sformatf("%s:%0d%s", case_path, entry.number, loop_note);
 
     case (name)
 

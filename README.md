@@ -453,11 +453,6 @@ reports it as a known issue.
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
   and the top-level memory model never sends one, so no top-level case
   reaches the drop.
-- ``test-ctl_halt_outstanding`` fails in the record checker. After a record
-  write error the writer still writes records that it took before the error
-  response (Tayberry-NEXT Engine Interface Specification, section 10.3), and
-  the checker ends a context's records at the first failed one, so it
-  rejects them and the RING_HEAD and POINTS_DONE reads that count them.
 - With R = 16 the next point starts five cycles after the cycle of the
   previous point's last sample, one cycle more than the four of the
   specification (section 4.1). With R = 1024 it starts one cycle after. The
@@ -494,12 +489,17 @@ reports it as a known issue.
   shift limit only from above and never the inverse upper limit, and the
   last two forward stages cannot grow by 2 sqrt 2.
 - The distance-to-fault bench observes the pass an abort lands in by polling
-  STATUS a few cycles earlier, checks the 64-cycle start and end bounds only
-  through RESULT_CYCLES, and checks `irq` only when a case reads IRQ_STATUS.
-  Its memory model answers in order with one latency range for reads and
-  writes, and an error fails a whole burst. A submit or a result read in the
-  exact cycle of a job's end is reached only by a train of submits. The
-  JOB_COUNT wrap and address widths other than 40 and 33 bits are not
-  tested.
+  STATUS a few cycles earlier, and checks STATUS only where a case reads it.
+  The end cycle of a job is not seen at the ports, so the checker bounds it
+  from the transfers and RESULT_CODE reads, and IRQ_STATUS, `irq` and the
+  queue are checked to within that window. The cases that put a write into
+  the exact end cycle (`test-dtf-end_cycle_write`, `test-dtf-end_cycle_read`)
+  reach it by waits tuned to the RTL, and a change of job timing moves them
+  off that cycle. Its memory model answers in order with one
+  latency range for reads and writes, and an error fails a whole burst. The
+  host model always drives whole-word strobes and protection 0, and the
+  memory model ID 0, so the ignored AWPROT, ARPROT, WSTRB, BID and RID are
+  not exercised. An abort accepted in the cycle before a job's end is not
+  aimed at by any case.
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
