@@ -29,11 +29,11 @@ t = 4 x cycle + lane, with lane 0 first in time.
 
 Reset is ``rst_n``, synchronous and active low, and covers the whole
 instance. There is no other clock domain. From the first clock edge at which
-``rst_n`` is low until it rises, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are low, and every valid output (``s_axil_bvalid``,
+``rst_n`` is low until it rises, no port accepts a transfer:
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and every valid output (``s_axil_bvalid``,
 ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
 the sideband valid bits) is low. ``m_axi_bready`` and ``m_axi_rready`` are
-low. ``m_dac_data`` is zero. Reset discards every point, descriptor and
+low. ``m_dac_data`` is zero, and ``irq`` is low. Reset discards every point, descriptor and
 transaction in flight, so the AXI4 interconnect must be reset with the
 instance. After reset every register holds its reset value, the queues are
 empty, the counters and sequence numbers are zero and every ring has head and
