@@ -109,6 +109,7 @@ task automatic test_regs();
     ring_head[5*16+:16] = 16'hBEEF;
     ring_halted[5] = 1'b1;
     rd_expect(creg(5, `TNX_CR_RING_HEAD), 32'h0000_BEEF, `TNX_RESP_OKAY, "ring head");
+    rd_expect(creg(5, `TNX_CR_RING_TAIL), 32'd7, `TNX_RESP_OKAY, "ring tail beside a different head");
     rd_expect(creg(5, `TNX_CR_STATUS), 32'h10, `TNX_RESP_OKAY, "halted status");
     ring_halted[5] = 1'b0;
 
@@ -945,6 +946,31 @@ task automatic test_reset();
         end
         take_pct = 100;
         drain(100000);
+    end
+
+    // Reset in each cycle of a register read. No read response may follow
+    // the reset until a new read is made.
+    for (int stage = 0; stage < 5; stage++) begin
+        @(negedge clk);
+        arvalid = 1'b1;
+        araddr  = `TNX_REG_ID;
+        #0.1;
+        while (!arready) begin
+            @(negedge clk);
+            #0.1;
+        end
+        @(negedge clk);
+        arvalid = 1'b0;
+        repeat (stage) @(negedge clk);
+        do_reset(1);
+        rready = 1'b1;
+        repeat (8) begin
+            @(negedge clk);
+            #0.1;
+            check(!rvalid, $sformatf("read response after a reset %0d cycles into a read", stage));
+        end
+        rready = 1'b0;
+        rd_expect(`TNX_REG_ID, `TNX_ID_VALUE, `TNX_RESP_OKAY, "read after a reset in a read");
     end
 endtask
 

@@ -356,6 +356,21 @@ module tb_dma;
         return r;
     endfunction
 
+    // A pipeline credit returns no earlier than the cycle after the last W
+    // beat or the discard of its record
+    int returns_owed;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            returns_owed <= 0;
+        end else begin
+            if (credit_return && (returns_owed == 0))
+                fail("pipeline credit returned before the last W beat or discard of its record");
+            returns_owed <= returns_owed - int'(credit_return) + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast)
+                          + int'(dut.discard_valid);
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             pipe.delete();
