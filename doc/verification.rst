@@ -557,18 +557,22 @@ measure the converter and not the neighbour.
 ===================
 
 The model and checker are exercised without the RTL by
-``python3 dv/model/selftest.py``. It plays every case with a point-level
+``make test-model-selftest``, which runs ``dv/model/selftest.py`` and keeps
+its logs under ``$(BUILD)/model``. It plays every sig case with a point-level
 stand-in for the design (``tnx_synth.py``), which follows the timing rules of
 the specification, writes the same logs as the testbench and rounds the
-window and LO to 18 bits. Every clean run must pass. It then plants 23 faults
-in copies of those logs, for example a lost record, a repeated sequence
-number, a record one slot off, a magnitude 0.05 dB high, a phase 1 degree
-off, a tuning word one LSB off, a margin one unit off, an abort that never
-cuts or cuts too late, a DAC start phase 16/65536 turn off, a 0.03 dB error
-against the demodulation and a record differing from the run alone, and
-every one must be reported. Two four-instance cases without conflicting
-tones (quad_ident_alone and quad_iso_base_steady) are played clean. The
-stand-in has no sideband, so quad_dr8_continuous played by it puts two
+window and LO to 18 bits. The stand-in applies each ``fir`` and ``noise``
+command from the cycle in which the command runs, so a case such as
+sig_lat_edges can change the plant delay between sweeps. Every clean run
+must pass. It then plants 24 faults in copies of those logs, for example a
+lost record, a repeated sequence number, a record one slot off, a magnitude
+0.05 dB high, a phase 1 degree off, a tuning word one LSB off, a margin one
+unit off, an abort that never cuts or cuts too late, a DAC start phase
+16/65536 turn off, a 0.03 dB error against the demodulation, a record
+differing from the run alone and sig_lat_edges played with its last plant
+for every sweep, and every one must be reported. Two four-instance cases
+without conflicting tones (quad_ident_alone and quad_iso_base_steady) are
+played clean. The stand-in has no sideband, so quad_dr8_continuous played by it puts two
 conflicting tones on the DAC at once, which must be reported. The isolation
 check is exercised with a -60 dB channel moved by 0.06 dB and the deferral
 ceiling with a DEFERRALS read of 5 where no point was deferred.

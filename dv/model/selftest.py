@@ -19,7 +19,7 @@ import tnx_synth  # noqa: E402
 
 ROOT      = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 CASE_DIR  = os.path.join(ROOT, "dv", "tests", "cases")
-BUILD_DIR = os.path.join(ROOT, "build", "model")
+BUILD_DIR = os.path.join(ROOT, os.environ.get("BUILD") or "build", "model")
 
 # Four-instance cases without conflicting tones, which the stand-in can play
 QUAD_CLEAN = ["quad_ident_alone", "quad_iso_base_steady"]
@@ -153,6 +153,8 @@ def plant_faults():
                                  lambda v, w: v & ~(tm.CHF_OVR << (channel_low(1) + 56))))
     fault("identity", "sig_ident_mix", "one record of context 3 differs from the run alone",
           lambda f: edit_records(f, nth_of_ctx(3, 5), lambda v, w: v ^ (1 << channel_low(0))))
+    fault("plant", "sig_lat_edges", "every sweep played through the last fir paths",
+          synth_options={"fixed_plant": True})
     fault("counter", "sig_rl_sweep", "POINTS_DONE one high",
           lambda f: edit_regs(f, 0x1040, 1))
     fault("unparsed", "sig_rl_sweep", "records.log holds an unparsed line",

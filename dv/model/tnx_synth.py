@@ -48,13 +48,14 @@ class ContextRun:
 class Synth:
     """Plays a case at point granularity with the spec's timing rules."""
 
-    def __init__(self, case_path, out_dir, cut_rule=None, dac_error=None):
+    def __init__(self, case_path, out_dir, cut_rule=None, dac_error=None, fixed_plant=False):
         self.model = tm.CaseModel(case_path)
         if self.model.errors:
             raise RuntimeError("; ".join(self.model.errors))
         self.out_dir = out_dir
         self.cut_rule = cut_rule or (lambda response, last_dwell: response < last_dwell - ABORT_GUARD)
         self.dac_error = dac_error
+        self.fixed_plant = fixed_plant
         self.time = 0
         self.reset_lines = []
         self.reads = []
@@ -64,6 +65,7 @@ class Synth:
         self.write_errors = []
         self.trace_windows = {"dac": [], "adc": []}
         self.trace_open = {}
+        self.plants = [(0, tm.Plant())]
         self.dither = self.make_dither()
 
     @staticmethod
@@ -261,6 +263,8 @@ class Synth:
                 self.wait_records(command, target_inst, ctx, count, timeout)
             elif op == "waitirq":
                 self.time += tm.parse_number(args[1]) // 4
+            elif op in ("fir", "noise"):
+                self.change_plant(command)
             elif op == "ovr":
                 self.forced.append((tm.parse_number(args[0]), self.time, self.time + tm.parse_number(args[1])))
             elif op == "awstall":
@@ -281,6 +285,18 @@ class Synth:
         end = max([self.time] + [p.done + 10 for p in self.played])
         for kind, begin in self.trace_open.items():
             self.trace_windows[kind].append((begin, end))
+
+    def change_plant(self, command):
+        plant = self.plants[-1][1].copy()
+        if command.op == "fir":
+            pair, stream, delay = (tm.parse_number(a) for a in command.args[:3])
+            plant.set_path(pair, stream, delay, [float(t) for t in command.args[3:]])
+        else:
+            plant.noise = float(command.args[0])
+        if self.plants[-1][0] == self.time:
+            self.plants[-1] = (self.time, plant)
+        else:
+            self.plants.append((self.time, plant))
 
     def write(self, inst, command, addr, data):
         self.time += WRITE_CYCLES
@@ -339,8 +355,7 @@ class Synth:
             out[lo - begin:hi - begin] += played.samples[lo - start:hi - start]
         return out
 
-    def noise(self, stream, begin, end):
-        sigma = self.model.plant.noise
+    def noise(self, stream, begin, end, sigma):
         if sigma == 0:
             return np.zeros(end - begin)
         first, last = begin // NOISE_BLOCK, (end - 1) // NOISE_BLOCK
@@ -349,18 +364,34 @@ class Synth:
         data = np.concatenate(blocks)
         return data[begin - first * NOISE_BLOCK:end - first * NOISE_BLOCK]
 
+    def plant_spans(self, begin, end):
+        """Sample ranges within [begin, end) and the plant that holds in each."""
+        if self.fixed_plant:
+            return [(begin, end, self.plants[-1][1])]
+        spans = []
+        for i, (cycle, plant) in enumerate(self.plants):
+            lo = max(begin, 4 * cycle)
+            hi = min(end, 4 * self.plants[i + 1][0]) if i + 1 < len(self.plants) else end
+            if lo < hi:
+                spans.append((lo, hi, plant))
+        return spans
+
     def adc(self, stream, begin, end):
         """ADC codes and per-sample clipping for sample times [begin, end)."""
         x = np.zeros(end - begin)
-        for (pair, s), path in self.model.plant.paths.items():
-            if s != stream or pair >= self.model.instances:
-                continue
-            reach = path.delay + len(path.taps) - 1
-            dac = self.dac_segment(pair, begin - reach, end - path.delay)
-            for k, tap in enumerate(path.taps):
-                offset = reach - path.delay - k
-                x += 2048.0 * tap * dac[offset:offset + end - begin] / 8192.0
-        x += self.noise(stream, begin, end)
+
+        # Plant in force per span
+        for lo, hi, plant in self.plant_spans(begin, end):
+            part = x[lo - begin:hi - begin]
+            for (pair, s), path in plant.paths.items():
+                if s != stream or pair >= self.model.instances:
+                    continue
+                reach = path.delay + len(path.taps) - 1
+                dac = self.dac_segment(pair, lo - reach, hi - path.delay)
+                for k, tap in enumerate(path.taps):
+                    offset = reach - path.delay - k
+                    part += 2048.0 * tap * dac[offset:offset + hi - lo] / 8192.0
+            part += self.noise(stream, lo, hi, plant.noise)
         codes = np.round(x)
         clipped = (codes < -2048) | (codes > 2047)
         return np.clip(codes, -2048, 2047), clipped
