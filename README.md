@@ -459,6 +459,11 @@ reports it as a known issue.
   ramp down at R = 16 lasts four cycles, which the scheduler uses to select
   and claim the next point, and the cause was not analysed further. This was measured with a probe on `test-ctl_back_to_back`, and no
   case checks it.
+- The record checker decides which channels of a sweep carry more of
+  another instance than of their own pair from the last plant of the case,
+  not from the plant of that sweep. The three cases that change paths
+  between sweeps (`test-cal_flow_rl`, `test-cal_flow_next`,
+  `test-sig_lat_edges`) change pair 0 only, so no case is affected.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
   synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
   kernel generator keeps two sine generators for one pair per cycle, the
