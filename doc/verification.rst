@@ -288,6 +288,9 @@ sig_dr1_aborts              eight backlogged contexts of the shortest points
                             aborts in a row, then every context again
 sig_odd_lengths             D 4097, 1001 and 4099, S 67, 130 and 1025, LAT 66,
                             with both traces
+sig_lat_edges               LAT 0, 1, 3 and 1023 with path delays of 8, 9, 11
+                            and 1023 samples, three points of D 4097 and S 67
+                            at each, noise 1 LSB, both traces
 sig_demod_70dbfs            channel 0 at -1 dBFS, channels 1 to 4 at -70,
                             -60, -40 and -20 dBFS, D 4096, both traces
 sig_demod_70dbfs_incident   channel 0 at -70 dBFS, D 4096, both traces
@@ -309,6 +312,88 @@ The bit-identity comparison needs two runs. The line
 compare the records of instance 0, context 3 byte for byte with
 ``records.log`` of the sibling output folder ``sig_ident_alone``, so
 test-sig_ident_alone must run first. A missing reference run fails the case.
+
+sig_lat_edges is written by hand, not by the generator. It rewrites the
+paths of pair 0 before each sweep, and the model keeps the plant as it
+stands at each submit.
+
+The control cases are also written by hand and run by ``make test-<case>``
+on one instance. Besides the record checker, each compares its own register
+reads with values written into the case from the Interface Specification.
+The control cases listed in the following table check the rules of halts,
+interrupts, reset, ring room, the ramp length and the sweep arithmetic.
+
+===================== ========================================================
+Case                  Checks
+===================== ========================================================
+ctl_halt_submit       an error response on ring slot 2 of a ten-point sweep
+                      with interrupt. RING_HEAD and POINTS_DONE stay at 2,
+                      STATUS shows the halt with code 14 and IRQ_STATUS the
+                      error bit without a done bit. Submits are refused with
+                      code 14 and queue nothing while context 1 runs, also
+                      after a RING_TAIL write, until a RING_SIZE write
+                      restarts the ring at head and tail 0
+ctl_halt_outstanding  the same error on slot 2 of twelve shortest points
+                      whose record responses come 400 cycles late, so later
+                      records are already taken when it arrives. The head
+                      stays at 2, the records after the failed one must meet
+                      the halt rule of section 2.1, and a ring base write
+                      restarts the context from slot 0
+ctl_reset_values      a reset of 8 cycles with changed settings, a loaded
+                      limit line and calibration bank, two contexts running
+                      and a 1,024-point calibration load under way. Every
+                      global register and those of contexts 0, 3 and 7 read
+                      their reset values, nothing runs afterwards, a
+                      limited submit naming the line is refused with code
+                      11, and new loads complete
+ctl_irq_rules         a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
+                      when the bit is enabled, write-1-to-clear of one bit at
+                      a time, no bit for submits rejected with codes 2 and 7
+                      or for a sweep aborted in its third point, an abort in
+                      the dwell of a last point, and the done bit of a sweep
+                      that ends normally
+ctl_addr_lowbits      register accesses with address bits [1:0] set, DESC7
+                      kept after a submit rejected with code 4, CAL_CTRL and
+                      LIM_CTRL writes without an action bit (OKAY, no load),
+                      a load and swap in one write refused, and a list at
+                      0x12_0020_0000 while the same low address holds
+                      entries above 800 MHz, so the upper address bits must
+                      reach the bus
+ctl_tail_shrink       a ring of 16 made full by a tail of 1 before its first
+                      point, so the context is never selected and OVERFLOWS
+                      counts 1 while context 1 runs. The tail then moves to
+                      the head (15 records) and behind the head across the
+                      wrap (3 records, head 2), with RING_HEAD, POINTS_DONE
+                      and OVERFLOWS read at each stop
+ctl_back_to_back      six-point sweeps of one context back to back at R 16,
+                      from D 256 and S 64 to D 4099 and S 1025 with lengths
+                      that end inside a cycle, then at R 1024, with the DAC
+                      trace, so every point is matched against its words
+ctl_list_first        a list sweep whose first entry is above 800 MHz (code
+                      12) and one whose first line answers SLVERR (code 13),
+                      each with interrupt and a linear sweep queued behind.
+                      Neither list writes a record, the queued sweeps run,
+                      and IRQ_STATUS shows the two error bits and no done bit
+ctl_ramp_release      RAMP writes to R 128, accepted once a sweep of S 64 has
+                      ended by a list entry error, a record write halt, its
+                      last point or an abort, and after a rejected submit of
+                      S 64. With the enable low a running sweep of S 100
+                      refuses R 128 and accepts R 64 until it is aborted. At
+                      R 128 a settle of 127 is refused with code 6 and one of
+                      128 is accepted
+ctl_sweep_edges       linear sweeps with f_start equal to f_stop, one LSB
+                      down and one LSB up, seven points from 800 MHz down to
+                      0, and 65,535 points over the whole band in both
+                      directions, aborted after 40 records, so the header
+                      tuning words test the step division
+===================== ========================================================
+
+ctl_back_to_back logs in the DAC trace the gap between a point's last sample
+and the next start, but no check compares that gap with the four cycles of
+Interface Specification, section 4.1. In ctl_irq_rules the IRQ_STATUS read
+after the abort in the dwell of the last point of context 2 is only logged,
+so the done bit that Interface Specification, section 7.2, requires for a
+cut last point is not checked.
 
 4 Four-Instance Cases
 =====================
@@ -634,6 +719,13 @@ cal_limits          lines 0, 3, 9 and 15 with steps of either sign, margins
                     that saturate both ways and junk above bit 19, tuning
                     words below 2^32, on breakpoints and between them,
                     WORST_MARGIN read, cleared and read again, LIM_INUSE
+cal_load_page       the tables and sweeps of cal_limits with every table at
+                    a 16-byte aligned address whose load crosses a 4 KB
+                    page, so each load is split at the page boundary
+cal_load_high       the same tables above the 4 GB line, loaded through
+                    CAL_ADDR_HI and LIM_ADDR_HI
+cal_load_edge       the same tables one beat below a 4 KB page, so every
+                    load starts with a one-beat burst
 cal_swap_alone      context 5 alone on bank 1, reference run
 cal_swap_live       context 5 as in cal_swap_alone while context 2 runs three
                     sweeps, bank 0 loaded and swapped in while context 5
@@ -665,6 +757,12 @@ sig_abort_burst     R 16, LAT 0, seven contexts of S 64 and D 256, three
 =================== ==========================================================
 
 test-cal_swap_alone must run before test-cal_swap_live.
+
+cal_load_page, cal_load_high and cal_load_edge are copies of cal_limits, not
+written by the generator. Only their table addresses and seeds differ, and
+they are checked in the same way as cal_limits. The memory monitor of the
+testbench fails a burst that crosses 4 KB and a read outside the window of
+its load (Tayberry-NEXT Testbench, section 3.4).
 
 8.2 Calibration Flow
 --------------------
@@ -823,6 +921,9 @@ test-sig_abort_burst       PASS   aborts 16.6 to 17.2 cycles apart, two of
                                   six cut a point in each burst, no gap, no
                                   lost record
 ========================== ====== ===========================================
+
+cal_load_page, cal_load_high and cal_load_edge were added after these runs
+and have no figures in this table.
 
 8.6 Planted Faults
 ------------------
@@ -1280,7 +1381,7 @@ equivalent       5      m05, m08, m34, m52, m56
 ================
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and of the
-distance-to-fault engine (section 16.2) and prints one summary line. The
+distance-to-fault engine (section 16.3) and prints one summary line. The
 engine's 23 entries are 20 proofs and three covers, and the distance-to-fault
 engine adds three proofs and two covers. A cover shows that the harness of its
 proof reaches the situation that the proof is about, so the proof is not
@@ -2128,7 +2229,85 @@ specification. It was first set at 100 dB, and was lowered to 90 dB from
 the noise of the 18-bit twiddles after the first run failed for L of 1,024
 and above. The worst value seen is 91.7 dB.
 
-16.2 Proofs
+16.2 Cases
+----------
+
+Most of the block's cases are written by its generator and described in
+Tayberry-NEXT Testbench, section 10.7. The cases listed in the following
+table are written by hand for the transfer bounds, the accesses in the end
+cycle of a job, the address widths and the submit codes. Each is run by
+``make test-dtf-<case>`` and judged by the bench's checker (Tayberry-NEXT
+Testbench, section 10.5), and the sections named are those of the Interface
+Specification.
+
+==================== ==========================================================
+Case                 Checks
+==================== ==========================================================
+bounds_start_end     job 0 starts within 64 cycles of its submit's response.
+                     With its write responses held in pass 5 and job 1
+                     waiting, it ends within 64 cycles of the last response
+                     and job 1 starts within 64 cycles of that end. An abort
+                     of job 1 with its read beats held ends it within 64
+                     cycles of the last beat (section 14.6.2)
+abort_all_written    an abort after every entry of a job is written, with the
+                     responses held, ends it aborted with RESULT_WRITTEN 40,
+                     the peak fields 0 and RESULT_FIRST none. An abort with
+                     no job changes nothing. A waiting job with interrupt on
+                     done that an abort discards raises no bit and keeps its
+                     number, so the next job is job 3 (sections 14.6.3 and
+                     14.6.4)
+submit_code_order    a CTRL write that sets abort and submit with N out of
+                     range and no job gives code 2. With the queue full, N
+                     out of range and a misaligned output give code 1, and
+                     abort with submit is refused while its abort ends job 0
+                     and discards job 1. The next submit runs as job 2
+                     (sections 14.6.1 and 14.8)
+reset_after_end      a reset after a done job, with its interrupt pending and
+                     a refused submit (code 3). A RESULT_CODE read in the
+                     first cycle after the reset and every register then
+                     read their reset values, ``irq`` is low, and the next
+                     job is job 0 again (sections 14.2 and 14.8)
+zero_threshold       THRESHOLD at the most negative code. A job whose every
+                     entry is substituted gives zero results without the
+                     threshold flag and RESULT_FIRST none. A job with
+                     LOSS_START at the most negative code and a negative
+                     LOSS_STEP saturates and flags every bin. Both outputs
+                     are dumped (section 14.4.2)
+address_width_36     on the 36-bit build, a stride-8 input, then a stride-24
+                     input and its output, that wrap past 2^36 to address 0.
+                     IN_ADDR_HI and OUT_ADDR_HI hold bits above bit 35,
+                     which read back but are not driven, and memory is
+                     dumped on both sides of the wrap (sections 14.5.2 and
+                     14.6.1)
+address_width_48     the same on the 48-bit build with both HI registers at
+                     0xFF, where the addresses carry into bit 40 instead of
+                     wrapping (section 14.3)
+end_cycle_read       RESULT_CODE reads placed in the end cycle of job 0,
+                     which return the values before the end, and in the
+                     cycle after the end of job 1, which show job 1 (section
+                     14.8)
+end_cycle_write      an IRQ_STATUS clear in the end cycle of a job, which
+                     leaves the new done bit set, a submit to the full queue
+                     in the end cycle, which is refused with code 1, and a
+                     submit in the cycle after the end, which waits (section
+                     14.8)
+status_pass_at_end   STATUS polled through the end of a done job and read 40
+                     times back to back through a job that ends on a read
+                     error on its last input line, so the pass field is
+                     checked in the last cycles of both (section 14.5.2)
+job_count_wrap       65,536 submits in a ``repeat`` loop, each job ended by a
+                     read error, so JOB_COUNT wraps to 0 and the next job
+                     takes number 0 and ends done. A reset then returns
+                     JOB_COUNT to 0 (section 14.6.1)
+==================== ==========================================================
+
+end_cycle_read and end_cycle_write reach their cycles by fixed waits tuned
+to the job timing of the RTL, with memory answering after exactly four
+cycles. The checker bounds the end of a job only from the ports, so a change
+of timing that moves an access off its cycle in the direction that keeps the
+expected values is not detected.
+
+16.3 Proofs
 -----------
 
 The proofs are listed in the following table. Each property also stands as
@@ -2162,7 +2341,7 @@ the read and write sides are left out, and the kernel rate of the
 preparation unit is not proved. The two proofs each assume the start and
 end behaviour that the other proves.
 
-16.3 Coverage
+16.4 Coverage
 -------------
 
 ``make coverage`` also measures the block's own RTL (``rtl/tnx_dtf*.v``)
@@ -2174,7 +2353,7 @@ points over 65 runs, and the same figures over 72 runs once the block's
 cases ran once for both ``make test`` and ``make coverage``, as the engine's
 do (section 15.1).
 
-16.4 Mutants
+16.5 Mutants
 ------------
 
 Rows m67 to m96 were drawn on the block's units with seed tnx-dtf, 15 in
