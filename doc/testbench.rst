@@ -295,7 +295,7 @@ abort volleys        1 to 3 per round (2 to 5 with four instances), each an
                      abort followed by 6 to 14 short sweeps of long dwell and
                      high weight, each aborted after a random wait
 abort salvos         one per round on one instance with 4 to 9 steps, two
-                     on four instances with 16 to 26 steps, and one before a
+                     on four instances with 24 to 34 steps, and one before a
                      reset in a round that has had none. A salvo takes one
                      context of every instance. Each step submits a sweep
                      of 1 to 3 points with D from 8,192 to 23,999 and weight
@@ -779,8 +779,10 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-The cases are written by ``gen_dtf_cases.py`` and cover single and
-double reflections on and between bins, open and short ends, random
+Most cases are written by ``gen_dtf_cases.py``. Eleven are written by hand,
+among them the end-cycle, address-width and JOB_COUNT wrap cases, and the
+Tayberry-NEXT Signal-Path Verification Plan (section 16.2) lists them. The
+generated cases cover single and double reflections on and between bins, open and short ends, random
 coefficients with every window, reflections at half-bin positions with every
 window, the zoomed span with the open end outside it, single reflections at
 -20, -40 and -60 dB and the -40 and -80 dB pair, N = 2 with M = 1, L = 64,
@@ -801,9 +803,11 @@ start to its last write response.
 10.8 Limitations
 ----------------
 
-The bench does not time a submit, an IRQ_STATUS clear or a result read to
-the cycle in which a job ends, so those rows of section 14.8 are exercised
-only by submits repeated around a job's end (``queue_end_race``). STATUS is
+A submit, an IRQ_STATUS clear and a result read are put into the cycle in
+which a job ends only by waits tuned to the RTL (``end_cycle_read`` and
+``end_cycle_write``) and by submits repeated around a job's end
+(``queue_end_race``), so a change of job timing moves the first two off that
+cycle. STATUS is
 compared only where a case reads it, and IRQ_STATUS, ``irq`` and the queue
 only to within the end window of each job. Discards are taken from the
 ``expect discard`` lines and not derived. An ``expect`` line names a job by

@@ -349,9 +349,9 @@ ctl_reset_values      a reset of 8 cycles with changed settings, a loaded
 ctl_irq_rules         a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
                       when the bit is enabled, write-1-to-clear of one bit at
                       a time, no bit for submits rejected with codes 2 and 7
-                      or for a sweep aborted in its third point, an abort in
-                      the dwell of a last point, and the done bit of a sweep
-                      that ends normally
+                      or for a sweep aborted in its third point, the done
+                      bit of a sweep whose last point an abort cut in its
+                      dwell, and the done bit of a sweep that ends normally
 ctl_addr_lowbits      register accesses with address bits [1:0] set, DESC7
                       kept after a submit rejected with code 4, CAL_CTRL and
                       LIM_CTRL writes without an action bit (OKAY, no load),
@@ -390,10 +390,7 @@ ctl_sweep_edges       linear sweeps with f_start equal to f_stop, one LSB
 
 ctl_back_to_back logs in the DAC trace the gap between a point's last sample
 and the next start, but no check compares that gap with the four cycles of
-Interface Specification, section 4.1. In ctl_irq_rules the IRQ_STATUS read
-after the abort in the dwell of the last point of context 2 is only logged,
-so the done bit that Interface Specification, section 7.2, requires for a
-cut last point is not checked.
+Interface Specification, section 4.1.
 
 4 Four-Instance Cases
 =====================

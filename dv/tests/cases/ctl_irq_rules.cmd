@@ -1,5 +1,6 @@
-# Interrupt status and enable: done only on a normal end, no bit for a
-# rejected submit or an abort, write 1 to clear one bit at a time
+# Interrupt status and enable: done on a normal end and on a last point cut
+# by an abort, no bit for a rejected submit or a withdrawn point, write 1 to
+# clear one bit at a time
 seed 139
 timeout 800000
 
@@ -71,7 +72,7 @@ wr 0x1234 1
 poll 0x1238 0x00000000 0x0000000F 50000
 waitrec 0 2 2 100000
 wait 3000
-rdlog 0x0020
+rd 0x0020 0x00000004
 rdlog 0x1240
 wr 0x0020 0x00000004
 rd 0x0020 0x00000000
