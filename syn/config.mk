@@ -116,13 +116,21 @@ ifneq ($(BLOCK_GDS_$(UNIT)),)
 export ADDITIONAL_GDS         = $(BLOCK_GDS_$(UNIT))
 endif
 
+# Synthesis takes the block as a black box from its source and removes the
+# source's parameters from its instance, because the block's timing model has
+# none, and its timing models are read by the layout steps only.
+ifneq ($(BLOCK_LEF_$(UNIT)),)
+export SYNTH_BLACKBOXES       = tnx_vec_cmac
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/pnr_block.tcl
+endif
+
 export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEF_$(UNIT))
-export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib) $(BLOCK_LIB_WC_$(UNIT))
+export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER                 = WC
 export CORNERS                = WC BC
-export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(filter-out $(BLOCK_LIB_WC_$(UNIT)),$(ADDITIONAL_LIBS)) $(BLOCK_LIB_BC_$(UNIT))
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIB_WC_$(UNIT))
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIB_BC_$(UNIT))
 
 # The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
 # core at 40 %, so that unit gets a lower utilization
