@@ -586,9 +586,27 @@ sched full                                         33,699 4,784.7 +309.9   +56.6
 db    full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0
 ===== ============================================ ====== ======= ======== ======= ======== ======= === ========
 
+The flow repairs setup to a margin of 20 ps and hold to 10 ps before
+routing, and hold to 40 ps in the context and vector units
+(``syn/config.mk``).
+A run that stopped is taken on from its last finished stage when its inputs
+are unchanged. The run time of each layout in the table above, with the
+minutes of every stage added up, is listed in the following table.
+
+===== =======
+Unit  Minutes
+===== =======
+dma   256.8
+dds   166.3
+demod 209.2
+sched 89.9
+db    53.1
+===== =======
+
 The record writer's layout continues its third run from global routing, on a
 tree with the record-writer RTL and SDC of its time, whose configuration
-lacked the repair margins of 20 and 10 ps. That RTL predates the credit fix
+lacked the repair margins of 20 and 10 ps. Its global route met those margins
+without repair. That RTL predates the credit fix
 for a tail write at head + 1 (section 3.5). The demodulator's layout comes
 from a tree with the demodulator RTL, configuration and SDC committed before
 the window table of section 4, and it was not repeated with that table. The
@@ -638,6 +656,71 @@ Once layouts finish, ``make pnr-report`` prints for each unit its size,
 cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
 DRC count, the unrouted nets and the run time.
 
+6.4 Instance Synthesis
+----------------------
+
+``make synth`` runs the flow's Yosys synthesis with the slang front end on
+the full instance. Every RAM array above 4,096 bits is mapped to an ASAP7
+SRAM macro, and the unit hierarchy is kept. OpenSTA then times the netlist
+before placement at 450 MHz on the slow-corner libraries, with data pins
+only, and the run ends with a breakdown of cells and area by unit and
+submodule.
+
+One run of the RTL as committed at the time gave 480,432 cells, of which
+53,102 are flip-flops, with eight ``fakeram7_2048x39`` and one
+``fakeram7_64x256``. The area is 91,659 um2, of which 28,320 um2 are
+macros. No path fails. The worst setup slack before placement is +545.4 ps,
+from the demodulator's result FIFO into the vector unit's grid position.
+The run was repeated after the range checks of the size parameters were
+added (section 6.2), and its netlist differs from the earlier one only in
+the source-line attributes, with the same cells, slacks and breakdown.
+
+These figures predate the demodulator's wider window (section 4), the
+record writer's credit fix for a tail write at head + 1 (section 3.5) and
+the split of the context unit's register block. The full instance was not
+synthesized again after these changes. The hierarchy keeps logic behind an
+unused output of a kept module, such as the synthesizer's cosine path, so
+the unit figures are somewhat above those of a flat synthesis (section 5).
+
+The cells and area of each unit are given in section 5. The worst setup
+slack of each unit before placement is listed in the following table.
+
+=========== ================================
+Unit        Worst setup slack (ps)
+=========== ================================
+tnx_demod   602.5
+tnx_vec     545.4
+tnx_ctx     881.3
+tnx_dds     1,003.6
+tnx_db      989.5
+tnx_dma     873.6
+tnx_sched   1,008.4
+ports       1,224.4
+=========== ================================
+
+The five largest submodules are listed in the following table. The
+per-lane and per-channel copies in the demodulator and the synthesizer are
+needed for throughput, because every lane evaluates its own sample in every
+cycle (section 5).
+
+=================================== ====== ======== ===========================
+Submodule                           Cells  Area um2 Content
+=================================== ====== ======== ===========================
+``u_dma.u_writer``                  32,237 4,560    record assembly and the
+                                                    32 x 128 record buffer,
+                                                    which at 4,096 bits stays
+                                                    in flip-flops
+``u_ctx.u_regs``                    22,547 2,985    registers, staging areas
+                                                    and checks of the eight
+                                                    contexts
+``u_vec.u_cmac``                    20,442 2,765    complex multiply-accumulate
+                                                    of the correction
+``u_db.u_cordic``                   19,104 2,527    pipelined CORDIC, 18 steps
+``u_demod.gen_lane[0]`` to ``[3]``  16,229 1,908    LO phase, sine generator,
+                                    each   each     window table and LO-window
+                                                    products of one lane
+=================================== ====== ======== ===========================
+
 7 Distance-to-Fault Engine
 ==========================
 
@@ -669,6 +752,23 @@ Unit               Function
                    loss, threshold, peak and entry packing
 ``tnx_dtf_wr``     AXI4 writes, 256-byte bursts, responses, write errors
 ================== ==========================================================
+
+The units are connected as shown below.
+
+::
+
+   AXI4-Lite          +---------------+  job fields, start, abort, end, results
+   ------------------>| tnx_dtf_regs  |--------------------------------------+
+                      +---------------+                                      |
+                                                                             v
+   AXI4 AR/R  +---------------+ entries +---------------+ kernel, samples +---------------+
+   <--------->| tnx_dtf_fetch |-------->| tnx_dtf_prep  |---------------->| tnx_dtf_fft   |
+              +---------------+         +---------------+                 | 3 buffers,    |
+                                                | window sum              | 12 macros     |
+                                                v                         +---------------+
+   AXI4 AW/W/B +---------------+ entries +---------------+     bins (BFP)         |
+   <---------->| tnx_dtf_wr    |<--------| tnx_dtf_post  |<-----------------------+
+               +---------------+         +---------------+
 
 7.1 Unit Contracts
 ------------------
@@ -1044,20 +1144,45 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 --------------
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
-times it before placement. Its figures are given in the README, section
-Distance-to-fault engine.
+times it before placement at 450 MHz on the slow-corner libraries, with data
+pins only. One run gave 164,909 cells and 61,804 um2, of which 40,247 um2 are
+the twelve ``fakeram7_2048x39`` macros, and no failing path. The worst setup
+slack before placement is +342.2 ps, from the sequencer's product select into
+the butterfly's twiddle multiplier. The run predates the change of the register
+block that acts on a write in the cycle it is accepted, and the block was
+not synthesized again after it. The units of that run are listed in the
+following table.
+
+================= ======= ========= ======================================
+Unit              Cells   Area um2  Worst setup slack before placement (ps)
+================= ======= ========= ======================================
+``tnx_dtf_prep``  55,906  6,902.8   857.7
+``tnx_dtf_fft``   47,310  46,319.9  342.2
+``tnx_dtf_post``  34,917  4,696.8   934.4
+``tnx_dtf_wr``    14,328  2,088.7   1,114.5
+``tnx_dtf_regs``  7,896   1,181.7   1,087.1
+``tnx_dtf_fetch`` 4,611   613.8     866.0
+ports                               1,065.6
+================= ======= ========= ======================================
+
+The largest submodules of that run are the butterfly (34,656 cells, with two
+complex multipliers), the kernel generator (24,816, with two sine generators
+for one pair per cycle), the CORDIC (21,002), the write side's beat buffer
+(12,926, 20 beats of 129 bits in flip-flops) and the window tables (7,741).
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 164,909 cells. The largest parts are the
-  butterfly with its two complex multipliers, the kernel generator with two
-  sine generators for one pair per cycle, the CORDIC, the write side's
-  buffer of 20 beats in flip-flops and the window tables. The block is far
-  above the 40,000 cells up to which a layout takes a whole block, and it
-  has not been laid out.
+- Area. ``make synth-dtf`` gives 164,909 cells (section 7.10), and the
+  block is far above the 40,000 cells up to which a layout takes a whole
+  block. It has not been laid out. The larger reductions would cost rate or
+  change the engine's cells. One multiplier for both words of the product
+  stage would add about 2,050 cycles a job, and one sine generator for the
+  kernel would halve the kernel rate. The CORDIC and the sine generators are
+  the engine's cells at the engine's widths, and the FIFOs of the block sit
+  in flip-flops.
 - Accuracy near impulses. The 18-bit twiddles and the 18-bit H of the
   product stage set the error floor near strong reflections, at -89.4 dB
   relative to P in ``make test-dtf-fft-tones`` and at -88.1 dB for single

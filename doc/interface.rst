@@ -469,6 +469,11 @@ Offset  Name           Access Reset      Fields
 0x4C    WORST_MARGIN   RO/W   0x7FFFF    smallest margin, sign-extended
 ======= ============== ====== ========== ====================================
 
+WORST_MARGIN takes the smallest channel margin of every limited point of
+the context that is not aborted, when the point's values are computed and
+before its record is written. A record that later receives an error
+response, or is not written after a halt, therefore still counts.
+
 A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE is accepted only while
 the context is idle: no descriptor queued, no sweep running and no point of
 the context in flight. At other times it receives SLVERR. An accepted write

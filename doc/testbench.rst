@@ -314,21 +314,23 @@ loads during a load  a calibration load of 64 or more points written in a
                      in half the cases, a write that sets both bits, each
                      with SLVERR, and CAL_STATUS must show the load running
                      and the old active bank
-bank hold            in 80 % of the rounds on one instance and in every
-                     round on four. A context is aborted, polled until idle
-                     and left for 1,200 cycles, then given a sweep of 2 to
-                     5 points with D from 4,096 to 16,383, and its STATUS
-                     is polled until the sweep runs. The banks are swapped
-                     and a load is written at once, with SLVERR, and
-                     CAL_STATUS must show the held bank in use
-line hold            as often as the bank hold. A sweep of 1 to 5 points
-                     with D from 4,096 to 16,383 names a valid line that no
-                     other descriptor of the round names (loaded first when
-                     there is none), and a load of that line receives SLVERR
-                     with its LIM_INUSE bit set. The sweep of either hold is
-                     aborted in half the cases. After the round, CAL_STATUS
-                     [5:3] and LIM_INUSE must read 0, and the held bank and
-                     line are loaded again with OKAY
+holds                one or two in 80 % of the rounds on one instance, each
+                     a bank or a line hold, and one of each in every round
+                     on four
+bank hold            a context is aborted, polled until idle and left for
+                     1,200 cycles, then given a sweep of 2 to 5 points with
+                     D from 4,096 to 16,383, and its STATUS is polled until
+                     the sweep runs. The banks are swapped and a load is
+                     written at once, with SLVERR, and CAL_STATUS must show
+                     the held bank in use
+line hold            a sweep of 1 to 5 points with D from 4,096 to 16,383
+                     names a valid line that no other descriptor of the
+                     round names (loaded first when there is none), and a
+                     load of that line receives SLVERR with its LIM_INUSE
+                     bit set. The sweep of either hold is aborted in half
+                     the cases. After the round, CAL_STATUS[5:3] and
+                     LIM_INUSE must read 0, and the held bank and line are
+                     loaded again with OKAY
 failed line load     in 30 % of the rounds whose read error window is free,
                      a line that no descriptor names is loaded from a read
                      error window. LIM_STATUS must show it invalid with

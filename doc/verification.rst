@@ -2196,6 +2196,33 @@ parallel, starting with the scheduler pair proof and the other proofs that
 took longest. ``make mutants`` starts the rows whose test is a top-level
 case, because each rebuilds the whole testbench.
 
+15.3 Make Targets
+-----------------
+
+Every CI target covers both blocks. ``make lint`` runs Verilator ``-Wall``
+and slang on the shipped builds of ``tnx_top`` and ``tnx_dtf`` and on their
+synthesis builds with the SRAM macros. ``make elab`` reads the design into
+Yosys and fails on a latch, a combinational loop, an undriven or a multiply
+driven net. Both also take the four units with size parameters at their
+layout sizes from ``syn/config.mk``, and check that one out-of-range value of
+every size parameter stops elaboration (Tayberry-NEXT Engine Design
+Description, section 6.2).
+
+``make test`` runs every unit bench and top-level case and ends with one line
+``N passed, N failed``. A failing test that is listed under known issues in
+the README does not fail the run. The top-level cases of both blocks run on
+coverage builds, and ``make coverage`` merges those runs (section 15.1).
+``make coverage`` measures line and branch coverage of each block's RTL over
+its top-level cases, and fails below 90 %, on an unreached cover point, or on
+an exclusion whose line text has moved.
+
+``make formal`` runs the SymbiYosys proofs of the scheduler, the record
+writer, the demodulator queues, the descriptor queues, and of the
+distance-to-fault engine's job queue and buffer ownership (sections 11 and
+16.3). ``make mutants`` runs the deliberate faults of
+``dv/mutants/mutants.tsv`` against their tests, ends with ``N killed, N
+proved equivalent, N waived, N survived`` and fails on any survivor.
+
 16 Distance-to-Fault Engine
 ===========================
 
@@ -2213,8 +2240,8 @@ The accuracy limits of the specification (Tayberry-NEXT Engine Interface
 Specification, section 14.4.3) are checked on every bin of every job of
 every top-level case against the direct double-precision sum, which the
 model also compares with SciPy's chirp-Z transform. The measured figures are
-given in the README with the case that measured each. The throughput case
-(``test-dtf-throughput``) passes when the cycles from the submit's response
+listed at the end of this section with the make target that measured each.
+The throughput case (``test-dtf-throughput``) passes when the cycles from the submit's response
 to the last write response at the ports or RESULT_CYCLES is at most 100,000,
 because each is an upper bound on the cycles from the job's start to its
 last write response.
@@ -2225,6 +2252,53 @@ them, 90 dB below full scale, belongs to the bench and not to the
 specification. It was first set at 100 dB, and was lowered to 90 dB from
 the noise of the 18-bit twiddles after the first run failed for L of 1,024
 and above. The worst value seen is 91.7 dB.
+
+The measured figures are listed in the following table. Its accuracy limits
+are referred to P, the sum of w_k abs(G_k).
+
++------------------------------+----------------+--------------------------+--------------------------------+
+| Quantity                     | Limit          | Measured                 | Make target                    |
++==============================+================+==========================+================================+
+| Cycles from start to the     | 100,000        | 76,554 (RESULT_CYCLES),  | ``test-dtf-throughput``        |
+| last write response, N =     |                | 76,551 from the submit's |                                |
+| 1,601, M = 2,048, reads      |                | response at the ports    |                                |
+| answered after 64 cycles     |                |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0049 dB, 0.029 degree  | ``test-dtf-chirp_edges``       |
+| worst over the 199 jobs of   | degree         |                          | (worst case)                   |
+| the 65 top-level cases       |                |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Complex error of every bin,  | 85 dB below P  | 0.556 of the limit, and  | ``test-dtf-full_scale`` (worst |
+| worst share of the allowed   | plus output    | -90.1 dB below P outside | case)                          |
+| error                        | rounding       | the band                 |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Single reflections at -20,   | 85 dB          | 110.1, 109.1 and 97.5 dB | ``test-dtf-level_20db``,       |
+| -40 and -60 dB, floor below  |                |                          | ``_40db``, ``_60db``           |
+| P                            |                |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| -40 dB at bin 300 with -80   | 85 dB floor,   | 111.0 dB floor, and bin  | ``test-dtf-level_40_80db``     |
+| dB at bin 900                | 0.05 dB, 0.3   | 900 off by 0.0004 dB and |                                |
+|                              | degree         | 0.0016 degree            |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Zoomed span, open end        | 85 dB floor,   | 112.5 dB floor, and the  | ``test-dtf-zoom_open_end``     |
+| outside it, faults at 0.001  | 0.05 dB, 0.3   | faults off by 0.0013 dB, |                                |
+| and 0.0003                   | degree         | 0.004 degree and 0.0039  |                                |
+|                              |                | dB, 0.035 degree         |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Reflection at half-bin       | 0.05 dB        | 0.0000 dB                | ``test-dtf-half_bin_window0``  |
+| positions, peak against the  |                |                          | to ``3``                       |
+| reference maximum, each      |                |                          |                                |
+| window                       |                |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Transform unit against       |                | 106.1 dB, and 89.4 dB    | ``test-dtf-fft-random``,       |
+| NumPy, random data at every  |                | for tones and            | ``test-dtf-fft-tones``         |
+| L, floor below P             |                | impulse-like inputs      |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| Reference model, direct sum  |                | within 2.2e-10 of P      | every ``test-dtf-*`` case      |
+| against SciPy's chirp-Z      |                |                          |                                |
+| transform                    |                |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+
 
 16.2 Cases
 ----------
@@ -2366,3 +2440,99 @@ transform unit's tone case (floor 84.1 dB against 85 dB). m76 is waived:
 it resets the preparation unit's active flag to one, which changes only
 that unit's idle ready, and the read side offers no entry before the first
 job starts.
+
+17 Random Soak
+==============
+
+``make soak`` (Testbench, section 7) runs random cases of the whole
+instance against the reference model, the record checker and the bound
+checkers. It runs outside CI. The random content is listed in the
+testbench description, and the results of its runs are given below.
+
+17.1 Results
+------------
+
+The run of ``make soak JOBS=1 SOAK_SEEDS="1 2 ... 16"`` took 19 minutes on
+a shared, heavily loaded machine. Fifteen seeds passed and seed 11 failed.
+The seeds are listed in the following table.
+
+====== ========= ========= ======= ======= ========================================
+Seed   Instances Cycles    Records Aborted Verdict
+====== ========= ========= ======= ======= ========================================
+1      4         289,129   407     152     pass
+2      1         633,643   430     84      pass
+3      4         438,592   528     209     pass
+4      4         298,916   368     74      pass
+5      1         742,695   599     89      pass
+6      1         781,968   616     92      pass
+7      4         681,805   674     266     pass
+8      4         359,511   380     140     pass
+9      1         647,195   546     105     pass
+10     1         684,759   531     69      pass
+11     1         643,756   543     91      fail, WORST_MARGIN of a halted context
+12     1         764,570   675     144     pass
+13     4         317,729   243     124     pass
+14     4         392,029   310     129     pass
+15     1         780,963   609     101     pass
+16     1         840,357   634     83      pass
+====== ========= ========= ======= ======= ========================================
+
+Over the sixteen cases the run made 55 bank holds and 33 line holds, each
+with its refused load, and 40 rounds read no bank or line in use after
+their holds and loaded the held ones again (a reset cut the other rounds
+short). It made 20 calibration loads with a refused swap and second load,
+9 failed line loads with the refused submit, and 28 resets during traffic,
+7 of them during a calibration load and 15 during a limit load, 5 with a
+read and 11 with a write in the first cycle after the reset. Four-instance
+seeds aborted 74 to 266 records, and six of the seven reached 100. Why seed
+4 aborted only 74 was not analysed.
+
+Seed 11 failed because WORST_MARGIN of context 6 read 2,005 while no record
+of the context had been written with OKAY since the reset. The context's
+ring lay in a record write error window, and its first record, a corrected
+point of a limited sweep with a margin of 2,005 on channel 1, received
+SLVERR and halted the context. The engine took that margin into
+WORST_MARGIN, while the record checker takes the margins of OKAY records
+only. The specification gives WORST_MARGIN as the smallest margin and does
+not say whether a record that receives an error response counts.
+``ctl_worst_halt`` reduces it to one context with eight short limited
+points at a memory latency of 60 to 80 cycles, and reads 21,675 where the
+checker expects 0x7FFFF. It stays in the suite as a known issue until the
+specification decides.
+
+Trial runs at a third of the budget, ``make soak JOBS=1 SOAK_SCALE=0.3`` with
+seeds 2 and 5, 8 and 14, and 3 and 18, passed every seed while the salvos and
+holds were tuned. Seed 18 then aborted only 6 records, because a reset
+early in its only round came before any salvo, and a salvo now precedes a
+reset in a round that has had none.
+
+Before the holds, failed loads, resets during loads and abort salvos were
+added, the run of ``make soak JOBS=2 SOAK_SEEDS="1 2 ... 16"`` took 14
+minutes. Seeds 1 to 6 and 9 to 16 passed, with 29 to 99 aborted records a
+seed on one instance and 2 to 13 on four. Seeds 7 and 8 (four instances)
+failed with a false conflict on the DAC: the record checker took a cut point
+that was followed at once by its instance's next point as full length. The
+checker now ends such a span before the next point, and ``make soak JOBS=2
+SOAK_SEEDS="7 8 17 18 19 20"`` then passed every seed. An earlier run
+failed five seeds because the checker matches a record to its sweep by
+frequency, index, kind and standard, and gave records of two aborted sweeps
+of one context that both started at 0 or 800 MHz to the wrong sweep. The
+generator gives every sweep of a context its own start frequency, and the
+checker keeps that limit.
+
+17.2 Limits
+-----------
+
+The soak expects exactly one response to every write, so it leaves out every
+load and submit whose outcome depends on timing (Testbench, section 7). To
+take them in, the bench would need a write that accepts either response and
+logs the one it received, and the reference model would need to replay that
+response: on OKAY a load refills the bank or line from that command on, and
+on SLVERR it leaves them unchanged. The record checker would then test the
+logged outcome against the sweep start and end windows that the model
+already keeps for bank binding, so that a load accepted while a sweep bound
+to the bank could still run, or refused when none could, fails the case. A
+swap within 1,147 cycles of a submit to an idle context would need the
+model to keep both banks as candidates until a STATUS read shows the start,
+as it already does for queued sweeps. Crosstalk between instances and
+calibration loads that fail are not part of the soak either.

@@ -4,6 +4,7 @@
 # ============================================================================
 
 SOAK_SEEDS   ?= 1
+SOAK_SCALE   ?= 1
 SOAK_DIR     := $(BUILD)/soak
 SOAK_CASES   := $(SOAK_DIR)/cases
 SOAK_RESULTS := $(SOAK_DIR)/results
@@ -21,7 +22,7 @@ soak:
 	@rm -rf $(SOAK_CASES) $(SOAK_RESULTS) $(SOAK_DIR)/generate_*
 	@mkdir -p $(SOAK_CASES) $(SOAK_RESULTS)
 	@for seed in $(SOAK_SEEDS); do \
-	    $(PYTHON) dv/tests/soak.py $$seed $(SOAK_CASES)/soak_seed$$seed.cmd \
+	    $(PYTHON) dv/tests/soak.py --scale $(SOAK_SCALE) $$seed $(SOAK_CASES)/soak_seed$$seed.cmd \
 	        > $(SOAK_DIR)/generate_$$seed.log 2>&1 \
 	        || echo "generator failed, see $(SOAK_DIR)/generate_$$seed.log" > $(SOAK_DIR)/generate_$$seed.err; \
 	done

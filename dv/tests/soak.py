@@ -25,8 +25,12 @@ RING_EPOCH   = 0x0008_0000
 LIST_REGION  = 0x0800_0000
 LIST_INST    = 0x0010_0000
 LIMIT_TABLE  = 0x0700_0000
+LIMIT_FAULTY = 0x0710_0000
 CAL_TABLE    = 0x0600_0000
 CAL_STRIDE   = 0x0002_0000
+
+# Register that the model does not name
+REG_LIM_INUSE = 0x0090
 
 # -----------------------------------------------------------------------------
 # Budget and limits
@@ -44,6 +48,11 @@ SETTLE_WAIT  = 2_000
 EPOCHS       = 8
 MAX_RESETS   = 3
 ADC_ROUNDS   = 3
+HOLD_CHANCE  = 0.8
+FAIL_CHANCE  = 0.3
+SALVO_STEPS  = {1: (4, 9), 4: (24, 34)}
+RESET_CYCLES = (16, 16, 16, 1, 2, 5, 64, 200)
+LOAD_LONG    = 200
 
 # Waits on the design take the watchdog limit, which is known only at the end
 POLL_MARK    = "@LIMIT@"
@@ -130,6 +139,7 @@ class Instance:
         self.reserve = 0
         self.named_lines = set()
         self.bank_in_use = False
+        self.held = set()
 
     def restart(self):
         self.ramp_log2 = 4
@@ -139,6 +149,7 @@ class Instance:
         self.valid_banks = set()
         self.named_lines = set()
         self.bank_in_use = False
+        self.held = set()
 
     @property
     def ramp(self):
@@ -149,12 +160,12 @@ class Instance:
 # Generator
 # =============================================================================
 class Soak:
-    def __init__(self, seed, ninst):
+    def __init__(self, seed, ninst, scale=1.0):
         self.seed = seed
         self.rng = random.Random(seed)
         rng = self.rng
         self.ninst = ninst if ninst else (4 if rng.random() < 0.35 else 1)
-        self.budget = BUDGET_FOUR if self.ninst > 1 else BUDGET_ONE
+        self.budget = scale * (BUDGET_FOUR if self.ninst > 1 else BUDGET_ONE)
         self.instances = [Instance(i, rng) for i in range(self.ninst)]
         self.case = SoakCase(f"soak_seed{seed}", f"random soak, seed {seed}, {self.ninst} instance"
                              + ("s" if self.ninst > 1 else ""), self.ninst)
@@ -192,10 +203,11 @@ class Soak:
         case.wr(tm.REG_GUARD_BINS, rng.randrange(256), comment="guard bins")
         self.plant(inst)
 
-    def limit_line(self, inst, line, comment=None):
+    def limit_line(self, inst, line, comment=None, wait=True, address=None):
         case, rng = self.case, self.rng
         case.inst(inst)
-        address = LIMIT_TABLE + 0x200 * line + 0x2000 * rng.randrange(4)
+        if address is None:
+            address = LIMIT_TABLE + 0x200 * line + 0x2000 * rng.randrange(4)
         if address not in self.limit_memory:
             case.blank(f"limit line at 0x{address:x}")
             for beat in range(32):
@@ -206,14 +218,15 @@ class Soak:
         case.wr(tm.REG_LIM_ADDR_LO, address & 0xFFFFFFFF)
         case.wr(tm.REG_LIM_ADDR_HI, address >> 32)
         case.wr(tm.REG_LIM_CTRL, 0x100 | line, comment=comment or f"load line {line}")
-        case.add(f"poll 0x{tm.REG_LIM_STATUS:04x} 0x{1 << line:x} 0x{(1 << line) | 0x10000:x} {LOAD_POLL}",
-                 f"line {line} valid")
+        if wait:
+            case.add(f"poll 0x{tm.REG_LIM_STATUS:04x} 0x{1 << line:x} 0x{(1 << line) | 0x10000:x} {LOAD_POLL}",
+                     f"line {line} valid")
         self.instances[inst].lines.add(line)
 
-    def calibration(self, inst, comment=None):
+    def calibration(self, inst, comment=None, points=None, wait=True, refusals=False):
         case, rng, state = self.case, self.rng, self.instances[inst]
         case.inst(inst)
-        points = rng.choice((2, 3, 16, 64, 200))
+        points = points or rng.choice((2, 3, 16, 64, 200))
         f0 = rng.choice((0, mhz(rng.uniform(0, 100))))
         top = mhz(rng.uniform(500, 900))
         step = max(1, (top - f0) // (points - 1))
@@ -224,6 +237,18 @@ class Soak:
         target = 1 - state.active_bank
         gen_cal_cases.calibration_grid(case, address, f0, step, points)
         case.wr(tm.REG_CAL_CTRL, 1, comment=comment or f"load bank {target}")
+
+        # A table of 64 points takes at least 256 read beats, far longer
+        # than the writes below, so each of them meets the running load
+        if refusals and points >= 64:
+            case.wr(tm.REG_CAL_CTRL, 2, "slverr", comment="swap during the load")
+            case.wr(tm.REG_CAL_CTRL, 1, "slverr", comment="second load during the load")
+            if rng.random() < 0.5:
+                case.wr(tm.REG_CAL_CTRL, 3, "slverr", comment="load and swap in one write")
+            case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{8 | state.active_bank:x} 0x9", "load running, no swap")
+        state.valid_banks.discard(target)
+        if not wait:
+            return
         valid = 1 << (1 + target)
         case.add(f"poll 0x{tm.REG_CAL_STATUS:04x} 0x{valid:x} 0x{valid | 8:x} {LOAD_POLL}", f"bank {target} valid")
         state.valid_banks.add(target)
@@ -268,7 +293,7 @@ class Soak:
     def point_cycles(self, state, dwell, settle):
         return max(POINT_FLOOR, (settle + dwell + state.ramp + 3) // 4) + POINT_EXTRA
 
-    def sweep(self, context, allow_errors, volley=False):
+    def sweep(self, context, allow_errors, volley=False, points=None, dwell=None, limit=None):
         """One accepted submit; returns the number of records it can write."""
         rng, case = self.rng, self.case
         state = self.instances[context.inst]
@@ -280,10 +305,11 @@ class Soak:
         else:
             mask = rng.choice([m for m in range(1, 16) if not m & own])
         standard = rng.choice((0, 0, 0, 0, 1, 2, 3, 4))
-        dwell, settle = self.timing(state)
-        if volley:
-            dwell = max(dwell, rng.randrange(2048, 12000))
-        limit = rng.choice(sorted(state.lines)) if state.lines and rng.random() < 0.35 else None
+        drawn, settle = self.timing(state)
+        if dwell is None:
+            dwell = max(drawn, rng.randrange(2048, 12000)) if volley else drawn
+        if limit is None and state.lines and rng.random() < 0.35:
+            limit = rng.choice(sorted(state.lines))
         if limit is not None:
             state.named_lines.add(limit)
         common = dict(kind=kind, mask=mask, standard=standard, dwell=dwell, settle=settle,
@@ -293,7 +319,7 @@ class Soak:
         case.inst(inst)
         # Long dwells get few points, so one sweep never takes the budget
         most = 3 if dwell > 16384 else None
-        if rng.random() < 0.25 and not volley:
+        if rng.random() < 0.25 and not volley and points is None:
             count = min(rng.randrange(1, 17), most or 16)
             bad_entry = allow_errors and rng.random() < 0.15
             read_error = allow_errors and not bad_entry and rng.random() < 0.1
@@ -318,11 +344,11 @@ class Soak:
                         comment=f"inst {inst} ctx {context.ctx}: list of {count}", **common)
             records = count if not (bad_entry or read_error) else None
         else:
-            points = rng.choice((1, 2, 3, 5, 8, 17, rng.randrange(1, 60)))
-            points = min(points, most or points)
+            length = rng.choice((1, 2, 3, 5, 8, 17, rng.randrange(1, 60)))
             if volley:
-                points = rng.randrange(1, 5)
+                length = rng.randrange(1, 5)
                 common["weight"] = rng.randrange(8, 16)
+            points = points or min(length, most or length)
             f_start = rng.choice((mhz(rng.uniform(0.1, 800)), 0, tm.FCW_MAX, rng.randrange(tm.FCW_MAX + 1)))
             f_start = context.unique_start(f_start)
             f_stop = rng.choice((mhz(rng.uniform(0.1, 800)), f_start, rng.randrange(tm.FCW_MAX + 1)))
@@ -388,6 +414,7 @@ class Soak:
         for state in self.instances:
             state.named_lines = set()
             state.bank_in_use = False
+            state.held = set()
 
         # Record write error on one context's ring
         if rng.random() < 0.25:
@@ -423,22 +450,50 @@ class Soak:
             case.add("trace adc on")
 
         # Events while the sweeps run
+        events = rng.randrange(6, 18)
         reset_at = None
         if self.resets < MAX_RESETS and rng.random() < 0.25:
             reset_at = rng.randrange(1, 8)
+
+        # Every seed resets once, at the end of its first round with four
+        # instances (which run only one to three rounds) or of its second
+        elif self.resets == 0 and number == (0 if self.ninst > 1 else 1):
+            reset_at = events - 1
         volleys = {rng.randrange(8) for _ in range(rng.randrange(1, 4) if self.ninst == 1 else rng.randrange(2, 6))}
-        events = rng.randrange(6, 18)
+        salvos = set(rng.sample(range(min(events - 1, 8)), 1 if self.ninst == 1 else 2))
+
+        # Four instances run one to three rounds, so each round holds both
+        holds = {rng.randrange(1, 9) for _ in range(rng.randrange(1, 3))} if rng.random() < HOLD_CHANCE else set()
+        if self.ninst > 1:
+            holds = set(rng.sample(range(1, min(events - 1, 9)), 2))
+        fault = rng.randrange(1, 9) if rng.random() < FAIL_CHANCE else None
         cleared = []
         for event in range(events):
             if event == reset_at:
+                if not any(e < event for e in salvos):
+                    self.salvo(victim)
                 case.add(f"wait {rng.randrange(50, 6000)}")
+                self.load_before_reset()
                 self.reset()
                 if adc:
                     case.add("trace adc off")
                 return
             if event in volleys:
                 self.volley(victim)
+            if event in salvos:
+                self.salvo(victim)
             state = rng.choice(self.instances)
+            if event in holds:
+                case.add(f"wait {rng.randrange(20, 4000)}")
+                if (rng.random() < 0.5) if self.ninst == 1 else event == min(holds):
+                    self.bank_hold(state, victim)
+                else:
+                    self.line_hold(state, victim)
+                continue
+            if event == fault and not self.read_error_set:
+                case.add(f"wait {rng.randrange(20, 4000)}")
+                self.line_fault(state, victim)
+                continue
             draw = rng.random()
             case.add(f"wait {rng.randrange(20, 4000)}")
             if draw < 0.45:
@@ -453,7 +508,7 @@ class Soak:
             elif draw < 0.58 and len(state.valid_banks) == 2:
                 self.swap(state.index)
             elif draw < 0.64 and not state.bank_in_use:
-                self.calibration(state.index, comment="load the inactive bank while sweeps run")
+                self.calibration(state.index, comment="load the inactive bank while sweeps run", refusals=True)
             elif draw < 0.70:
                 free = [line for line in LIMIT_LINES + (5,) if line not in state.named_lines]
                 if free:
@@ -500,6 +555,18 @@ class Soak:
         if write_error or self.read_error_set:
             case.add("axierr off")
 
+        # Every sweep end releases its bank and line, and the held ones load
+        for state in self.instances:
+            if not state.held:
+                continue
+            case.inst(state.index)
+            case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x0 0x38", "no bank in use")
+            case.add(f"rd 0x{REG_LIM_INUSE:04x} 0x0 0xffff", "no line in use")
+            if "bank" in state.held:
+                self.calibration(state.index, comment="load the bank the sweep held")
+            for line in sorted(h for h in state.held if h != "bank"):
+                self.limit_line(state.index, line, comment=f"load line {line} after its sweep ended")
+
         # Counters cleared in the round, read once every point is written
         for inst, ctx in sorted(set(cleared)):
             case.inst(inst)
@@ -539,6 +606,123 @@ class Soak:
             case.inst(state.index)
             case.abort(context.ctx, bracket=rng.random() < 0.8)
 
+    def salvo(self, victim):
+        """Aborts on every instance together, each timed into its own long point."""
+        rng, case = self.rng, self.case
+        picks = []
+        for state in self.instances:
+            choices = [c for c in state.contexts if not c.fill and c is not victim]
+            picks.append(rng.choice(choices))
+        case.blank("abort salvo on " + ", ".join(f"inst {c.inst} ctx {c.ctx}" for c in picks))
+        for context in picks:
+            case.inst(context.inst)
+            case.abort(context.ctx, bracket=False)
+        low, high = SALVO_STEPS[self.ninst]
+        for _ in range(rng.randrange(low, high + 1)):
+            longest = 0
+            for context in picks:
+                state = self.instances[context.inst]
+                dwell = rng.randrange(8192, 24000)
+                cycles_before = state.cycles
+                context.ring.points += self.sweep(context, allow_errors=False, volley=True,
+                                                  points=rng.randrange(1, 4), dwell=dwell)
+                span = state.cycles - cycles_before
+                state.cycles -= span
+                longest = max(longest, self.point_cycles(state, dwell, 64))
+
+            # The wait lets a point of another context ahead of the salvo
+            # finish and ends mostly inside the salvo's own first point
+            wait = rng.randrange(longest // 4, longest + longest // 4)
+            case.add(f"wait {wait}")
+            for context in picks:
+                case.inst(context.inst)
+                case.abort(context.ctx, bracket=rng.random() < 0.5)
+            for state in self.instances:
+                state.cycles += wait // 2
+                state.reserve += wait
+
+    def bank_hold(self, state, victim):
+        """A load refused because a running sweep holds the inactive bank."""
+        rng, case = self.rng, self.case
+        context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
+        held = state.active_bank
+        case.blank(f"inst {state.index} ctx {context.ctx} holds bank {held} across a swap")
+        case.inst(state.index)
+        case.abort(context.ctx, bracket=True)
+        case.idle(context.ctx, self.poll_limit)
+
+        # The model binds a sweep submitted to an idle context before any
+        # later swap, and the design starts it up to 1,147 cycles after the
+        # submit, so every earlier submit must have started before the swap
+        case.add("wait 1200")
+        points = rng.randrange(2, 6)
+        address = CAL_TABLE + CAL_STRIDE * rng.randrange(8)
+        f0 = rng.choice((0, mhz(rng.uniform(0, 100))))
+        gen_cal_cases.calibration_grid(case, address, f0, max(1, (mhz(800) - f0) // 63), 64)
+        context.ring.points += self.sweep(context, allow_errors=False, points=points,
+                                          dwell=rng.randrange(4096, 16384))
+        status = tm.context_register(context.ctx, tm.CR_STATUS)
+        case.add(f"poll 0x{status:04x} 0x1 0xf {self.poll_limit}", f"ctx {context.ctx} started on bank {held}")
+        self.swap(state.index)
+
+        # The first point alone plays for over 1,000 cycles, so the bank is
+        # still held when the load is written
+        case.wr(tm.REG_CAL_CTRL, 1, "slverr", comment=f"bank {held} is in use")
+        use = 1 << (4 + held)
+        case.add(f"rd 0x{tm.REG_CAL_STATUS:04x} 0x{use | (1 - held):x} 0x{use | 1:x}", f"bank {held} in use")
+        if rng.random() < 0.5:
+            case.add(f"wait {rng.randrange(0, 3000)}")
+            case.abort(context.ctx, bracket=rng.random() < 0.5)
+        state.held.add("bank")
+
+    def line_hold(self, state, victim):
+        """A limit load refused because an accepted descriptor names the line."""
+        rng, case = self.rng, self.case
+        free = sorted(state.lines - state.named_lines)
+        if free:
+            line = rng.choice(free)
+        else:
+            line = rng.choice(sorted(set(range(16)) - state.named_lines))
+            self.limit_line(state.index, line, comment=f"load line {line} for the hold")
+        context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
+        case.blank(f"inst {state.index} ctx {context.ctx} names line {line} during a load")
+        case.inst(state.index)
+        case.abort(context.ctx, bracket=True)
+        context.ring.points += self.sweep(context, allow_errors=False, points=rng.randrange(1, 6),
+                                          dwell=rng.randrange(4096, 16384), limit=line)
+        case.inst(state.index)
+        case.wr(tm.REG_LIM_CTRL, 0x100 | line, "slverr", comment=f"line {line} is in use")
+        case.add(f"rd 0x{REG_LIM_INUSE:04x} 0x{1 << line:x} 0x{1 << line:x}", f"line {line} in use")
+        if rng.random() < 0.5:
+            case.add(f"wait {rng.randrange(0, 3000)}")
+            case.abort(context.ctx, bracket=rng.random() < 0.5)
+        state.held.add(line)
+
+    def line_fault(self, state, victim):
+        """A line left invalid by a read error, then a submit naming it."""
+        rng, case = self.rng, self.case
+        free = sorted(set(range(16)) - state.named_lines)
+        line = rng.choice(free)
+        context = rng.choice([c for c in state.contexts if not c.fill and c is not victim])
+        address = LIMIT_FAULTY + 0x200 * line
+        case.blank(f"inst {state.index}: line {line} loaded from a failing read")
+        case.add(f"axierr rd 0x{address:x} 0x{address + 0x200:x}")
+        self.read_error_set = True
+        self.limit_line(state.index, line, comment="load that fails", wait=False, address=address)
+        state.lines.discard(line)
+        failed = 1 << 17
+        case.add(f"poll 0x{tm.REG_LIM_STATUS:04x} 0x{failed:x} 0x{failed | 0x10000 | (1 << line):x} "
+                 f"{LOAD_POLL}", f"line {line} invalid")
+
+        # Code 11 comes after the queue check, so the queue is emptied first
+        case.abort(context.ctx, bracket=False)
+        settle = max(tm.SETTLE_MIN, state.ramp)
+        case.submit(context.ctx, kind=tm.KIND_RL, mask=1 << state.index, f_start=mhz(100), points=1,
+                    dwell=1024, settle=settle, weight=1, limit_line=line, response="slverr",
+                    comment="rejected: limit line not valid")
+        status = tm.context_register(context.ctx, tm.CR_STATUS)
+        case.add(f"rd 0x{status:04x} 0x{tm.ERR_LINE_BUSY << 8:08x} 0x0000ff00", "code 11")
+
     def clear_counters(self, state, victim):
         """Counter clears of one context; STATUS only where no halt is awaited."""
         rng, case = self.rng, self.case
@@ -564,7 +748,19 @@ class Soak:
     def reset(self):
         rng, case = self.rng, self.case
         self.resets += 1
-        case.add("reset", "reset while points fly")
+        cycles = rng.choice(RESET_CYCLES)
+        first = self.case.current
+        guard_bins = {}
+        draw = rng.random()
+        if draw < 0.3:
+            case.add(f"resetrd {cycles} 0x{tm.REG_STATUS:04x} 0x{first << 4:08x} 0x00000037",
+                     "reset, then a read in its first cycle")
+        elif draw < 0.6:
+            guard_bins[first] = rng.randrange(256)
+            case.add(f"resetwr {cycles} 0x{tm.REG_GUARD_BINS:04x} 0x{guard_bins[first]:08x}",
+                     "reset, then a write in its first cycle")
+        else:
+            case.add(f"reset {cycles}", "reset while points fly")
         case.add("axierr off")
         self.read_error_set = False
 
@@ -574,8 +770,9 @@ class Soak:
             case.inst(state.index)
             case.add(f"rd 0x{tm.REG_STATUS:04x} 0x{state.index << 4:08x} 0x00000037", "reset state")
             for addr, value in ((tm.REG_CTRL, 0), (tm.REG_RAMP, 4), (tm.REG_LATENCY, 0), (tm.REG_GUARD_MIN, 0),
-                                (tm.REG_GUARD_BINS, 8), (tm.REG_IRQ_STATUS, 0), (tm.REG_IRQ_ENABLE, 0),
-                                (tm.REG_CAL_STATUS, 0), (tm.REG_LIM_STATUS, 0), (0x0090, 0)):
+                                (tm.REG_GUARD_BINS, guard_bins.get(state.index, 8)), (tm.REG_IRQ_STATUS, 0),
+                                (tm.REG_IRQ_ENABLE, 0), (tm.REG_CAL_STATUS, 0), (tm.REG_LIM_STATUS, 0),
+                                (REG_LIM_INUSE, 0)):
                 case.add(f"rd 0x{addr:04x} 0x{value:08x}")
             context = rng.choice(state.contexts)
             for offset, value in ((tm.CR_RING_BASE_LO, 0), (tm.CR_RING_SIZE, 4), (tm.CR_RING_HEAD, 0),
@@ -602,6 +799,23 @@ class Soak:
         for state in self.instances:
             case.inst(state.index)
             case.enable()
+
+    def load_before_reset(self):
+        """A calibration or limit load that the reset meets while it runs."""
+        rng, case = self.rng, self.case
+        state = rng.choice(self.instances)
+        draw = rng.random()
+        if draw < 0.4 and not state.bank_in_use:
+            self.calibration(state.index, comment="load that the reset cuts", points=LOAD_LONG, wait=False)
+            case.add(f"rd 0x{tm.REG_STATUS:04x} 0x2 0x2", "calibration load running")
+            case.add(f"wait {rng.randrange(1, 400)}")
+        elif draw < 0.8:
+            free = [line for line in range(16) if line not in state.named_lines]
+
+            # A line takes 32 read beats, so a reset within 16 cycles of the
+            # write response meets its load
+            self.limit_line(state.index, rng.choice(free), comment="load that the reset cuts", wait=False)
+            case.add(f"wait {rng.randrange(1, 16)}")
 
     def settle_all(self):
         case = self.case
@@ -689,8 +903,9 @@ def main():
     parser.add_argument("seed", type=int)
     parser.add_argument("output")
     parser.add_argument("--ninst", type=int, choices=(1, 4))
+    parser.add_argument("--scale", type=float, default=1.0, help="share of the normal busy-cycle budget")
     args = parser.parse_args()
-    soak = Soak(args.seed, args.ninst)
+    soak = Soak(args.seed, args.ninst, args.scale)
     rounds, cycles = soak.generate()
     soak.case.save(args.output)
     print(f"{args.output}: {soak.ninst} instance(s), {rounds} rounds, about {cycles} busy cycles")

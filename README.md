@@ -54,59 +54,57 @@ its own that turns a swept return-loss measurement into a reflection profile
 - Result rings with hardware head and firmware tail, up to four outstanding
   record bursts, list, calibration and limit reads.
 
-The specification is `doc/interface.rst`, the unit contracts are in
-`doc/design.rst`, the testbench is described in `doc/testbench.rst` and the
-verification plan in `doc/verification.rst`. Software sees the registers
-through `sw/tnx_regs.h`.
-
 ## Repository
+
+The folders are listed in the following table.
 
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, file lists (`tnx_top.f` and one per unit, `tnx_dtf.f` for the distance-to-fault engine), shared definitions, constant-table generators in `rtl/gen/` |
-| `dv/` | distance-to-fault bench, model, checkers, proofs and coverage (`dv/dtf/`, cases in `dv/tests/cases/dtf/`, unit benches in `dv/unit/dtf_*`), engine testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), coverage (`dv/coverage/`), proofs (`dv/formal/`), mutation flow (`dv/mutants/`), gate-level benches (`dv/gate/`) |
-| `doc/` | specification, design description, testbench, verification plan, design review |
+| `dv/` | engine testbench (`dv/tb/`), unit benches (`dv/unit/`), bound checkers (`dv/checkers/`), reference model (`dv/model/`), test cases (`dv/tests/cases/`), coverage (`dv/coverage/`), proofs (`dv/formal/`), mutation flow (`dv/mutants/`), gate-level benches (`dv/gate/`), and the distance-to-fault bench, model, checkers, proofs and coverage (`dv/dtf/`, cases in `dv/tests/cases/dtf/`, unit benches in `dv/unit/dtf_*`) |
+| `doc/` | the five documents listed below |
 | `syn/` | OpenROAD flow configuration, constraints, timing, area and layout report scripts |
 | `sw/` | register headers of the engine (`tnx_regs.h`) and the distance-to-fault engine (`tnx_dtf_regs.h`) |
+
+The documents are listed in the following table.
+
+| Document | File | Content |
+|---|---|---|
+| Tayberry-NEXT Engine Interface Specification | `doc/interface.rst` | ports, registers, descriptors, records and rings of the engine, and the distance-to-fault engine in section 14 |
+| Tayberry-NEXT Engine Design Description | `doc/design.rst` | unit contracts, memories, area, synthesis and layout in section 6, and the distance-to-fault engine in section 7 |
+| Tayberry-NEXT Testbench | `doc/testbench.rst` | testbench components, command format, random soak, gate-level simulation, and the distance-to-fault bench in section 10 |
+| Tayberry-NEXT Signal-Path Verification Plan | `doc/verification.rst` | reference model, checker, cases, coverage, mutants, proofs, CI targets, and the distance-to-fault engine in section 16 |
+| Tayberry-NEXT Design Review Results | `doc/design_review.rst` | failing cases found in review and their fixes |
 
 ## Build and test
 
 The tools are Verilator 5.052 (through ccache where it is installed, with
 the cache in the build folder), slang, Yosys with `read_slang`, SymbiYosys
-and eqy, Python 3 with NumPy and SciPy, Icarus Verilog 13 for the gate-level reset
-test, and for synthesis and layout the OpenROAD flow scripts with ASAP7. The
-test command, which CI runs through `.ci/run`, is
+and eqy, Python 3 with NumPy and SciPy, Icarus Verilog 13 for the gate-level
+reset test, and for synthesis and layout the OpenROAD flow scripts with
+ASAP7. The test command, which CI runs through `.ci/run`, is
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-Every target covers both blocks. `make lint` runs Verilator `-Wall` and
-slang on the shipped builds of `tnx_top` and `tnx_dtf` and on their
-synthesis builds with the SRAM macros. `make elab` reads the design into
-Yosys and fails on a latch, a combinational loop, an undriven or a multiply
-driven net. Both also take the four units with size parameters at their
-layout sizes from `syn/config.mk`, and check that one out-of-range value of
-every size parameter stops elaboration. `make test` runs every unit bench and top-level case and ends
-with one line `N passed, N failed`. A failing test that is listed under
-known issues does not fail the run. The top-level cases of both blocks run
-on coverage builds, and `make coverage` merges those runs. `make coverage`
-measures line and branch coverage of each block's RTL over its top-level
-cases and fails below 90 %,
-on an unreached cover point, or on an exclusion whose line text has moved.
-`make formal` runs the SymbiYosys proofs of the scheduler, the record
-writer, the demodulator queues, the descriptor queues, and of the
-distance-to-fault engine's job queue and buffer ownership. `make mutants`
-runs the deliberate faults of `dv/mutants/mutants.tsv` against their tests,
-ends with `N killed, N proved equivalent, N waived, N survived` and fails on
-any survivor.
+Every CI target covers both blocks. The targets are listed in the following
+table, and the Tayberry-NEXT Signal-Path Verification Plan, section 15.3,
+gives what each one checks and when it fails.
 
-Outside CI, `make synth` synthesizes the full instance and `make synth-dtf`
-the distance-to-fault engine, each timed before placement, `make pnr` lays the units out, `make gate-reset` and `make
-gate-case` simulate the synthesized netlist, `make soak SOAK_SEEDS="1 2
-3"` runs random cases of the whole instance, one a seed, against the model
-and the checkers, and `make iso-study ISO_SEEDS="1 2 3"` reruns the
-isolation cases over other plant noise seeds.
+| Target | CI | What it runs |
+|---|---|---|
+| `make lint` | yes | Verilator `-Wall` and slang on the shipped and synthesis builds of both blocks and on the four units at their layout sizes |
+| `make elab` | yes | Yosys on the same builds, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | yes | every unit bench and top-level case, ending with one line `N passed, N failed`. A failing test listed under known issues does not fail the run. |
+| `make coverage` | yes | line and branch coverage of each block's RTL over its top-level cases, failing below 90 % |
+| `make formal` | yes | the SymbiYosys proofs of both blocks |
+| `make mutants` | yes | the deliberate faults of `dv/mutants/mutants.tsv`, ending with `N killed, N proved equivalent, N waived, N survived` and failing on any survivor |
+| `make synth`, `make synth-dtf` | no | synthesis of the full instance and of the distance-to-fault engine, each timed before placement |
+| `make pnr` | no | layout of the units (section Layout) |
+| `make gate-reset`, `make gate-case` | no | simulation of the synthesized netlist (section Gate-level tests) |
+| `make soak SOAK_SEEDS="1 2 3"` | no | random cases of the whole instance, one a seed, against the model and the checkers |
+| `make iso-study ISO_SEEDS="1 2 3"` | no | the isolation cases over other plant noise seeds |
 
 ## Measured results
 
@@ -117,14 +115,14 @@ seeds. The shared machines are noisy, so no time figure is given.
 |---|---|---|---|
 | Demodulation against NumPy double precision, tones to -70 dBFS, D = 4096 | 0.02 dB, 0.1 degree | 0.000014 dB, 0.000276 degree | `test-demod-accuracy` |
 | The same at the top level, from the ADC trace | 0.02 dB, 0.1 degree | 0.0005 dB, 0.0029 degree | `test-sig_demod_70dbfs` |
-| Synthesizer SFDR, 22 points incl. fs/6 and fs/8 at four phases | 84 dBc | 105.4 dBc worst | `test-dds-sfdr` |
+| Synthesizer SFDR, 22 points including fs/6 and fs/8 at four phases | 84 dBc | 105.4 dBc worst | `test-dds-sfdr` |
 | Window leakage at eight bins and beyond, every dwell from 256 to 1,048,576 | -130 dB | -133.03 dB worst (D = 261) | `test-demod-window` |
 | No accumulator overflow, D = 1,048,576, full scale | none | exact, 48 bits used of 56 | `test-demod-overflow` |
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
 | Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.0346 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0439 dB; mean over ten noise seeds 0.0134 dB worst, 0.0498 dB worst single run | `test-quad_iso_steady`, `make iso-study` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues); mean over ten noise seeds 0.0232 dB worst, 0.0518 dB worst single run | `test-quad_iso_ramp`, `make iso-study` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0439 dB. Over ten noise seeds, the worst mean is 0.0134 dB and the worst single run 0.0498 dB. | `test-quad_iso_steady`, `make iso-study` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues). Over ten noise seeds, the worst mean is 0.0232 dB and the worst single run 0.0518 dB. | `test-quad_iso_ramp`, `make iso-study` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -132,10 +130,10 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 3 cycles | `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | Engine: 100.00 % lines (697), 100.00 % branches (973), 22 of 22 cover points, over 70 cases. Branches excluded as unreachable each have a proof in `make formal`, one of them at two contexts only (see known issues). Distance-to-fault engine: 99.68 % lines (309), 99.74 % branches (384), 27 of 27 cover points, over 65 cases, generated tables excluded | `make coverage` |
-| Formal proofs | pass | 28 of 28: 23 proofs and 5 covers. Scheduler slots, claims, deferral count and issue state, record writer credits, order and drain, demodulator start queue, capture control, result FIFO and state codes, descriptor queues and context state codes, synthesizer control rules and DAC word range, limit load requests, and the distance-to-fault job queue, buffer ownership and pass progress. Twenty-two unbounded, the scheduler pair bounded at 40 cycles, several at reduced sizes (`doc/verification.rst`, section Formal Proofs) | `make formal` |
-| Deliberate one-line faults | 30 per block, at most two waived | Engine: 65 rows, 60 killed, 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), none waived. Distance-to-fault engine: 30 rows, 27 killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy), 1 waived (m76) | `make mutants` |
+| Next point start after the last sample of the previous one | 4 cycles | 3 cycles in the scheduler bench. At the top level 5 cycles at R = 16 and 1 cycle at R = 1024, from a probe on the DAC trace (see known issues). | `test-sched-fairness`, `test-ctl_back_to_back` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over 70 cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over 65 cases, with its generated tables excluded. | `make coverage` |
+| Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
+| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 65 rows, 60 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -144,48 +142,18 @@ same stream alone moves the result by more than the target.
 
 ## Synthesis
 
-`make synth` runs the OpenROAD flow's Yosys synthesis with the slang front
-end on the full instance, with every RAM array above 4,096 bits mapped to an
-ASAP7 SRAM macro and the unit hierarchy kept, then OpenSTA at 450 MHz on the
-slow-corner libraries with data pins only, and a breakdown of cells and area
-by unit and submodule. The figures below come from one such run of the RTL
-as committed: 480,432 cells, of which 53,102 are flip-flops, with eight
-`fakeram7_2048x39` and one `fakeram7_64x256`, and 91,659 um2 of area, of
-which 28,320 um2 are macros. The worst setup slack before placement is
-+545.4 ps, from the demodulator's result FIFO into the vector unit's grid
-position, and no path fails. The hierarchy keeps logic behind an unused
-output of a kept module, such as the synthesizer's cosine path, so the unit
-figures are somewhat above those of a flat synthesis. The run was repeated
-after the range checks of the size parameters were added, and its netlist
-differs from the earlier one only in the source-line attributes, with the
-same cells, slacks and breakdown. The figures predate the demodulator's
-wider window, the record writer's credit fix and the split of the context
-unit's register block, and the full instance was not synthesized again
-after them.
-
-| Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
-|---|---|---|---|
-| tnx_demod | 174,416 | 21,734 | 602.5 |
-| tnx_vec | 69,109 | 33,050 | 545.4 |
-| tnx_ctx | 62,758 | 10,206 | 881.3 |
-| tnx_dds | 53,801 | 6,456 | 1,003.6 |
-| tnx_db | 43,737 | 9,482 | 989.5 |
-| tnx_dma | 41,069 | 5,760 | 873.6 |
-| tnx_sched | 35,325 | 4,938 | 1,008.4 |
-| ports | | | 1,224.4 |
-
-The five largest submodules are listed below. Per-lane and per-channel
-copies in the demodulator and synthesizer are needed for throughput, because
-every lane evaluates its own sample in every cycle (`doc/design.rst`,
-section Area).
-
-| Submodule | Cells | Area (um2) | Content |
-|---|---|---|---|
-| `u_dma.u_writer` | 32,237 | 4,560 | record assembly and the 32 x 128 record buffer, which at 4,096 bits stays in flip-flops |
-| `u_ctx.u_regs` | 22,547 | 2,985 | registers, staging areas and checks of the eight contexts |
-| `u_vec.u_cmac` | 20,442 | 2,765 | complex multiply-accumulate of the correction |
-| `u_db.u_cordic` | 19,104 | 2,527 | pipelined CORDIC, 18 steps |
-| `u_demod.gen_lane[0]` to `[3]` | 16,229 each | 1,908 each | LO phase, sine generator, window table and LO-window products of one lane |
+`make synth` synthesizes the full instance with the OpenROAD flow's Yosys
+and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
+SRAM macro, keeps the unit hierarchy, and times the netlist before placement
+at 450 MHz on the slow-corner libraries. One run gave 480,432 cells, of which
+53,102 are flip-flops, with eight `fakeram7_2048x39` and one
+`fakeram7_64x256`, and 91,659 um2 of area, of which 28,320 um2 are macros.
+The worst setup slack before placement is +545.4 ps, and no path fails.
+These figures predate the demodulator's wider window, the record writer's
+credit fix and the split of the context unit's register block, and the full
+instance was not synthesized again after them. The figures of each unit and
+of the largest submodules are given in the Tayberry-NEXT Engine Design
+Description, sections 5 and 6.4.
 
 ## Layout
 
@@ -251,8 +219,8 @@ dB unit's 16.7 GB with six.
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
 fed straight from `i_head_point`, is gone: the increment and the guard
 settings are registered ahead of the multiply, so a head is ready after four
-valid cycles instead of three (`doc/design.rst`, section Synthesis and
-Layout).
+valid cycles instead of three (Tayberry-NEXT Engine Design Description,
+section 6.3).
 
 ## Gate-level tests
 
@@ -263,8 +231,8 @@ functions taken from the ASAP7 Liberty files, and judges it with the same
 record checker as the RTL. Both passed on the netlist of section Synthesis:
 `make gate-reset` with no unknown control output after 297 cycles, and
 `make gate-case` with 67 records and no error in 61,112 cycles, its records
-and register reads byte-identical to those of the RTL run (`doc/testbench.rst`,
-section Gate-Level Simulation).
+and register reads byte-identical to those of the RTL run (Tayberry-NEXT
+Testbench, section 8).
 The case's build takes about 23 minutes and 7 GB.
 
 ## Distance-to-fault engine
@@ -275,84 +243,44 @@ transform at M distance bins of any start and spacing by Bluestein's
 algorithm, and writes one entry per bin back to memory. Its input entry is
 the channel entry of the engine's record, so firmware can point it at one
 channel of a result ring. It needs no engine instance and shares no port or
-state with one. Its specification is section 14 of `doc/interface.rst`, its
-design section 7 of `doc/design.rst`, and software sees its registers through
-`sw/tnx_dtf_regs.h`.
+state with one. Its specification is the Tayberry-NEXT Engine Interface
+Specification, section 14, and its design and block diagram are in the
+Tayberry-NEXT Engine Design Description, section 7. Software sees its
+registers through `sw/tnx_dtf_regs.h`. Its features are listed below.
 
-```
- AXI4-Lite          +---------------+  job fields, start, abort, end, results
- ------------------>| tnx_dtf_regs  |--------------------------------------+
-                    +---------------+                                      |
-                                                                           v
- AXI4 AR/R  +---------------+ entries +---------------+ kernel, samples +---------------+
- <--------->| tnx_dtf_fetch |-------->| tnx_dtf_prep  |---------------->| tnx_dtf_fft   |
-            +---------------+         +---------------+                 | 3 buffers,    |
-                                              | window sum              | 12 macros     |
-                                              v                         +---------------+
- AXI4 AW/W/B +---------------+ entries +---------------+     bins (BFP)         |
- <---------->| tnx_dtf_wr    |<--------| tnx_dtf_post  |<-----------------------+
-             +---------------+         +---------------+
-```
-
-Features:
-
-- Jobs staged in registers and submitted with checks and error codes, one
-  running and one waiting, abort, held results of the last job (end code,
-  peak bin and magnitude, first bin at a threshold, substituted, clipped
-  and written counts, cycles), level interrupt with enables.
-- Strided gather of 64-bit entries with ring wrap, bursts where entries are
-  contiguous, up to 16 reads outstanding, and 256-byte write bursts, up to
-  four outstanding, with read and write errors.
-- Flag-mask substitution, clipping at +6 dB, dB to linear as an 18-bit
-  mantissa shifted into the 24-bit word, rectangular, Hann and Kaiser
-  (beta 6 and 13) windows from generated tables, exact chirp phases.
+- Two-slot job queue with submit checks, abort, held results of the last
+  job and a level interrupt.
+- Strided gather of 64-bit entries with ring wrap and up to 16 reads
+  outstanding, and 256-byte write bursts with up to four outstanding.
+- Flag-mask substitution, clipping at +6 dB, rectangular, Hann and Kaiser
+  (beta 6 and 13) windows, and exact chirp phases.
 - Transform lengths L from 64 to 4,096 on one radix-2 butterfly per cycle,
-  three buffers in two parity banks each on twelve `fakeram7_2048x39`
-  macros, decimation in frequency forward and in time inverse so no
-  reordering pass is needed, and block floating point with the shift rule
-  that keeps every stage from overflowing.
-- CORDIC magnitude and angle, output chirp phase, log conversion to 1/1024
-  dB, normalization by the window sum, loss compensation, threshold flag and
-  peak, reusing the engine's sine generator, CORDIC and log converter.
+  with three buffers on twelve `fakeram7_2048x39` macros and block floating
+  point that no stage can overflow.
+- Magnitude in 1/1024 dB and phase of every bin, normalized by the window
+  sum, with loss compensation, threshold flag and peak, on the engine's sine
+  generator, CORDIC and log converter.
 
-The figures below were measured by the make targets named with them. The
-accuracy limits are those of section 14.4.3 of the specification, referred
-to P, the sum of w_k abs(G_k).
+The key figures are listed in the following table with the make targets that
+measured them. The accuracy limits are those of the specification, section
+14.4.3, referred to P, the sum of w_k abs(G_k). Every measured figure of the
+block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
+16.1.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
 | Bins within 40 dB of P, worst over the 199 jobs of the 65 top-level cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.029 degree | `test-dtf-chirp_edges` (worst case) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit; -90.1 dB below P outside the band | `test-dtf-full_scale` (worst case) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
 | Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1, 109.1 and 97.5 dB | `test-dtf-level_20db`, `_40db`, `_60db` |
-| -40 dB at bin 300 with -80 dB at bin 900 | 85 dB floor, 0.05 dB, 0.3 degree | 111.0 dB floor; bin 900 off by 0.0004 dB and 0.0016 degree | `test-dtf-level_40_80db` |
-| Zoomed span, open end outside it, faults at 0.001 and 0.0003 | 85 dB floor, 0.05 dB, 0.3 degree | 112.5 dB floor; faults off by 0.0013 dB, 0.004 degree and 0.0039 dB, 0.035 degree | `test-dtf-zoom_open_end` |
-| Reflection at half-bin positions, peak against the reference maximum, each window | 0.05 dB | 0.0000 dB | `test-dtf-half_bin_window0` to `3` |
-| Transform unit against NumPy, random data at every L, floor below P | | 106.1 dB; 89.4 dB for tones and impulse-like inputs | `test-dtf-fft-random`, `test-dtf-fft-tones` |
-| Reference model, direct sum against SciPy's chirp-Z transform | | within 2.2e-10 of P | every `test-dtf-*` case |
 
-`make synth-dtf` runs the OpenROAD flow's synthesis of `tnx_dtf` with the
-hierarchy kept and times it before placement at 450 MHz on the slow-corner
-libraries, data pins only. One run on the committed RTL gave
-164,909 cells and 61,804 um2, of which 40,247 um2 are the twelve
-`fakeram7_2048x39` macros, and no failing path. The worst setup slack before
-placement is +342.2 ps, from the sequencer's product select into the
-butterfly's twiddle multiplier. The units are listed below.
-
-| Unit | Cells | Area (um2) | Worst setup slack before placement (ps) |
-|---|---|---|---|
-| tnx_dtf_prep | 55,906 | 6,902.8 | 857.7 |
-| tnx_dtf_fft | 47,310 | 46,319.9 | 342.2 |
-| tnx_dtf_post | 34,917 | 4,696.8 | 934.4 |
-| tnx_dtf_wr | 14,328 | 2,088.7 | 1,114.5 |
-| tnx_dtf_regs | 7,896 | 1,181.7 | 1,087.1 |
-| tnx_dtf_fetch | 4,611 | 613.8 | 866.0 |
-| ports | | | 1,065.6 |
-
-The largest submodules are the butterfly (34,656 cells, with two complex
-multipliers), the kernel generator (24,816, with two sine generators for
-one pair per cycle), the CORDIC (21,002), the write side's beat buffer
-(12,926, 20 beats of 129 bits in flip-flops) and the window tables (7,741).
+`make synth-dtf` synthesizes the block with its units kept as hierarchy and
+times it before placement at 450 MHz on the slow-corner libraries. One run
+gave 164,909 cells and 61,804 um2, of which 40,247 um2 are the twelve
+`fakeram7_2048x39` macros, with a worst setup slack of +342.2 ps before
+placement and no failing path. The run predates later changes to the block's
+RTL. The figures of each unit are given in the Tayberry-NEXT Engine Design
+Description, sections 7.10 and 7.11.
 
 ## Release status
 
@@ -376,7 +304,7 @@ reports it as a known issue.
 
 - ``test-quad_iso_ramp`` fails. One of its four -60 dB results moves by
   -0.0508 dB against the target of 0.05 dB. Over ten other plant noise seeds
-  (`make iso-study`, `doc/verification.rst`, section Seed Study) the mean
+  (`make iso-study`, Tayberry-NEXT Signal-Path Verification Plan, section 5.3) the mean
   shift of every result is within 0.024 dB, and one seed in ten fails. Its
   neighbour's shift comes mostly from the ramp edges of a neighbour placed
   exactly at the guard minimum, which the window does not remove, and the
@@ -453,9 +381,13 @@ reports it as a known issue.
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
   and the top-level memory model never sends one, so no top-level case
   reaches the drop.
+- ``test-ctl_worst_halt`` fails in the record checker. WORST_MARGIN counts
+  the margins of points whose records receive an error response, as the
+  specification now states (section 7.3), and the checker counts OKAY
+  records only.
 - With R = 16 the next point starts five cycles after the cycle of the
   previous point's last sample, one cycle more than the four of the
-  specification (section 4.1). With R = 1024 it starts one cycle after. The
+  specification (Tayberry-NEXT Engine Interface Specification, section 4.1). With R = 1024 it starts one cycle after. The
   ramp down at R = 16 lasts four cycles, which the scheduler uses to select
   and claim the next point, and the cause was not analysed further. This was measured with a probe on `test-ctl_back_to_back`, and no
   case checks it.
@@ -465,7 +397,8 @@ reports it as a known issue.
   between sweeps (`test-cal_flow_rl`, `test-cal_flow_next`,
   `test-sig_lat_edges`) change pair 0 only, so no case is affected.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
-  synth-dtf`), well above the plan's estimate of 40,000 to 60,000. The
+  synth-dtf`), well above the estimate of 40,000 to 60,000 in Distance-to-Fault
+  Engine Architecture, section 6. The
   kernel generator keeps two sine generators for one pair per cycle, the
   write side holds 20 beats in flip-flops, and the CORDIC and the two
   complex multipliers of the butterfly are built at full width. It has not
@@ -480,11 +413,11 @@ reports it as a known issue.
   (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
   bits because it cannot measure its stream ahead, so H loses about one bit
   there.
-- The plan asks that the reported peak bin of a job lie within 0.05 dB of the
-  reference maximum. For a profile whose every bin lies more than 40 dB
+- Distance-to-Fault Engine Architecture, section 6, asks that the reported
+  peak bin of a job lie within 0.05 dB of the reference maximum. For a profile whose every bin lies more than 40 dB
   below P, the bins are bounded only by the 85 dB error floor, and the
-  specification (section 14.4.3) applies the peak rule only within 40 dB of
-  P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have such a
+  specification (Tayberry-NEXT Engine Interface Specification, section
+  14.4.3) applies the peak rule only within 40 dB of P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have such a
   profile (every bin about 100 dB below P), and their reported peak is
   0.129 dB below the reference maximum.
 - The transform unit's bench checks the kernel and input transforms read from
