@@ -360,10 +360,15 @@ reports it as a known issue.
   (626 times). While a firmware tail write leaves a ring overfull, the
   no-overflow assertion of the record writer's checker is not evaluated.
 - The random soak (`make soak`) leaves out crosstalk between instances,
-  loads into a bank or line in use, and resets during a table load. Its
-  four-instance seeds abort only 2 to 37 records a seed. The record checker
-  matches a record to its sweep by frequency, index, kind and standard, so
-  two aborted sweeps of one context that start at the same frequency can be
+  calibration loads that fail, and every load or submit whose outcome
+  depends on timing, such as a load soon after a swap while other sweeps
+  may still hold the bank. Its bench and model cannot yet accept either
+  response of a write and replay the one seen. Over seeds 1 to 16, seed 11
+  failed and gave `test-ctl_worst_halt`, and seed 4 aborted 74 records
+  against 124 to 266 for the other four-instance seeds (Tayberry-NEXT
+  Signal-Path Verification Plan, section 17). The record checker matches a
+  record to its sweep by frequency, index, kind and standard, so two
+  aborted sweeps of one context that start at the same frequency can be
   confused. The soak gives each sweep of a context its own start frequency
   to avoid it.
 - A unit at a reduced size is linted and elaborated, but never simulated.
