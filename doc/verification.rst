@@ -119,7 +119,9 @@ counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
                       RING_HEAD of every logged read, against the records
                       completed before the read. RING_HEAD counts only the
                       OKAY records before the first failed record of its
-                      ring, and POINTS_DONE counts every OKAY record
+                      ring, POINTS_DONE counts every OKAY record, and
+                      WORST_MARGIN every non-aborted limited point, written
+                      or not
 sweep start           a STATUS read taken more than 1,147 cycles after the
                       response of a submit to an idle context no longer
                       counts that descriptor as queued (section 14)
@@ -142,6 +144,26 @@ Counter reads are compared with a window, because a record completes a few
 cycles before its OKAY is counted. The lower bound counts records completed
 32 cycles before the read, and the upper bound those completed by the read.
 A counter clear is placed between the reads logged before and after it.
+
+WORST_MARGIN counts a point when its values are computed (Interface
+Specification, section 7.3), so the margins of records answered with an
+error count as well as those answered with OKAY. The values of a point are
+computed after its submit and, where the DAC trace locates the point, after
+its last dwell sample has been captured, and before its record is answered.
+A point counts surely when that whole span lies between the clear and 32
+cycles before the read, and possibly when any of it does. The read must lie
+between the smallest margin of the possible points and that of the sure
+points, or 0x7FFFF without any.
+
+Records that reach the writer after a halt are dropped, and their points
+follow the last record of the halted ring in the context's order. At most
+eight of them can hold a pipeline credit, so up to eight are taken, with
+their margins predicted by the model from the magnitude truth and its
+tolerance. They count possibly from the last record of the halted ring on.
+When the context writes a record on a later ring, its sequence gap gives
+their number and its response bounds their values in time. Every one of them
+but the last then counts surely, and the last possibly, because it may have
+been cut.
 
 2.2 Value Tolerances
 --------------------
@@ -2492,13 +2514,13 @@ of the context had been written with OKAY since the reset. The context's
 ring lay in a record write error window, and its first record, a corrected
 point of a limited sweep with a margin of 2,005 on channel 1, received
 SLVERR and halted the context. The engine took that margin into
-WORST_MARGIN, while the record checker takes the margins of OKAY records
-only. The specification gives WORST_MARGIN as the smallest margin and does
-not say whether a record that receives an error response counts.
-``ctl_worst_halt`` reduces it to one context with eight short limited
-points at a memory latency of 60 to 80 cycles, and reads 21,675 where the
-checker expects 0x7FFFF. It stays in the suite as a known issue until the
-specification decides.
+WORST_MARGIN, while the record checker took the margins of OKAY records
+only, and the specification did not say whether a record that receives an
+error response counts. ``ctl_worst_halt`` reduces it to one context with
+eight short limited points at a memory latency of 60 to 80 cycles, and
+reads 21,675. The specification (section 7.3) now counts every limited
+point that is not aborted, whatever the outcome of its record write, and
+the record checker follows it, so the case passes.
 
 Trial runs at a third of the budget, ``make soak JOBS=1 SOAK_SCALE=0.3`` with
 seeds 2 and 5, 8 and 14, and 3 and 18, passed every seed while the salvos and

@@ -27,6 +27,7 @@ SEARCH_CHUNK      = 1024
 MIN_START_GAP     = 64
 START_BOUND       = 1147
 HALT_TAIL         = 12
+PIPELINE_CREDITS  = 8
 MAX_LISTED        = 40
 
 
@@ -206,6 +207,7 @@ class Checker:
         self.out_dir = out_dir
         self.failures = []
         self.notes = []
+        self.margin_cache = {}
         self.figures = {"mag_err_db": 0.0, "phase_err_deg": 0.0, "mag_ratio": 0.0,
                         "phase_ratio": 0.0, "demod_mag_db": 0.0, "demod_phase_deg": 0.0,
                         "dac_err_lsb": 0.0, "records": 0, "values_checked": 0,
@@ -838,7 +840,7 @@ class Checker:
             elif offset == tm.CR_OVERFLOWS:
                 self.check_overflows(name, context, data, records, cycle, command_index, bool(clears))
             elif offset == tm.CR_WORST_MARGIN:
-                self.check_worst(name, data, sure, maybe)
+                self.check_worst(name, data, epoch, inst, ctx, floor_low, floor_high, cycle)
             elif offset == tm.CR_RING_HEAD:
                 ring = self.ring_at(context, command_index)
                 mine = self.head_records(records, ring)
@@ -944,14 +946,111 @@ class Checker:
         elif data > ceiling:
             self.fail(f"{name}: OVERFLOWS {data} above {ceiling}, one per point that can find its ring full")
 
-    def check_worst(self, name, data, sure, maybe):
-        def worst(records):
-            margins = [m for r in records if r.okay and not r.aborted
-                       for (_, _, m, f) in r.channels if not f & tm.CHF_NOLIMIT]
-            return min(margins) if margins else tm.MARGIN_MAX
+    # -------------------------------------------------------------------------
+    # WORST_MARGIN candidates
+    # -------------------------------------------------------------------------
+    def margin_candidates(self, epoch, inst, ctx):
+        """Every non-aborted limited point of a context as (earliest, latest,
+        low, high, certain): the cycles between which its values may have been
+        computed (latest None when unbounded), the range of its smallest
+        channel margin, and whether the point surely produced values. Records
+        count whatever their response, and points dropped after a halt are
+        predicted by the model."""
+        key = (epoch.index, inst, ctx)
+        if key in self.margin_cache:
+            return self.margin_cache[key]
+        context = epoch.instances[inst].contexts[ctx]
+        observed = self.records_of(epoch.index, inst, ctx)
+        candidates = []
+        earliest = {}
+        running = None
+        for record in observed:
+            low = self.bracket(record.point.sweep.command)[0] + 1
+            if record.t0 is not None and not record.aborted:
+                point = record.point
+                low = max(low, (4 * record.t0 + point.latency + point.settle + point.dwell - 1) // 4)
+            running = low if running is None else max(running, low)
+            earliest[id(record)] = running
+            if record.aborted:
+                continue
+            margins = [m for (_, _, m, f) in record.channels if not f & tm.CHF_NOLIMIT]
+            if margins:
+                candidates.append((running, record.cycle, min(margins), min(margins), True))
+
+        # Points whose records reach the writer after the halt are dropped.
+        # A later record of the context bounds their values in time, and its
+        # sequence gap gives their number, the last of them perhaps cut.
+        for ring in context.rings:
+            mine = [r for r in observed if r.point.sweep.ring is ring]
+            if not any(not r.okay for r in mine):
+                continue
+            last = mine[-1]
+            points = [p for g in context.groups for s in g.sweeps if s.ring is ring for p in s.points]
+            position = next((i for i, p in enumerate(points) if p is last.point), None)
+            if position is None:
+                self.fail(f"record line {last.line}: point not found among its ring's points")
+                continue
+            dropped = points[position + 1:position + 1 + PIPELINE_CREDITS]
+            later = observed[observed.index(last) + 1:]
+            count, latest = len(dropped), None
+            if later:
+                count = min(count, max(0, later[0].seq - last.seq - 1))
+                latest = later[0].cycle
+            for j, point in enumerate(dropped[:count]):
+                low, high = self.predicted_margin(inst, point)
+                if low is None:
+                    continue
+                certain = latest is not None and j < count - 1
+                candidates.append((earliest[id(last)], latest, low, high, certain))
+        self.margin_cache[key] = candidates
+        return candidates
+
+    def predicted_margin(self, inst, point):
+        """Range of the smallest margin of a point whose record is not seen,
+        over the candidate banks of its sweep, or None without a limited channel."""
+        sweep = point.sweep
+        banks = [sweep.bound] if sweep.bound is not None else sweep.banks
+        predictor = tm.PointPredictor(self.model.plant, inst)
+        lows, highs = [], []
+        for bank in banks:
+            limited = []
+            for ch, expectation in enumerate(predictor.predict(point, bank, sweep.limit)):
+                if not expectation.corrected or expectation.limit is None:
+                    continue
+                forced = any(tm.channel_streams(inst)[c] in self.forced_streams for c in {0, ch})
+                if expectation.expect_zero is True:
+                    mag_low = mag_high = tm.MAG_MIN
+                elif (expectation.expect_zero is None or not expectation.check_value or forced
+                      or expectation.overrange is not False or expectation.value == 0):
+                    mag_low, mag_high = tm.MAG_MIN, tm.MAG_MAX
+                else:
+                    level = 20.0 * math.log10(abs(expectation.value))
+                    mag_low = max(tm.MAG_MIN, math.floor((level - expectation.mag_tolerance_db) * 1024.0))
+                    mag_high = min(tm.MAG_MAX, math.ceil((level + expectation.mag_tolerance_db) * 1024.0))
+                limited.append((tm.saturate(expectation.limit - mag_high, 20),
+                                tm.saturate(expectation.limit - mag_low, 20)))
+            if not limited:
+                lows.append(tm.MARGIN_MAX)
+                highs.append(tm.MARGIN_MAX)
+                continue
+            lows.append(min(low for low, _ in limited))
+            highs.append(min(high for _, high in limited))
+        if min(lows) == tm.MARGIN_MAX:
+            return None, None
+        return min(lows), max(highs)
+
+    def check_worst(self, name, data, epoch, inst, ctx, floor_low, floor_high, cycle):
+        """Points surely computed between the clear and the read bound the
+        value from above, and those possibly computed in that window from below."""
+        sure, maybe = [tm.MARGIN_MAX], [tm.MARGIN_MAX]
+        for earliest, latest, low, high, certain in self.margin_candidates(epoch, inst, ctx):
+            if certain and earliest > floor_high and latest <= cycle - READ_SLACK:
+                sure.append(high)
+            if earliest <= cycle and (latest is None or latest >= floor_low):
+                maybe.append(low)
         value = tm.signed(data, 32)
-        if not worst(maybe) <= value <= worst(sure):
-            self.fail(f"{name}: WORST_MARGIN {value}, expected {worst(maybe)} to {worst(sure)}")
+        if not min(maybe) <= value <= min(sure):
+            self.fail(f"{name}: WORST_MARGIN {value}, expected {min(maybe)} to {min(sure)}")
 
     def records_of(self, epoch_index, inst, ctx):
         return [r for e, r in self.records if self.record_epoch(e) == epoch_index and r.inst == inst

@@ -1,8 +1,8 @@
 # ctl_worst_halt: WORST_MARGIN after limited records that receive SLVERR
 # The context's ring answers every record write with SLVERR and the memory
 # answers late, so several corrected, limited points are built before the
-# halt. No record is written with OKAY, and the record checker expects
-# WORST_MARGIN to keep 0x7FFFF
+# halt. No record is written with OKAY, and WORST_MARGIN still takes the
+# margins of the points whose records failed
 seed 811
 timeout 400000
 reset

@@ -364,7 +364,8 @@ reports it as a known issue.
   depends on timing, such as a load soon after a swap while other sweeps
   may still hold the bank. Its bench and model cannot yet accept either
   response of a write and replay the one seen. Over seeds 1 to 16, seed 11
-  failed and gave `test-ctl_worst_halt`, and seed 4 aborted 74 records
+  failed on a rule the specification left open and gave
+  `test-ctl_worst_halt`, and seed 4 aborted 74 records
   against 124 to 266 for the other four-instance seeds (Tayberry-NEXT
   Signal-Path Verification Plan, section 17). The record checker matches a
   record to its sweep by frequency, index, kind and standard, so two
@@ -386,10 +387,6 @@ reports it as a known issue.
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
   and the top-level memory model never sends one, so no top-level case
   reaches the drop.
-- ``test-ctl_worst_halt`` fails in the record checker. WORST_MARGIN counts
-  the margins of points whose records receive an error response, as the
-  specification now states (section 7.3), and the checker counts OKAY
-  records only.
 - With R = 16 the next point starts five cycles after the cycle of the
   previous point's last sample, one cycle more than the four of the
   specification (Tayberry-NEXT Engine Interface Specification, section 4.1). With R = 1024 it starts one cycle after. The
