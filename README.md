@@ -387,6 +387,10 @@ reports it as a known issue.
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
   and the top-level memory model never sends one, so no top-level case
   reaches the drop.
+- After a halt the record checker bounds WORST_MARGIN only loosely until a
+  restart shows how many points were dropped, and the margins of dropped
+  points are known only to within the model's magnitude tolerance. No case
+  clears WORST_MARGIN while points are in flight.
 - With R = 16 the next point starts five cycles after the cycle of the
   previous point's last sample, one cycle more than the four of the
   specification (Tayberry-NEXT Engine Interface Specification, section 4.1). With R = 1024 it starts one cycle after. The
