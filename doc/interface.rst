@@ -1177,7 +1177,9 @@ outstanding response, and ends with the aborted code. The waiting job is
 discarded: it never starts, produces no result and raises no interrupt, but
 its job number stays used. An abort accepted before the running job ends
 always ends it with the aborted code, even when every entry has already been
-written. An abort while no job runs has no effect. An abort
+written. A waiting job runs from the cycle in which the job before it ends,
+so an abort after that cycle ends it. An abort while no job runs has no
+effect. An abort
 is answered OKAY. A submit accepted after the abort is queued normally, behind
 the aborted job if that has not ended yet.
 

@@ -781,7 +781,7 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-Most cases are written by ``gen_dtf_cases.py``. Eleven are written by hand,
+Most cases are written by ``gen_dtf_cases.py``. Twelve are written by hand,
 among them the end-cycle, address-width and JOB_COUNT wrap cases, and the
 Tayberry-NEXT Signal-Path Verification Plan (section 16.2) lists them. The
 generated cases cover single and double reflections on and between bins, open and short ends, random
@@ -806,10 +806,10 @@ start to its last write response.
 ----------------
 
 A submit, an IRQ_STATUS clear and a result read are put into the cycle in
-which a job ends only by waits tuned to the RTL (``end_cycle_read`` and
-``end_cycle_write``) and by submits repeated around a job's end
-(``queue_end_race``), so a change of job timing moves the first two off that
-cycle. STATUS is
+which a job ends only by waits tuned to the RTL (``end_cycle_read``,
+``end_cycle_write`` and ``abort_end_cycle``) and by submits repeated around
+a job's end (``queue_end_race``), so a change of job timing moves the first
+three off that cycle. STATUS is
 compared only where a case reads it, and IRQ_STATUS, ``irq`` and the queue
 only to within the end window of each job. Discards are taken from the
 ``expect discard`` lines and not derived. An ``expect`` line names a job by

@@ -2384,6 +2384,14 @@ end_cycle_write      an IRQ_STATUS clear in the end cycle of a job, which
                      in the end cycle, which is refused with code 1, and a
                      submit in the cycle after the end, which waits (section
                      14.8)
+abort_end_cycle      with job 1 waiting and every interrupt enabled, an abort
+                     in the cycle before the end of job 0 ends it aborted with
+                     RESULT_WRITTEN 40 and discards job 1 (IRQ_STATUS 0x4).
+                     An abort in the end cycle leaves job 0 done and discards
+                     job 1 (IRQ_STATUS 0x1). An abort in the cycle after the
+                     end ends job 1, which has started, aborted (IRQ_STATUS
+                     0x5), and there the end of job 0 is seen only in
+                     IRQ_STATUS (sections 14.6.3 and 14.8)
 status_pass_at_end   STATUS polled through the end of a done job and read 40
                      times back to back through a job that ends on a read
                      error on its last input line, so the pass field is
@@ -2394,8 +2402,8 @@ job_count_wrap       65,536 submits in a ``repeat`` loop, each job ended by a
                      JOB_COUNT to 0 (section 14.6.1)
 ==================== ==========================================================
 
-end_cycle_read and end_cycle_write reach their cycles by fixed waits tuned
-to the job timing of the RTL, with memory answering after exactly four
+end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
+fixed waits tuned to the job timing of the RTL, with memory answering after exactly four
 cycles. The checker bounds the end of a job only from the ports, so a change
 of timing that moves an access off its cycle in the direction that keeps the
 expected values is not detected.
