@@ -112,6 +112,12 @@ endif
 ifneq ($(PDN_TCL_$(UNIT)),)
 export PDN_TCL                = $(PDN_TCL_$(UNIT))
 endif
+# The parent's power ring on M5 and M6 needs about 1.7 um beside the core,
+# more than the flow's default margin of 1 um
+CORE_MARGIN_vec               = 4
+ifneq ($(CORE_MARGIN_$(UNIT)),)
+export CORE_MARGIN            = $(CORE_MARGIN_$(UNIT))
+endif
 ifneq ($(BLOCK_GDS_$(UNIT)),)
 export ADDITIONAL_GDS         = $(BLOCK_GDS_$(UNIT))
 endif
