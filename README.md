@@ -130,7 +130,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 3 cycles in the scheduler bench. At the top level 5 cycles at R = 16 and 1 cycle at R = 1024, from a probe on the DAC trace (see known issues). | `test-sched-fairness`, `test-ctl_back_to_back` |
+| Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, missed (see known issues), 4 cycles otherwise at R = 16 and 1 cycle from R = 32 up, from a probe on the DAC trace. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_back_to_back`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over 70 cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over 65 cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 65 rows, 60 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
@@ -391,12 +391,19 @@ reports it as a known issue.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- With R = 16 the next point starts five cycles after the cycle of the
-  previous point's last sample, one cycle more than the four of the
-  specification (Tayberry-NEXT Engine Interface Specification, section 4.1). With R = 1024 it starts one cycle after. The
-  ramp down at R = 16 lasts four cycles, which the scheduler uses to select
-  and claim the next point, and the cause was not analysed further. This was measured with a probe on `test-ctl_back_to_back`, and no
-  case checks it.
+- With R = 16 and S + D a multiple of 4, the next point starts five cycles
+  after the cycle of the previous point's last sample, one more than the
+  four of the specification (section 4.1). The synthesizer announces the end
+  of a point when its ramp down starts, and from that announcement to the
+  next start takes 8 cycles at SB_LAT = 2 (claim, evaluation after SB_LAT,
+  issue and the synthesizer's two cycles of phase preparation), while a
+  16-sample ramp down lasts four cycles. A register in `tnx_dds_ctrl` that
+  announces the end in the last dwell cycle, once the point can no longer be
+  cut, meets four cycles in a trial on a copy, but changes the synthesizer
+  after its layout and was not made. No case checks the gap, and the
+  scheduler bench's synthesizer model starts a point two cycles too early,
+  so `test-sched-fairness` reports 3 cycles. At SB_LAT = 3 four cycles
+  cannot be met without announcing a point that may still be cut.
 - The record checker decides which channels of a sweep carry more of
   another instance than of their own pair from the last plant of the case,
   not from the plant of that sweep. The three cases that change paths
