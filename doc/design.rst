@@ -109,27 +109,27 @@ claim it holds for that context.
 deferral and ring overflow counters, one cycle after their event. The
 scheduler samples the backlog at each issue, so a context's deficit is reset
 only when it is out of the backlog at an issue, and the one-cycle head gap
-after a take never clears it. A context that leaves the backlog loses the
-mark that a claim set when it passed the context over, while its urgency and
-deferral count stay with the head point. ``o_head_weight[c]`` is 0 while context c has
-no sweep running. The deficit clamp is twice the sum of ``i_head_weight`` as
-it stands in the cycle after the issue, which leaves out a sweep whose last
-point was just taken. The scheduler decides once every backlogged
-head has been scanned against the sideband, one context per cycle. ``i_busy`` is high while any pipeline
-credit is held. ``i_bank_busy[b]`` and ``i_line_busy[l]`` are high while a
-held credit belongs to a point bound to a valid bank ``b`` (BANK_VALID set) or
-limited by line ``l`` (LIM_EN set).
+after a take never clears it. A context that leaves the backlog loses the mark
+that a claim set when it passed the context over, while its urgency and
+deferral count stay with the head point. ``o_head_weight[c]`` is 0 while
+context c has no sweep running. The deficit clamp is twice the sum of
+``i_head_weight`` as it stands in the cycle after the issue, which leaves out
+a sweep whose last point was just taken. The scheduler decides once every
+backlogged head has been scanned against the sideband, one context per cycle.
+``i_busy`` is high while any pipeline credit is held. ``i_bank_busy[b]`` and
+``i_line_busy[l]`` are high while a held credit belongs to a point bound to a
+valid bank ``b`` (BANK_VALID set) or limited by line ``l`` (LIM_EN set).
 Together with its own count of descriptors and bound sweeps, the context unit
-uses them to refuse table loads and global-setting writes. Because
-``i_busy`` rises only in the cycle after a take, a global-setting write is
-also refused in a cycle in which ``i_take`` is set. For RAMP writes
-it keeps the settle of every queued slot in registers, as the largest ramp
-log2 that the settle covers, and compares the settle of every running sweep,
-so the check reads no queue RAM. Both give one bit per ramp length, set
-while some descriptor would be too short for it, and the register block
-registers their union once. A descriptor enters the queue summary in the
-cycle after its submit and moves to the running summary in the cycle in
-which it leaves the queue, so no RAMP write can miss it.
+uses them to refuse table loads and global-setting writes. Because ``i_busy``
+rises only in the cycle after a take, a global-setting write is also refused
+in a cycle in which ``i_take`` is set. For RAMP writes it keeps the settle of
+every queued slot in registers, as the largest ramp log2 that the settle
+covers, and compares the settle of every running sweep, so the check reads no
+queue RAM. Both give one bit per ramp length, set while some descriptor would
+be too short for it, and the register block registers their union once. A
+descriptor enters the queue summary in the cycle after its submit and moves to
+the running summary in the cycle in which it leaves the queue, so no RAMP
+write can miss it.
 
 GUARD_MIN and GUARD_BINS reach the scheduler on ``o_guard_min`` and
 ``o_guard_bins`` from the cycle after the write is accepted. The register
@@ -179,21 +179,21 @@ the youngest one. The scheduler then returns the pipeline credit and pulses
 -----------
 
 ``o_cap_start_valid`` pulses in the cycle T0 in which ``m_dac_data`` lane 0
-carries sample 0 of the point, with the bundle on ``o_cap_start_point``. T0
-is nine cycles after ``o_point_start``, and thirteen cycles after the issue
-handshake when the synthesizer is idle. The
-demodulator captures ADC samples at absolute sample times 4 T0 + LAT + n for
-n from S to S + D - 1, where absolute sample time is 4 x cycle + lane at the
-ports. An abort in cycle a cuts the playing point of its context when generation
-cycle a + 1 still holds a dwell sample. The ramp down then starts at lane 0
-of generation cycle a + 1 and lasts exactly R samples. A point cut during its
-ramp up holds its level until the ramp-down curve falls below it, so the
-level never jumps. ``o_cap_cut_valid`` pulses with the slot at
-max(a + 1, T0 + 1). The demodulator skips or abandons that
-capture and emits a zero result with ``m_res_aborted`` in its place in the
-order. A cut may arrive at any time until the point's result leaves the
-demodulator. A cut point that is still queued reports at its scheduled capture
-start, and one being captured reports at the cut.
+carries sample 0 of the point, with the bundle on ``o_cap_start_point``. T0 is
+nine cycles after ``o_point_start``, and thirteen cycles after the issue
+handshake when the synthesizer is idle. The demodulator captures ADC samples
+at absolute sample times 4 T0 + LAT + n for n from S to S + D - 1, where
+absolute sample time is 4 x cycle + lane at the ports. An abort in cycle a
+cuts the playing point of its context when generation cycle a + 1 still holds
+a dwell sample. The ramp down then starts at lane 0 of generation cycle a + 1
+and lasts exactly R samples. A point cut during its ramp up holds its level
+until the ramp-down curve falls below it, so the level never jumps.
+``o_cap_cut_valid`` pulses with the slot at max(a + 1, T0 + 1). The
+demodulator skips or abandons that capture and emits a zero result with
+``m_res_aborted`` in its place in the order. A cut may arrive at any time
+until the point's result leaves the demodulator. A cut point that is still
+queued reports at its scheduled capture start, and one being captured reports
+at the cut.
 
 The demodulator starts its LO 16 cycles after the delayed point start with the
 phase advanced to match, which relies on a settle of at least 64 samples. An
@@ -242,13 +242,13 @@ use. The number of point slots is the parameter ``SLOTS`` of ``tnx_vec``
 -----------------------
 
 ``tnx_dma`` assigns the sequence number when it assembles a record, writes it
-as one four-beat burst, pulses ``o_credit_return`` in the cycle after the
-last W beat is accepted, and pulses ``o_rec_done_valid`` when its B response
+as one four-beat burst, pulses ``o_credit_return`` in the cycle after the last
+W beat is accepted, and pulses ``o_rec_done_valid`` when its B response
 arrives, with the context, the last and interrupt flags of the point, and
-``err`` for an error response. The ring head advances on OKAY, in order. After an error
-response the context's ring is halted: the head stays at the failed record,
-``o_ring_credit`` of the context is low, and records of that context that
-arrive later are discarded without a write, each with an
+``err`` for an error response. The ring head advances on OKAY, in order. After
+an error response the context's ring is halted. The head stays at the failed
+record, ``o_ring_credit`` of the context is low, and records of that context
+that arrive later are discarded without a write, each with an
 ``o_credit_return`` pulse. A write of the ring base or size (``i_ring_reset``)
 restarts the ring.
 
@@ -398,16 +398,16 @@ tnx_sched  35,325   4,938      per-context deficits and head information,
 ========== ======== ========== ================================================
 
 The tables in logic take about 48,000 cells, a tenth of the instance: eight
-sine generators with two reads each of the 512 x 19 quarter-wave table (26,500),
-four ramp tables of 1,024 x 18 (9,400) and four window tables, then of
-1,024 x 27 (11,900). Every lane evaluates its own sample in every cycle, four
-samples a cycle, so one copy per lane is needed for throughput, and no table
-or datapath was found that is copied without that need. The ramp indices of
-neighbouring lanes are 8 to 64 table entries apart and their window segments
-up to two at D = 256, so two lanes cannot share a read. The ramp table is symmetric about its middle, which
-would allow a half table at the cost of an inverter and an adder per lane
-(about 4,700 cells in all). This was not done, because the saving is 1 % of
-the instance.
+sine generators with two reads each of the 512 x 19 quarter-wave table
+(26,500), four ramp tables of 1,024 x 18 (9,400) and four window tables, then
+of 1,024 x 27 (11,900). Every lane evaluates its own sample in every cycle,
+four samples a cycle, so one copy per lane is needed for throughput, and no
+table or datapath was found that is copied without that need. The ramp indices
+of neighbouring lanes are 8 to 64 table entries apart and their window
+segments up to two at D = 256, so two lanes cannot share a read. The ramp
+table is symmetric about its middle, which would allow a half table at the
+cost of an inverter and an adder per lane (about 4,700 cells in all). This was
+not done, because the saving is 1 % of the instance.
 
 The figures above predate the window table of section 4, which replaced the
 linear interpolation of 1,024 x 27 entries by a quadratic one of 256 x 50,
@@ -432,13 +432,21 @@ arrays stay in flip-flops.
 Synthesis and layout use the stock OpenROAD flow on ASAP7, driven by one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). ``make synth`` synthesizes the full instance
-``tnx_top`` with the units kept as hierarchy, for an area breakdown by
-module. The full instance is far above 40,000 cells, so ``make pnr`` lays it
-out unit by unit. The flow variable ``UNIT`` selects a unit (``UNIT=dma``),
-which is synthesized flat from its own file list with ``tnx_fifo``, ``tnx_ram_sp``
-and ``tnx_ram_macro``, and with only the SRAM macros that unit contains.
-The demodulator's list is extended with the sine generator that it shares
-with the synthesizer.
+``tnx_top`` with the units kept as hierarchy, for an area breakdown by module.
+The full instance is far above 40,000 cells, so ``make pnr`` lays it out unit
+by unit. The flow variable ``UNIT`` selects a unit (``UNIT=dma``), which is
+synthesized flat from its own file list with ``tnx_fifo``, ``tnx_ram_sp`` and
+``tnx_ram_macro``, and with only the SRAM macros that unit contains. The
+demodulator's list is extended with the sine generator that it shares with the
+synthesizer.
+
+The vector unit is laid out in two steps. Its complex multiply-accumulate
+(``tnx_vec_cmac``, ``UNIT=vec_cmac``) is laid out first as a block of its own,
+with signals on M2 to M5 and power pins on M5 so that the straps of the parent
+on M6 can cross it. ``make pnr-vec`` runs ``make pnr-vec_cmac`` first,
+synthesizes the block as a black box and places it as a hard block from the
+abstract views that the flow writes of it (a LEF and a timing model per
+corner).
 
 The constraints apply to the instance and to every unit alike. They are
 listed in the following table.
@@ -468,10 +476,10 @@ unbuffered.
 
 ``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
 the units two at a time, each on half the cores, because a detailed route
-holds 8 to 17 GB (section 6.3), and then ``syn/pnr_report.py``.
-The script reads the flow's reports of every unit and prints cells, area, the
-worst setup and hold slack at each corner, the router's DRC count and the
-number of unrouted nets. A unit passes with every net routed, no DRC violation and no
+holds 8 to 17 GB (section 6.3), and then ``syn/pnr_report.py``. The script
+reads the flow's reports of every unit and prints cells, area, the worst setup
+and hold slack at each corner, the router's DRC count and the number of
+unrouted nets. A unit passes with every net routed, no DRC violation and no
 negative slack. A missing report or section fails the unit, and any failing
 unit makes the script exit non-zero.
 

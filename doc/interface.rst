@@ -27,18 +27,18 @@ converters' parallel clock. Every converter stream moves four samples per
 cycle, so the sample rate fs is 1.8 GS/s. Absolute sample time at a port is
 t = 4 x cycle + lane, with lane 0 first in time.
 
-Reset is ``rst_n``, synchronous and active low, and covers the whole
-instance. There is no other clock domain. From the first clock edge at which
-``rst_n`` is low until it rises, no port accepts a transfer:
-``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and every valid output (``s_axil_bvalid``,
-``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
-the sideband valid bits) is low. ``m_axi_bready`` and ``m_axi_rready`` are
-low. ``m_dac_data`` is zero, and ``irq`` is low. Reset discards every point, descriptor and
-transaction in flight, so the AXI4 interconnect must be reset with the
-instance. After reset every register holds its reset value, the queues are
-empty, the counters and sequence numbers are zero and every ring has head and
-tail at 0. The first transfer may be presented in the first cycle after
-``rst_n`` rises.
+Reset is ``rst_n``, synchronous and active low, and covers the whole instance.
+There is no other clock domain. From the first clock edge at which ``rst_n``
+is low until it rises, no port accepts a transfer: ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are low, and every valid output
+(``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid``, the sideband valid bits) is low. ``m_axi_bready`` and
+``m_axi_rready`` are low. ``m_dac_data`` is zero, and ``irq`` is low. Reset
+discards every point, descriptor and transaction in flight, so the AXI4
+interconnect must be reset with the instance. After reset every register holds
+its reset value, the queues are empty, the counters and sequence numbers are
+zero and every ring has head and tail at 0. The first transfer may be
+presented in the first cycle after ``rst_n`` rises.
 
 3 Ports
 =======
@@ -147,7 +147,8 @@ gain. The real and imaginary parts are held in 56-bit accumulators,
 which never overflow at D = 1,048,576 with full-scale input.
 
 An overrange bit of a channel's stream in any cycle that holds at least one
-captured sample sets the channel's overrange flag. Overrange during ramp up or settle is ignored.
+captured sample sets the channel's overrange flag. Overrange during ramp up or
+settle is ignored.
 
 5 Measurement
 =============
@@ -181,12 +182,12 @@ signed mantissas with a shared exponent.
 5.2 Magnitude, Phase and Margin
 -------------------------------
 
-The magnitude is 20 log10(abs(num) / abs(den)) in units of 1/1024 dB, rounded to
-nearest and saturated to a 20-bit signed value. The phase is
-arg(num) - arg(den) in units of 1/65536 turn, modulo 2^16. If the numerator
-or denominator is zero, the magnitude is -524,288, the phase is 0 and the
-zero flag is set. Against a double-precision computation on the same
-accumulator values the conversion is within 0.004 dB and 0.02 degree.
+The magnitude is 20 log10(abs(num) / abs(den)) in units of 1/1024 dB, rounded
+to nearest and saturated to a 20-bit signed value. The phase is arg(num) -
+arg(den) in units of 1/65536 turn, modulo 2^16. If the numerator or
+denominator is zero, the magnitude is -524,288, the phase is 0 and the zero
+flag is set. Against a double-precision computation on the same accumulator
+values the conversion is within 0.004 dB and 0.02 degree.
 
 The limit of a point comes from its limit line (section 5.4). The margin is
 limit - magnitude, saturated to 20 bits, for each corrected channel of a
@@ -204,23 +205,23 @@ E_T and term 3 + p the through term N_p of pair p. A term is stored as a
 its value is (re + j im) x 2^exp.
 
 A sweep binds to the bank that is active in the cycle in which it starts, and
-every point of the sweep uses that bank, whatever swaps follow. A sweep
-starts when its descriptor leaves the queue (STATUS[3:1] of the context
-drops), which is when the previous sweep of the context ends, or within the
-bound of section 8.3 after the submit's OKAY response when the context is
-idle. Firmware that needs a new table for a sweep must therefore swap before
-it submits the sweep. For a point of tuning word F, with e the bit length of step
-and m = floor((2^(e+31) - 1) / step), the grid position is
-x = ((F - f0) x m) >> (e + 23), so k = x >> 8 and the fraction is x[7:0] / 256.
-A point below f0 uses k = 0 with fraction 0 and sets the clamped flag. A
-point whose position reaches the last grid point (k >= points - 1) uses the
-last point with fraction 0, and sets the clamped flag unless its position is
-exactly k = points - 1 with fraction 0. The flag is decided from the computed
-position, so a tuning word less than 1/256 of a step beyond the last grid
-point is not flagged. Each term is
-interpolated as t(k) + (t(k + 1) - t(k)) x fraction. Because m is truncated, a tuning word
-exactly on grid point k can give position k - 1 with fraction 255/256, which
-interpolates to within 1/256 of a step of the grid point.
+every point of the sweep uses that bank, whatever swaps follow. A sweep starts
+when its descriptor leaves the queue (STATUS[3:1] of the context drops), which
+is when the previous sweep of the context ends, or within the bound of section
+8.3 after the submit's OKAY response when the context is idle. Firmware that
+needs a new table for a sweep must therefore swap before it submits the sweep.
+For a point of tuning word F, with e the bit length of step and m =
+floor((2^(e+31) - 1) / step), the grid position is x = ((F - f0) x m) >> (e +
+23), so k = x >> 8 and the fraction is x[7:0] / 256. A point below f0 uses k =
+0 with fraction 0 and sets the clamped flag. A point whose position reaches
+the last grid point (k >= points - 1) uses the last point with fraction 0, and
+sets the clamped flag unless its position is exactly k = points - 1 with
+fraction 0. The flag is decided from the computed position, so a tuning word
+less than 1/256 of a step beyond the last grid point is not flagged. Each term
+is interpolated as t(k) + (t(k + 1) - t(k)) x fraction. Because m is
+truncated, a tuning word exactly on grid point k can give position k - 1 with
+fraction 255/256, which interpolates to within 1/256 of a step of the grid
+point.
 
 5.4 Limit Lines
 ---------------
@@ -316,9 +317,9 @@ instances play at once.
 A point may be selected only while the instance holds one of its eight
 pipeline credits. A credit is taken when the point is handed to the
 synthesizer and returned in the cycle after its record's last W beat is
-accepted, or when the point is withdrawn by an abort. A context is backlogged when it has a
-point ready, its ring has room for one more record beyond those in flight, and
-it is not being aborted.
+accepted, or when the point is withdrawn by an abort. A context is backlogged
+when it has a point ready, its ring has room for one more record beyond those
+in flight, and it is not being aborted.
 
 Selection is a smooth deficit-weighted round robin with a cost of one per
 point. At each selection every backlogged context is credited its weight and
@@ -337,21 +338,21 @@ If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next backlogged context that does not conflict
 is claimed instead. A deferral is counted for the candidate and for every
 other backlogged context that was passed over for a conflict while holding a
-larger deficit than the selected one. A context is passed over only by a
-claim chosen while it is backlogged, and only if it stays backlogged until
-that claim's point is handed to the synthesizer. A context that returns to
-the backlog while a claim is up, urgent or not, is therefore not passed over
-by that claim and takes part in the next choice. The point carries the
-deferred flag in its record. A context becomes urgent after its head point
-has been deferred three times, or at once when it is the candidate,
-conflicts, and no other backlogged context can run. The urgency and the
-deferral count belong to the head point and are kept while the context is
-out of the backlog. An urgent context is never passed over: the
-scheduler claims for the context with the largest deficit among the urgent
-contexts and the contexts whose tones are free and whose claims have not lost
-since the last selection, and holds an urgent claim until it wins. Every context ranked ahead of the one claimed is therefore
-blocked and not yet urgent, so no point is passed over for its conflict by
-more than three other points.
+larger deficit than the selected one. A context is passed over only by a claim
+chosen while it is backlogged, and only if it stays backlogged until that
+claim's point is handed to the synthesizer. A context that returns to the
+backlog while a claim is up, urgent or not, is therefore not passed over by
+that claim and takes part in the next choice. The point carries the deferred
+flag in its record. A context becomes urgent after its head point has been
+deferred three times, or at once when it is the candidate, conflicts, and no
+other backlogged context can run. The urgency and the deferral count belong to
+the head point and are kept while the context is out of the backlog. An urgent
+context is never passed over. The scheduler claims for the context with the
+largest deficit among the urgent contexts and the contexts whose tones are
+free and whose claims have not lost since the last selection, and holds an
+urgent claim until it wins. Every context ranked ahead of the one claimed is
+therefore blocked and not yet urgent, so no point is passed over for its
+conflict by more than three other points.
 
 7 Registers
 ===========
@@ -417,7 +418,7 @@ Offset  Name         Access Reset        Fields
 
 CTRL[0] can be written at any time. While it is low no new point is
 selected, a claim that has not won falls, and points already handed to the
-synthesizer complete. The enable does not hold back descriptors: a context
+synthesizer complete. The enable does not hold back descriptors, and a context
 without a running sweep starts its oldest queued descriptor (STATUS[0] rises)
 whether or not the enable is set. A RAMP write whose field [3:0] is outside 4
 to 10 receives SLVERR.
@@ -436,13 +437,13 @@ response rises. A claim raised in the cycle in which the write is accepted
 still carries the guard of the old settings (section 6.1).
 
 The interrupt output is high while any bit is set in both IRQ_STATUS and
-IRQ_ENABLE.
-IRQ_STATUS bits are cleared by writing 1. An event in the same cycle as the
-clear of its bit leaves the bit set. Done bit c is set when a sweep of
-context c with its interrupt bit ends normally, that is when its last record
-receives OKAY, also when an abort cut that last point. An abort that
-withdraws the last point of a sweep sets no done bit. Error bit c is set by a list entry error, a list read error or
-a record write error of context c. A rejected submit does not raise it.
+IRQ_ENABLE. IRQ_STATUS bits are cleared by writing 1. An event in the same
+cycle as the clear of its bit leaves the bit set. Done bit c is set when a
+sweep of context c with its interrupt bit ends normally, that is when its last
+record receives OKAY, also when an abort cut that last point. An abort that
+withdraws the last point of a sweep sets no done bit. Error bit c is set by a
+list entry error, a list read error or a record write error of context c. A
+rejected submit does not raise it.
 
 7.3 Context Registers
 ---------------------
@@ -475,8 +476,8 @@ before its record is written. A record that later receives an error
 response, or is not written after a halt, therefore still counts.
 
 A write to RING_BASE_LO, RING_BASE_HI or RING_SIZE is accepted only while
-the context is idle: no descriptor queued, no sweep running and no point of
-the context in flight. At other times it receives SLVERR. An accepted write
+the context is idle, with no descriptor queued, no sweep running and no point
+of the context in flight. At other times it receives SLVERR. An accepted write
 to any of the three sets head and tail to 0 and clears the halted state. A
 RING_SIZE value outside 4 to 16 receives SLVERR, and so does a RING_TAIL value
 not below the ring size.
@@ -522,7 +523,8 @@ LIM_STATUS[17].
 
 A descriptor is eight words written to DESC0 to DESC7 of a context. The write
 to DESC7 stores its word and submits all eight, also when the submit is then
-rejected. The staging words keep their values after a submit. The fields are listed in the following table.
+rejected. The staging words keep their values after a submit. The fields are
+listed in the following table.
 
 ====== ======= ================================================================
 Word   Bits    Field
@@ -612,9 +614,9 @@ flag.
 
 Writing CTRL[0] of context c discards every queued descriptor of c and its
 running sweep. A point of c that has been claimed but not handed to the
-synthesizer, or handed over but not started, is withdrawn: it produces no
+synthesizer, or handed over but not started, is withdrawn. It produces no
 record, consumes no sequence number and returns its credits. A point of c
-that is playing and whose dwell has not finished at the DAC is cut short: it
+that is playing and whose dwell has not finished at the DAC is cut short. It
 ramps down over R samples from where it stands and still produces a record
 with the aborted flag and zero channel values. Points of c whose dwell had
 finished at the DAC complete normally, even while their capture is still up
@@ -653,9 +655,9 @@ Bytes    Bits   Field
 14 to 15 16     point flags
 ======== ====== ==============================================================
 
-Bytes 16 + 8 x ch to 23 + 8 x ch hold the entry of channel ch, for ch from
-0 to 4. Bytes 56 to 63 and every header bit not listed are zero. A channel entry is a 64-bit little-endian
-word with the fields listed in the following table.
+Bytes 16 + 8 x ch to 23 + 8 x ch hold the entry of channel ch, for ch from 0
+to 4. Bytes 56 to 63 and every header bit not listed are zero. A channel entry
+is a 64-bit little-endian word with the fields listed in the following table.
 
 ======= ===========================================================
 Bits    Field
@@ -766,7 +768,7 @@ Requests                                  Outcome
 ========================================= =====================================
 abort and submit on one context           serialized by the register port in
                                           acceptance order
-tail write and head update                both take effect; room that the
+tail write and head update                both take effect. Room that the
                                           tail write removes is withheld from
                                           the first cycle in which RING_TAIL
                                           reads back the new value, and room
@@ -777,13 +779,13 @@ counter clear and an event                the event is counted after the clear
 interrupt clear and an event              the bit stays set
 global-setting write while points fly     SLVERR, no effect
 RAMP write and a submit                   serialized by the register port in
-                                          acceptance order: a later submit is
+                                          acceptance order. A later submit is
                                           checked against the new R, a later
                                           RAMP write against the new settle
-RAMP write and a sweep start              no effect on the outcome: the
+RAMP write and a sweep start              no effect on the outcome, because the
                                           descriptor counts while queued and
                                           while running
-RAMP write and an abort                   serialized: after the abort's
+RAMP write and an abort                   serialized. After the abort's
                                           response the discarded descriptors
                                           no longer count
 calibration swap and a running load       SLVERR, no effect
@@ -791,7 +793,7 @@ calibration load and a bank in use        SLVERR, no effect
 calibration swap and a sweep start        the sweep binds to the bank active
                                           before the swap, which applies
                                           from the next cycle
-calibration load and a sweep start        both proceed: the load fills the
+calibration load and a sweep start        both proceed. The load fills the
                                           inactive bank, and the sweep binds
                                           to the active one
 swap, then load, while a started sweep    the load receives SLVERR, and the
@@ -801,7 +803,7 @@ global-setting write and a selection in   SLVERR, no effect
 one cycle
 guard setting write and a claim raised    the claim carries the guard of the
 in the cycle the write is accepted        old settings (section 6.1)
-limit load and a submit naming the line   the first accepted wins: the submit
+limit load and a submit naming the line   the first accepted wins. The submit
                                           is then rejected with code 11, or the
                                           load with SLVERR
 ring base or size write and a busy        SLVERR, no effect
@@ -854,8 +856,8 @@ result ring.
 
 Firmware stages a job in registers and submits it. Jobs run one at a time in
 submit order, and one more can wait behind the running job. The engine needs
-no knowledge of distance: firmware derives the four chirp words of section
-14.4 from the velocity factor, the frequency grid and the distance span.
+no knowledge of distance, because firmware derives the four chirp words of
+section 14.4 from the velocity factor, the frequency grid and the distance span.
 
 14.2 Clock and Reset
 --------------------
@@ -916,9 +918,9 @@ and flags in [63:56]. Bits [55:36] are ignored. The reflection coefficient is
 G_k = 10^(c_k / 20480) x exp(j 2 pi p_k / 65536)
 
 with two exceptions. An entry with any flag set in the job's flag mask is
-substituted: G_k = 0, and it counts in RESULT_SUBST. An entry that is not
-substituted and has c_k above 6144 (+6 dB, full scale of the transform
-input) is clipped: c_k is taken as 6144, and it counts in RESULT_CLIP.
+substituted. Its G_k is 0, and it counts in RESULT_SUBST. An entry that is
+not substituted and has c_k above 6144 (+6 dB, full scale of the transform
+input) is clipped. Its c_k is taken as 6144, and it counts in RESULT_CLIP.
 
 The window w_k is evaluated at u_k = 2 (k + 1) / (N + 1) - 1, which runs
 symmetrically inside (-1, 1), so no window value is zero and a window is
@@ -966,8 +968,8 @@ r there.
 
 The threshold flag of a bin is set when the bin is not a zero result and
 mag_m is at least THRESHOLD (signed compare). The peak bin is the bin with the
-largest mag_m, the lowest such bin where several share the largest code; zero
-results take part with -524288. The first bin is the lowest bin with the
+largest mag_m, the lowest such bin where several share the largest code, and
+zero results take part with -524288. The first bin is the lowest bin with the
 threshold flag, or none.
 
 14.4.3 Accuracy
@@ -1174,7 +1176,7 @@ the full counts.
 A write to CTRL with bit 1 set aborts. The running job issues no new AXI4
 request, sends the W beats of bursts whose AW was accepted, waits for every
 outstanding response, and ends with the aborted code. The waiting job is
-discarded: it never starts, produces no result and raises no interrupt, but
+discarded. It never starts, produces no result and raises no interrupt, but
 its job number stays used. An abort accepted before the running job ends
 always ends it with the aborted code, even when every entry has already been
 written. A waiting job runs from the cycle in which the job before it ends,

@@ -105,20 +105,21 @@ check is logged with its cycle and fails the case.
 ================ ============================================================
 Monitor          Check
 ================ ============================================================
-AXI4 master      AWVALID, WVALID and ARVALID held, and their payloads stable,
-                 until ready; INCR bursts of 16-byte beats, at most 16 beats,
-                 no 4 KB crossing; AWCACHE and ARCACHE 0b0011, AWPROT and
-                 ARPROT 0, AWID 0; WLAST on exactly the last beat; every read
-                 inside a read window, with the ARID of that window, and
-                 single beats for ARID 1; valids, BREADY and RREADY low in
-                 reset
-AXI4-Lite slave  BVALID and RVALID held, BRESP, RRESP and RDATA stable, until
-                 ready; responses OKAY or SLVERR; a response only after its
-                 request; ready and valid outputs low in reset
+AXI4 master      AWVALID, WVALID and ARVALID are held, and their payloads
+                 stable, until ready. Bursts are INCR of 16-byte beats, at
+                 most 16 beats, with no 4 KB crossing. AWCACHE and ARCACHE
+                 are 0b0011, AWPROT and ARPROT 0 and AWID 0. WLAST is set on
+                 exactly the last beat. Every read lies inside a read window
+                 and carries the ARID of that window, with single beats for
+                 ARID 1. The valids, BREADY and RREADY are low in reset
+AXI4-Lite slave  BVALID and RVALID are held, and BRESP, RRESP and RDATA
+                 stable, until ready. Responses are OKAY or SLVERR and come
+                 only after their request. The ready and valid outputs are
+                 low in reset
 Records          every write burst is a 4-beat record with AWID 0 at a
                  64-byte aligned address inside its context's ring, at the
-                 ring index the bench expects; per-context sequence numbers
-                 from 0 after reset without gaps or repeats
+                 ring index the bench expects. Sequence numbers run from 0
+                 per context after reset without gaps or repeats
 Converters       DAC words zero, sideband valid bits and ``irq`` low in
                  reset
 ================ ============================================================
@@ -435,9 +436,9 @@ have none.
 ``clocked_on`` ``CLK`` and ``next_state`` ``D``, with ``Q`` taken from
 ``IQ``. It is imported as a positive-edge flip-flop, and the converted
 netlist holds exactly 52,016 ``always @(posedge clk)`` blocks, one per
-flip-flop. The 71 combinational cell types of the netlist were checked by
-hand against the PDK's Verilog models with Yosys (``equiv_simple``), and
-every one was equivalent.
+flip-flop. The 71 combinational cell types of the netlist were compared
+with the PDK's Verilog models in Yosys (``equiv_simple``), outside the make
+targets, and every one was equivalent.
 
 The gate-level targets are listed in the following table. Neither runs in CI.
 
@@ -473,8 +474,8 @@ cycles, reads ``ID`` in the first cycle after reset, writes and reads back
 ``LATENCY``, reads ``STATUS`` and then idles for 256 cycles. From the second
 clock edge of the reset to the end, the outputs below must be 0 or 1 at every
 falling edge, and they must be 0 while ``rst_n`` is low. ``m_axi_wlast`` must
-be known whenever ``m_axi_wvalid`` is high. Unknown bits of the data outputs are counted per output group and
-printed but do not fail the test.
+be known whenever ``m_axi_wvalid`` is high. Unknown bits of the data outputs
+are counted per output group and printed but do not fail the test.
 
 The control outputs checked by ``gate-reset`` are listed in the following
 table.
@@ -490,9 +491,12 @@ Sideband            ``m_tone_active_valid``, ``m_tone_claim_valid``
 Interrupt           ``irq``
 =================== ========================================================
 
-The results on the netlist of the full instance from ``make synth`` on the
-committed RTL (480,432 standard cells, of which 53,102 are ``DFFHQx4``
-flip-flops, and nine SRAM macros) are listed in the following table. Times
+The results on the netlist of the full instance from ``make synth``
+(480,432 standard cells, of which 53,102 are ``DFFHQx4`` flip-flops, and nine
+SRAM macros) are listed in the following table. The netlist and both runs
+predate the demodulator's wider window, the record writer's credit fix and
+the split of the context unit's register block (Tayberry-NEXT Engine Design
+Description, section 6.4), and neither target was run again after them. Times
 are wall-clock times on a shared machine.
 
 =================== ============================ ======= ======================
@@ -522,8 +526,8 @@ guards, 34 bits of ``m_axi_awaddr`` and every bit of ``m_axi_araddr`` and
 
 The memory model answers every port in order, so the engine's handling of
 reordered responses of different IDs is not exercised. The record monitor
-checks placement and numbering only; frequencies, flags and channel values
-are left to the record checker. Register side effects are known to the bench
+checks placement and numbering only, and leaves frequencies, flags and channel
+values to the record checker. Register side effects are known to the bench
 only for the ring registers and the addresses of the read windows.
 
 10 Distance-to-Fault Engine Bench
@@ -567,21 +571,22 @@ File                                         Content
 --------------------
 
 The model works job by job from the staging registers copied at an accepted
-submit and from the memory seen at that time. It computes every input
-address (ring, stride and the wrap at 2^AXI_ADDR_W), decodes the entries,
-substitutes masked entries, clips codes above 6,144, forms the window from
-its formula (``numpy.i0`` for the Kaiser windows) and evaluates X_m of
-section 14.4.1 as a direct double-precision sum. The phase word of every
-term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers, so the
-direct sum carries no phase rounding beyond the final conversion. A second
-evaluation uses ``scipy.signal.czt``, and a job whose two evaluations differ
-by more than 1e-8 P fails. The largest difference in the committed cases is
-2.2e-10 P (``make test-dtf-random_jobs_66``).
+submit and from the memory seen at that time. It computes every input address
+(ring, stride and the wrap at 2^AXI_ADDR_W), decodes the entries, substitutes
+masked entries, clips codes above 6,144, forms the window from its formula
+(``numpy.i0`` for the Kaiser windows) and evaluates X_m of the Interface
+Specification, section 14.4.1, as a direct double-precision sum. The phase
+word of every term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers,
+so the direct sum carries no phase rounding beyond the final conversion. A
+second evaluation uses ``scipy.signal.czt``, and a job whose two evaluations
+differ by more than 1e-8 P fails. The largest difference in the committed
+cases is 2.2e-10 P (``make test-dtf-random_jobs_66``).
 
 From X_m the model derives the reference codes, flags, peak bin and first bin
-of section 14.4.2, the substitution and clip counts, the read requests of
-section 14.7.1 and the burst layout of section 14.7.2. The checks of section
-14.4.3 are made on every written entry as listed in the following table.
+of Interface Specification, section 14.4.2, the substitution and clip counts,
+the read requests of its section 14.7.1 and the burst layout of its section
+14.7.2. The checks of its section 14.4.3 are made on every written entry as
+listed in the following table.
 
 ======================== ======================================================
 Check                    Limit
@@ -597,8 +602,9 @@ peak                     RESULT_PEAK is the lowest largest written code, and
                          the reference value there (loss and saturation
                          included) is within 0.05 dB of the reference maximum
 threshold                the flag of every bin whose reference code is more
-                         than 51 codes from THRESHOLD equals the reference flag;
-                         every flag equals (code >= THRESHOLD) of its own code
+                         than 51 codes from THRESHOLD equals the reference flag,
+                         and every flag equals (code >= THRESHOLD) of its own
+                         code
 first bin                RESULT_FIRST is the lowest flagged written bin
 zero result              exactly where every entry is substituted
 entry fields             bits [55:36] and flags [63:58] zero
@@ -632,7 +638,8 @@ Command                                      Action
 ``expect end JOB CODE``                      for the checker: the job's end code
 ``expect either JOB CODE CODE``              for the checker: either end code is accepted
 ``expect discard JOB``                       for the checker: the waiting job is discarded
-``expect throughput``                        for the checker: measure and check section 14.9
+``expect throughput``                        for the checker: measure and check Interface
+                                             Specification, section 14.9
 ``repeat COUNT`` ... ``endrepeat``           run the lines between them COUNT times
 ============================================ ==================================================
 
@@ -686,23 +693,24 @@ The checker gives every read request and write burst to a job in submit
 order. A job's requests stop at its cut, which is the abort that ended it,
 its first error response or a reset. A request whose valid rose more than
 one cycle after the cut fails the case when it rose before the next submit
-and belongs to the next job otherwise. Read requests must follow section
-14.7.1 (with stride 8, bursts that cover exactly the 16-byte lines of each
-run between ring ends, in order, within one 4 KB page; with any other
-stride, one 8-byte read per entry), and write bursts section 14.7.2
-(address, length, WSTRB, odd tail, WLAST, ID, cache and protection).
+and belongs to the next job otherwise. Read requests must follow Interface
+Specification, section 14.7.1. With stride 8 they are bursts that cover
+exactly the 16-byte lines of each run between ring ends, in order, within
+one 4 KB page, and with any other stride one 8-byte read per entry. Write
+bursts must follow its section 14.7.2 (address, length, WSTRB, odd tail,
+WLAST, ID, cache and protection).
 
 For every reported job the checker compares the end code with the ``expect``
 lines or with the error responses in the trace, RESULT_WRITTEN with the
 entries of bursts answered OKAY, the peak fields after any end other than
-done, the counts (exact for done and write error, no more than the full
-counts otherwise), the accuracy checks of section 10.2 on every written
-entry, and RESULT_CYCLES against the port view: the job starts between its
-submit and 64 cycles after the later of the submit's response and the end
-of the previous job, and ends between its last response and 64 cycles after
-the later of that and the abort. A submitted job that neither reports an end
-nor is named as discarded, and a trace without its closing line, fail the
-case. Memory dumps are compared with the memory that the trace implies.
+done, the counts (exact for done and write error, no more than the full counts
+otherwise), the accuracy checks of section 10.2 on every written entry, and
+RESULT_CYCLES against the port view. The job must start between its submit and
+64 cycles after the later of the submit's response and the end of the previous
+job, and end between its last response and 64 cycles after the later of that
+and the abort. A submitted job that neither reports an end nor is named as
+discarded, and a trace without its closing line, fail the case. Memory dumps
+are compared with the memory that the trace implies.
 
 The end cycle of a job is bounded from the ports. A job ends no earlier than
 its last response, and no earlier than the abort when it ends aborted. It
@@ -725,9 +733,9 @@ must be low from the first cycle of a reset until it ends.
 The job queue is modelled from the same windows, with a discarded job held
 until its abort. A submit answered OKAY fails when two earlier jobs are still
 queued for sure. A refused submit fails when a place is free for sure and no
-check of section 14.6.1 applies, and SUBMIT_ERR must then read a code that
-fits: 1 only when the queue may be full, and the lowest failing check only
-when the queue may have room.
+check of Interface Specification, section 14.6.1, applies, and SUBMIT_ERR must
+then read a code that fits: 1 only when the queue may be full, and the lowest
+failing check only when the queue may have room.
 
 The checker prints one ``figure`` line per job with the worst band errors,
 the worst complex error relative to P (over all bins and outside the band),
@@ -744,18 +752,21 @@ in the following table.
 =============== ===============================================================
 Group           Rule
 =============== ===============================================================
-reset           the outputs of section 14.2 low in every cycle in which
-                ``rst_n`` stays low after an edge that took it low
-AXI4-Lite       BVALID and RVALID held with stable response and data; a
-                response only after its request; OKAY or SLVERR; at most one
-                write and one read in progress
-AXI4 requests   valid held and payload stable until ready; ID 0, INCR, cache
-                0b0011, protection 0; write bursts of 16-byte beats, at most
-                16 beats, 256-byte aligned; reads as 16-byte bursts of at most
-                16 beats or single 8-byte beats; no 4 KB crossing
-AXI4 flow       at most 16 read beats and four write bursts outstanding; W only
-                after its AW; WLAST on the last beat of its burst; WSTRB all
-                ones, or 0x00FF with zero upper data on a last beat
+reset           the outputs of Interface Specification, section 14.2, are low
+                in every cycle in which ``rst_n`` stays low after an edge
+                that took it low
+AXI4-Lite       BVALID and RVALID are held with stable response and data. A
+                response, OKAY or SLVERR, comes only after its request, and at
+                most one write and one read are in progress
+AXI4 requests   valid is held and the payload stable until ready. Requests
+                carry ID 0, INCR, cache 0b0011 and protection 0. Write bursts
+                are of 16-byte beats, at most 16 beats and 256-byte aligned,
+                and reads are 16-byte bursts of at most 16 beats or single
+                8-byte beats. No request crosses 4 KB
+AXI4 flow       at most 16 read beats and four write bursts are outstanding.
+                W follows its AW, WLAST is set on the last beat of its burst,
+                and WSTRB is all ones, or 0x00FF with zero upper data on a
+                last beat
 =============== ===============================================================
 
 10.7 Cases and Running
@@ -784,8 +795,8 @@ and then fails.
 Most cases are written by ``gen_dtf_cases.py``. Twelve are written by hand,
 among them the end-cycle, address-width and JOB_COUNT wrap cases, and the
 Tayberry-NEXT Signal-Path Verification Plan (section 16.2) lists them. The
-generated cases cover single and double reflections on and between bins, open and short ends, random
-coefficients with every window, reflections at half-bin positions with every
+generated cases cover single and double reflections on and between bins,
+open and short ends, random coefficients with every window, reflections at half-bin positions with every
 window, the zoomed span with the open end outside it, single reflections at
 -20, -40 and -60 dB and the -40 and -80 dB pair, N = 2 with M = 1, L = 64,
 L = 128 and L = 4,096, N + M - 1 at and above the powers of two, chirp words
@@ -805,16 +816,15 @@ start to its last write response.
 10.8 Limitations
 ----------------
 
-A submit, an IRQ_STATUS clear and a result read are put into the cycle in
-which a job ends only by waits tuned to the RTL (``end_cycle_read``,
-``end_cycle_write`` and ``abort_end_cycle``) and by submits repeated around
-a job's end (``queue_end_race``), so a change of job timing moves the first
-three off that cycle. STATUS is
-compared only where a case reads it, and IRQ_STATUS, ``irq`` and the queue
-only to within the end window of each job. Discards are taken from the
-``expect discard`` lines and not derived. An ``expect`` line names a job by
-its number, so after a JOB_COUNT wrap it applies to every job of that
-number. The pass at which an abort lands is known from STATUS a few cycles
-earlier, not from the ports. The start of a job and the end latency are
-bounded from the ports only to within 64 cycles each. The memory model
-answers in order, with one latency range for reads and writes.
+A submit, an abort, an IRQ_STATUS clear and a result read are put into the
+cycles around a job's end only by waits tuned to the RTL (``end_cycle_read``,
+``end_cycle_write`` and ``abort_end_cycle``) and by submits repeated across
+the end (``queue_end_race``), so a change of job timing moves the first three
+off those cycles. STATUS is compared only where a case reads it, and
+IRQ_STATUS, ``irq`` and the queue only to within the end window of each job.
+Discards are taken from the ``expect discard`` lines and not derived. An
+``expect`` line names a job by its number, so after a JOB_COUNT wrap it
+applies to every job of that number. The pass at which an abort lands is known
+from STATUS a few cycles earlier, not from the ports. The start of a job and
+the end latency are bounded from the ports only to within 64 cycles each. The
+memory model answers in order, with one latency range for reads and writes.

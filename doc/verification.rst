@@ -56,14 +56,14 @@ shown by the following commands:
   ``wait``, ``poll``, ``waitrec`` or ``waitirq`` (a ``wait 0`` excepted).
 
 The Interface Specification (section 8.3) bounds the start after a submit to
-an idle context by 1,147 cycles after the submit's response (section 14). The
-last rule still takes the start as passed at the next command that waits on
-the design, which can be shorter than that, so a swap that follows such a
-command within the bound is judged against the banks from before it only.
-An earlier sweep is known to have ended
-when a ``waitrec`` count covers every record it can write, when STATUS shows
-it neither queued nor running, or at an abort or accepted ring write of the
-context. A STATUS read that shows a sweep still queued restarts its list with
+an idle context by 1,147 cycles after the submit's response, and section 14
+of this plan gives the checks of that bound. The last rule still takes the
+start as passed at the next command that waits on the design, which can be
+shorter than that, so a swap that follows such a command within the bound is
+judged against the banks from before it only. An earlier sweep is known to
+have ended when a ``waitrec`` count covers every record it can write, when
+STATUS shows it neither queued nor running, or at an abort or accepted ring
+write of the context. A STATUS read that shows a sweep still queued restarts its list with
 the bank active at that read, because the sweep can only start later.
 
 The model and checker are NumPy only. SciPy is not needed, because the truth
@@ -660,26 +660,26 @@ measure the converter and not the neighbour.
 6 Checker Self-Test
 ===================
 
-The model and checker are exercised without the RTL by
-``make test-model-selftest``, which runs ``dv/model/selftest.py`` and keeps
-its logs under ``$(BUILD)/model``. It plays every sig case with a point-level
-stand-in for the design (``tnx_synth.py``), which follows the timing rules of
-the specification, writes the same logs as the testbench and rounds the
-window and LO to 18 bits. The stand-in applies each ``fir`` and ``noise``
-command from the cycle in which the command runs, so a case such as
-sig_lat_edges can change the plant delay between sweeps. Every clean run
-must pass. It then plants 24 faults in copies of those logs, for example a
-lost record, a repeated sequence number, a record one slot off, a magnitude
-0.05 dB high, a phase 1 degree off, a tuning word one LSB off, a margin one
-unit off, an abort that never cuts or cuts too late, a DAC start phase
-16/65536 turn off, a 0.03 dB error against the demodulation, a record
-differing from the run alone and sig_lat_edges played with its last plant
-for every sweep, and every one must be reported. Two four-instance cases
-without conflicting tones (quad_ident_alone and quad_iso_base_steady) are
-played clean. The stand-in has no sideband, so quad_dr8_continuous played by it puts two
-conflicting tones on the DAC at once, which must be reported. The isolation
-check is exercised with a -60 dB channel moved by 0.06 dB and the deferral
-ceiling with a DEFERRALS read of 5 where no point was deferred.
+The model and checker are exercised without the RTL by ``make
+test-model-selftest``, which runs ``dv/model/selftest.py`` and keeps its logs
+under ``$(BUILD)/model``. It plays every sig case with a point-level stand-in
+for the design (``tnx_synth.py``), which follows the timing rules of the
+specification, writes the same logs as the testbench and rounds the window and
+LO to 18 bits. The stand-in applies each ``fir`` and ``noise`` command from
+the cycle in which the command runs, so a case such as sig_lat_edges can
+change the plant delay between sweeps. Every clean run must pass. It then
+plants 24 faults in copies of those logs, for example a lost record, a
+repeated sequence number, a record one slot off, a magnitude 0.05 dB high, a
+phase 1 degree off, a tuning word one LSB off, a margin one unit off, an abort
+that never cuts or cuts too late, a DAC start phase 16/65536 turn off, a 0.03
+dB error against the demodulation, a record differing from the run alone and
+sig_lat_edges played with its last plant for every sweep, and every one must
+be reported. Two four-instance cases without conflicting tones
+(quad_ident_alone and quad_iso_base_steady) are played clean. The stand-in has
+no sideband, so quad_dr8_continuous played by it puts two conflicting tones on
+the DAC at once, which must be reported. The isolation check is exercised with
+a -60 dB channel moved by 0.06 dB and the deferral ceiling with a DEFERRALS
+read of 5 where no point was deferred.
 
 7 Limits
 ========
@@ -1011,8 +1011,8 @@ its logs. ``make coverage`` merges the runs of every case of
 that ``make test`` left, and first runs any case whose run is missing or
 older than its build, its case file or ``dv/tb/tb.mk``. It fails at once
 when a testbench build fails, so runs of an older build are never merged.
-The record checker is not part of this target. The figures are taken over ``rtl/`` only
-and grouped by the unit file lists. The target fails when the line or branch
+The record checker is not part of this target. The figures are taken over
+``rtl/`` only and grouped by the unit file lists. The target fails when the line or branch
 figure of the whole RTL is below 90 %, when a cover point is not reached,
 when a run did not pass and its case is not a known issue that the README
 lists, or when the coverage tool, an exclusion or a line of the coverage data
@@ -1155,12 +1155,12 @@ it follows the tail as written.
 Deliberate one-line faults check that the tests detect a wrong line of RTL.
 Sixty were drawn at random, and six more were picked by hand on logic added
 after the second draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
-the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank lines,
-declarations without logic, loop headers, port connections and generated
-tables are left out. A line counts as control logic (state machines,
-handshakes, counters, credits, pointers and enables) or as datapath. Each
-line takes one fault, picked at random from the operators that apply to it.
-The operators are listed in the following table.
+the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank
+lines, declarations without logic, loop headers, port connections and
+generated tables are left out. A line counts as control logic (state machines,
+handshakes, counters, credits, pointers and enables) or as datapath. Each line
+takes one fault, picked at random from the operators that apply to it. The
+operators are listed in the following table.
 
 ===================== ======================================================
 Operator              Fault
@@ -1213,15 +1213,15 @@ bench rebuilds far faster than the top-level bench, and a top-level case
 otherwise.
 
 ``make mutants`` takes one snapshot of ``rtl/``, ``dv/`` and the Makefile,
-runs every named test on an unmutated copy, then copies the snapshot once
-per row to ``build/mutants/<id>``, replaces the line, lints the unit and runs
-the named test there. A line that has moved is found by its text, with
-spacing ignored. Each bench is compiled with the flags of its own make file,
-as in ``make test``, and through the compiler cache of the build folder
-(section 15), so the unmutated copy mostly reuses the objects of
-``make test``. ``MUTANT_ROWS`` narrows a run to the rows that it names, for example
-``make mutants MUTANT_ROWS="m61 m62"``. The outcomes are listed in the
-following table.
+runs every named test on an unmutated copy, then copies the snapshot once per
+row to ``build/mutants/<id>``, replaces the line, lints the unit and runs the
+named test there. A line that has moved is found by its text, with spacing
+ignored. Each bench is compiled with the flags of its own make file, as in
+``make test``, and through the compiler cache of the build folder (section
+15), so the unmutated copy mostly reuses the objects of ``make test``.
+``MUTANT_ROWS`` narrows a run to the rows that it names, for example ``make
+mutants MUTANT_ROWS="m61 m62"``. The outcomes are listed in the following
+table.
 
 =============== ============================================================
 Outcome         Meaning
@@ -1266,59 +1266,60 @@ sby leaves its PASS marker. A failure, an error or the time-out of
 
 Of the first thirty mutants, 27 are killed and two (m05 and m08) are proved
 equivalent by sby miters. m07 survived its first run and is killed by the
-divider assertion that a result only follows a busy step. m02 removed the bank mark of a point in its take cycle. The mark went away
-when sweeps began to bind their bank at the sweep start, so its line is gone
-and the row has left the table.
+divider assertion that a result only follows a busy step. m02 removed the bank
+mark of a point in its take cycle. The mark went away when sweeps began to
+bind their bank at the sweep start, so its line is gone and the row has left
+the table.
 
 Of the second thirty, 25 were killed on their first run. m51 survived
 ``test-ctx-regs``, which never clears the points counter, and its test is
 now ``test-ctx-counters``. m57 lets a context whose claim has lost be claimed
 again before the next selection. No existing case reached it, so the
-scheduler case ``lost-claim`` was added: the winner's claim is withdrawn by
-an abort so that the tone is free again, and the loser's other context must
-play first. m56 is proved equivalent by ``m56.eqy``: the sentinel bit of the
-redundant-sign count always ends the group search by the last group, so the
-default group index is never used.
+scheduler case ``lost-claim`` was added. In it the winner's claim is
+withdrawn by an abort so that the tone is free again, and the loser's other
+context must play first. m56 is proved equivalent by ``m56.eqy``, because the
+sentinel bit of the redundant-sign count always ends the group search by the
+last group, so the default group index is never used.
 
 m05, m08, m34 and m52 each change a reset value that is never used, and each
 is proved equivalent by its sby miter. eqy could not prove them, because it
 proves its partitions by induction from any state.
 
-m05 and m08 change reset values in the synthesizer control
-``tnx_dds_ctrl``. m05 resets ``pend_age_reg`` to 1, which is read only
-together with ``pend_valid_reg``. That bit is low after reset, and the
-handshake that sets it loads an age of 0. m08 resets ``play_end_lane_reg``
-to 1, which is read only while ``play_valid_reg`` is set. That bit is low
-after reset, and ``start_fire`` loads the end lane as it sets the bit. Both
-miters compare every control and report output on every cycle and
-``o_acc_init_low`` only with ``o_acc_load``, the one cycle in which the
-phase accumulators take it. The point fields (``o_cap_start_point``,
-``o_cap_cut_slot``, ``o_play_fcw``, ``o_play_fcw3_high`` and
-``o_play_phase``) and the withdraw slot and context are compared from their
-first load after reset, because the registers behind them have no reset.
-Run from the top of the repository with ``sby -f dv/mutants/<id>.sby``,
-both passed, m05 in 6 s and m08 in 15 s of clock time. Each miter was also run once against
-a change that is not equivalent. Prove mode then ended undecided, and a
-bounded run failed at depth 14. A difference in the point fields or the
-withdraw fields before their first load would not be seen, and both proofs
-cover ``tnx_dds_ctrl`` alone.
+m05 and m08 change reset values in the synthesizer control ``tnx_dds_ctrl``.
+m05 resets ``pend_age_reg`` to 1, which is read only together with
+``pend_valid_reg``. That bit is low after reset, and the handshake that sets
+it loads an age of 0. m08 resets ``play_end_lane_reg`` to 1, which is read
+only while ``play_valid_reg`` is set. That bit is low after reset, and
+``start_fire`` loads the end lane as it sets the bit. Both miters compare
+every control and report output on every cycle and ``o_acc_init_low`` only
+with ``o_acc_load``, the one cycle in which the phase accumulators take it.
+The point fields (``o_cap_start_point``, ``o_cap_cut_slot``, ``o_play_fcw``,
+``o_play_fcw3_high`` and ``o_play_phase``) and the withdraw slot and context
+are compared from their first load after reset, because the registers behind
+them have no reset. Run from the top of the repository with ``sby -f
+dv/mutants/<id>.sby``, both passed, m05 in 6 s and m08 in 15 s of clock time.
+Each miter was also run once against a change that is not equivalent. Prove
+mode then ended undecided, and a bounded run failed at depth 14. A difference
+in the point fields or the withdraw fields before their first load would not
+be seen, and both proofs cover ``tnx_dds_ctrl`` alone.
 
-m34 resets ``position_reg`` of the interpolator to 1. The register is
-counted only while ``busy_reg`` is set, and every busy period begins with ``i_valid``, which loads 0. The tag and value outputs
-carry the pipeline contents on every cycle, so they can differ while
-``o_valid`` is low, and the vector unit reads them only with ``o_valid``.
-Each pipeline stage of the miter, the normalizer included, is tied while its
-valid bit is set. The four slope products are replaced by free values that
-agree whenever both copies multiply the same operands, because the solver
-did not finish on two 25 by 9 bit multipliers compared bit by bit. m52 resets
-bit 0 of ``cmp_clm_valid_reg`` of the scan to 1, which can change the
-conflict bit of context 0 that is written in the first cycles after reset.
-The fresh bit of that context is low then, it is set only in a compare that
-rewrites the conflict bit, and the scheduler uses a conflict bit only while
-its fresh bit is set. The miter compares ``o_fresh`` on every cycle and each
-bit of ``o_conflict`` while its fresh bit is set. The select and compare
-stages are tied while their ready bits are set. An earlier eqy proof from
-reset with ``abc pdr`` was stopped unfinished after about 20 minutes on both.
+m34 resets ``position_reg`` of the interpolator to 1. The register is counted
+only while ``busy_reg`` is set, and every busy period begins with ``i_valid``,
+which loads 0. The tag and value outputs carry the pipeline contents on every
+cycle, so they can differ while ``o_valid`` is low, and the vector unit reads
+them only with ``o_valid``. Each pipeline stage of the miter, the normalizer
+included, is tied while its valid bit is set. The four slope products are
+replaced by free values that agree whenever both copies multiply the same
+operands, because the solver did not finish on two 25 by 9 bit multipliers
+compared bit by bit. m52 resets bit 0 of ``cmp_clm_valid_reg`` of the scan to
+1, which can change the conflict bit of context 0 that is written in the first
+cycles after reset. The fresh bit of that context is low then, it is set only
+in a compare that rewrites the conflict bit, and the scheduler uses a conflict
+bit only while its fresh bit is set. The miter compares ``o_fresh`` on every
+cycle and each bit of ``o_conflict`` while its fresh bit is set. The select
+and compare stages are tied while their ready bits are set. An earlier eqy
+proof from reset with ``abc pdr`` was stopped unfinished after about 20
+minutes on both.
 
 Rows m61 to m66 were picked by hand on the scheduler head information, the
 guard settings write flag, the in-flight term of the register block and the
@@ -1505,15 +1506,15 @@ ctx-queue    ``tnx_ctx_engine`` with 2    first in, first out per context, count
                                           of the queued descriptors
 ============ ============================ ============================================ =============== =============
 
-The harnesses assume the rules that the neighbouring units keep. A start
-takes a free slot, a cut names a live slot other than the one starting, and
-the capture controller arms only a pending start and retires only an armed
-one. The controller proof leaves its inputs free. A submit finds room in its queue and never meets an abort of its own
-context. The bound checkers assert the same rules in simulation. A
-descriptor carries its number in the low three bits of word 7, which the
-engine passes on without reading, and its other bits are free. The
-``POINT_W`` parameter of ``tnx_demod_queue`` exists for this proof, and its
-default is the full point width.
+The harnesses assume the rules that the neighbouring units keep. A start takes
+a free slot, a cut names a live slot other than the one starting, and the
+capture controller arms only a pending start and retires only an armed one.
+The controller proof leaves its inputs free. A submit finds room in its queue
+and never meets an abort of its own context. The bound checkers assert the
+same rules in simulation. A descriptor carries its number in the low three
+bits of word 7, which the engine passes on without reading, and its other bits
+are free. The ``POINT_W`` parameter of ``tnx_demod_queue`` exists for this
+proof, and its default is the full point width.
 
 The proofs also assert the pointers and stored words of each queue against
 the shadow model, because k-induction needs them. These support assertions
@@ -1613,7 +1614,7 @@ a response is reported, because the head moves onto that slot in the cycle
 in which the span is compared. With that change both ``credit`` and
 ``drain`` passed unbounded on a copy of the harness with the overrun left
 in the property (27 s and 156 s). On the earlier credit unit the same copy
-failed: the base case of ``drain`` reached the withheld credit at step 22,
+failed. The base case of ``drain`` reached the withheld credit at step 22,
 and ``credit`` ended undecided with a failed induction step. The committed
 harness still leaves
 the cycle out. A point already taken into an overrun slot still writes its
@@ -1705,7 +1706,7 @@ of the point timer. The induction closes at depth 8.
 (``tnx_dma_reader`` with its splitters and FIFOs), wired as in
 ``tnx_top``. Limit loads and lookups start at any time, and list and
 calibration reads run freely. The beats of the limit ID follow the AXI4 read
-rules: they come in request order, ARLEN + 1 beats to a burst with RLAST on
+rules, so they come in request order, ARLEN + 1 beats to a burst with RLAST on
 the last. A limit beat while no limit burst is open is free, and the proof
 shows that it is dropped. Sixteen further assertions place
 every beat that the splitter expects (not yet cut into a burst, in its
@@ -1758,7 +1759,7 @@ Directive                   Check
                             every window of 256 points with every context
                             backlogged
 ``#@ deferral INST``        no point deferred for more than three points, and
-                            the deferred flags of section 12.1
+                            the deferred flags described below
 =========================== ====================================================
 
 Both require that every sweep of the instance is queued before the enable,
@@ -1943,7 +1944,7 @@ changes, over dwells of 256 to 2,048. The claim must carry the guard under
 the old settings in that cycle, and the claim check of the bench requires the
 claim of the next round to carry the guard under the new ones. Together with
 the response timing of ``guard`` this gives the outcome of Interface
-Specification, section 6.1, at the ports: a claim that rises in the cycle
+Specification, section 6.1, at the ports. A claim that rises in the cycle
 before the response of a guard write rises carries the old guard.
 
 At the top level, ``quad_guard_claims`` (section 4) rewrites GUARD_MIN and
@@ -1996,11 +1997,11 @@ with the old guard, no longer occurs.
 13.3 Planted Faults
 -------------------
 
-The check was tried against the following deliberate test bugs. Each was
-applied to a copy of the RTL outside the repository and run with
-``test-sched-settings`` and ``test-sched-random`` of that copy, on the seed
-of ``make`` and at the simulator's default error limit, which ends the run
-at the first failed assertion. They are not part of ``make test``.
+The check was tried against the deliberate test bugs listed in the following
+table. Each was applied to a copy of the RTL outside the repository and run
+with ``test-sched-settings`` and ``test-sched-random`` of that copy, on the
+seed of ``make`` and at the simulator's default error limit, which ends the
+run at the first failed assertion. They are not part of ``make test``.
 
 ================ ============================ =================================
 Fault            Change                       Reported by
@@ -2036,9 +2037,9 @@ stale guard is never used there.
 
 A claim raised in the cycle in which the write is accepted rises one cycle
 later with the guard under the old settings, which is the outcome that
-Interface Specification, section 6.1, gives. ``guard_edge`` checks it at the ports
-of the scheduler and ``guard`` checks the response timing at the ports of
-the register block. No top-level case places a guard write in that cycle,
+Interface Specification, section 6.1, gives. ``guard_edge`` checks it at the
+ports of the scheduler and ``guard`` checks the response timing at the ports
+of the register block. No top-level case places a guard write in that cycle,
 because the host model cannot time a write against a claim, and the write
 acceptance is not logged.
 
@@ -2069,8 +2070,8 @@ one-point sweep
 calibration reciprocal         68     pick, normalize, 32 steps of two cycles
 ============================== ====== ==========================================
 
-The submit is written into the queue two cycles before its response rises,
-and the context asks for a start from the next cycle. At most the seven other
+The submit is written into the queue two cycles before its response rises, and
+the context asks for a start from the next cycle. At most the seven other
 contexts start ahead of it, each once, because the round robin moves past
 every context it serves. A reciprocal is requested only by an accepted
 calibration load, and the next load is accepted only after the table of the
@@ -2079,9 +2080,9 @@ reciprocal therefore runs between two starts, and at most eight run ahead of
 the context, the first of them picked as late as the first cycle in which the
 context asks. The start comes two cycles after the context is picked, so it
 comes at the latest 1 + 8 x 68 + 7 x 86 + 2 = 1,149 cycles after the queue
-write, which is 1,147 cycles after the response. The earliest start is in the cycle after the
-response. List reads and limit loads do not use the engine, so a list sweep
-starts before its first list read.
+write, which is 1,147 cycles after the response. The earliest start is in the
+cycle after the response. List reads and limit loads do not use the engine, so
+a list sweep starts before its first list read.
 
 14.2 Checks
 -----------
@@ -2154,10 +2155,10 @@ enough, and with a margin of the cycles between the response and the next
 logged event and between the last logged event and the read. A design that
 passes the bound by a few cycles is found only by the assertion.
 
-A descriptor queued behind a running sweep starts through the same engine,
-by the same count within 1,148 cycles after the first cycle in which STATUS[0]
-of the context is low. The Interface Specification gives no bound for that start, and
-neither check covers it. The model's bank window after a submit is
+A descriptor queued behind a running sweep starts through the same engine, by
+the same count within 1,148 cycles after the first cycle in which STATUS[0] of
+the context is low. The Interface Specification gives no bound for that start,
+and neither check covers it. The model's bank window after a submit is
 described in section 1.
 
 15 Continuous Integration
@@ -2170,9 +2171,9 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 after another, and each spreads its own jobs over the cores.
 
 Two runs of ``.ci/run`` were made on clean clones of one commit, with an
-empty HOME, side by side on one eight-core machine: one restricted to two
-cores (``taskset -c 0,1``) ended with exit 0 after 2,660 s, and one on the
-other six cores after 1,427 s. Both printed 212 passed and 1 failed in
+empty HOME, side by side on one eight-core machine. The run restricted to
+two cores (``taskset -c 0,1``) ended with exit 0 after 2,660 s, and the run
+on the other six cores after 1,427 s. Both printed 212 passed and 1 failed in
 ``make test`` (the listed isolation case), passed both coverage reports and
 28 of 28 proofs, and ended ``make mutants`` with 87 killed, 7 proved
 equivalent, 1 waived and 0 survived. Twelve of the distance-to-fault mutants
@@ -2181,14 +2182,14 @@ were moved to unit benches after these runs, which only shortens the run.
 15.1 Shared Runs and Builds
 ---------------------------
 
-Every top-level case of both blocks runs once. The testbench builds carry the coverage
-instrumentation of section 9.1, ``make test`` runs each case and then the
-record checker, and ``make coverage`` merges the same runs. A run is kept in
-``build/tb/<case>`` with its verdict in ``verdict.txt``. ``make test``
-removes every verdict first and so runs each case afresh. ``make
-test-<case>`` and ``make coverage`` run a case again only when its build,
-its case file or ``dv/tb/tb.mk`` changed, and the record checker runs at
-every ``make test-<case>``.
+Every top-level case of both blocks runs once. The testbench builds carry the
+coverage instrumentation of section 9.1, ``make test`` runs each case and then
+the record checker, and ``make coverage`` merges the same runs. A run is kept
+in ``build/tb/<case>`` with its verdict in ``verdict.txt``. ``make test``
+removes every verdict first and so runs each case afresh. ``make test-<case>``
+and ``make coverage`` run a case again only when its build, its case file or
+``dv/tb/tb.mk`` changed, and the record checker runs at every ``make
+test-<case>``.
 
 The Makefile exports ``OBJCACHE=ccache`` when ccache is installed and
 ``CCACHE_DIR=build/ccache``, so every C++ compile of a Verilator build goes
@@ -2259,14 +2260,14 @@ in ``dv/dtf/coverage/``. Its targets join ``make test``, ``make coverage``,
 ------------
 
 The accuracy limits of the specification (Tayberry-NEXT Engine Interface
-Specification, section 14.4.3) are checked on every bin of every job of
-every top-level case against the direct double-precision sum, which the
-model also compares with SciPy's chirp-Z transform. The measured figures are
-listed at the end of this section with the make target that measured each.
-The throughput case (``test-dtf-throughput``) passes when the cycles from the submit's response
-to the last write response at the ports or RESULT_CYCLES is at most 100,000,
-because each is an upper bound on the cycles from the job's start to its
-last write response.
+Specification, section 14.4.3) are checked on every bin of every job of every
+top-level case against the direct double-precision sum, which the model also
+compares with SciPy's chirp-Z transform. The measured figures are listed at
+the end of this section with the make target that measured each. The
+throughput case (``test-dtf-throughput``) passes when the cycles from the
+submit's response to the last write response at the ports or RESULT_CYCLES is
+at most 100,000, because each is an upper bound on the cycles from the job's
+start to its last write response.
 
 The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for
@@ -2295,8 +2296,8 @@ are referred to P, the sum of w_k abs(G_k).
 | error                        | rounding       | the band                 |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Single reflections at -20,   | 85 dB          | 110.1, 109.1 and 97.5 dB | ``test-dtf-level_20db``,       |
-| -40 and -60 dB, floor below  |                |                          | ``_40db``, ``_60db``           |
-| P                            |                |                          |                                |
+| -40 and -60 dB, floor below  |                |                          | ``test-dtf-level_40db``,       |
+| P                            |                |                          | ``test-dtf-level_60db``        |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | -40 dB at bin 300 with -80   | 85 dB floor,   | 111.0 dB floor, and bin  | ``test-dtf-level_40_80db``     |
 | dB at bin 900                | 0.05 dB, 0.3   | 900 off by 0.0004 dB and |                                |
@@ -2308,8 +2309,8 @@ are referred to P, the sum of w_k abs(G_k).
 |                              |                | dB, 0.035 degree         |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Reflection at half-bin       | 0.05 dB        | 0.0000 dB                | ``test-dtf-half_bin_window0``  |
-| positions, peak against the  |                |                          | to ``3``                       |
-| reference maximum, each      |                |                          |                                |
+| positions, peak against the  |                |                          | to                             |
+| reference maximum, each      |                |                          | ``test-dtf-half_bin_window3``  |
 | window                       |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Transform unit against       |                | 106.1 dB, and 89.4 dB    | ``test-dtf-fft-random``,       |
@@ -2403,10 +2404,10 @@ job_count_wrap       65,536 submits in a ``repeat`` loop, each job ended by a
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
-fixed waits tuned to the job timing of the RTL, with memory answering after exactly four
-cycles. The checker bounds the end of a job only from the ports, so a change
-of timing that moves an access off its cycle in the direction that keeps the
-expected values is not detected.
+fixed waits tuned to the job timing of the RTL, with memory answering after
+exactly four cycles. The checker bounds the end of a job only from the ports,
+so a change of timing that moves an access off its cycle in the direction that
+keeps the expected values is not detected.
 
 16.3 Proofs
 -----------
@@ -2462,14 +2463,14 @@ control logic and 15 in the datapath, in proportion to the units' candidate
 lines, and committed before any run. Twenty-seven are killed by the test in
 their row. Twelve rows were first run against top-level cases and then moved
 to the unit bench of their unit, where each was run again and killed within
-about ten seconds. m91 and m93 are proved equivalent (``dv/dtf/formal/m91.sby``,
-which assumes the 8-byte alignment that the submit checks keep, and
-``dv/dtf/formal/m93.eqy``). One of the 27, m75, drops a term of the twiddle gain, which keeps every
-top-level case inside the specification's limits, and is killed by the
-transform unit's tone case (floor 84.1 dB against 85 dB). m76 is waived:
-it resets the preparation unit's active flag to one, which changes only
-that unit's idle ready, and the read side offers no entry before the first
-job starts.
+about ten seconds. m91 and m93 are proved equivalent
+(``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment that the submit
+checks keep, and ``dv/dtf/formal/m93.eqy``). One of the 27, m75, drops a term
+of the twiddle gain, which keeps every top-level case inside the
+specification's limits, and is killed by the transform unit's tone case (floor
+84.1 dB against 85 dB). m76 is waived: it resets the preparation unit's active
+flag to one, which changes only that unit's idle ready, and the read side
+offers no entry before the first job starts.
 
 17 Random Soak
 ==============
@@ -2557,7 +2558,7 @@ The soak expects exactly one response to every write, so it leaves out every
 load and submit whose outcome depends on timing (Testbench, section 7). To
 take them in, the bench would need a write that accepts either response and
 logs the one it received, and the reference model would need to replay that
-response: on OKAY a load refills the bank or line from that command on, and
+response. On OKAY a load refills the bank or line from that command on, and
 on SLVERR it leaves them unchanged. The record checker would then test the
 logged outcome against the sweep start and end windows that the model
 already keeps for bank binding, so that a load accepted while a sweep bound

@@ -228,12 +228,11 @@ section 6.3).
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. Both passed on the netlist of section Synthesis:
-`make gate-reset` with no unknown control output after 297 cycles, and
-`make gate-case` with 67 records and no error in 61,112 cycles, its records
-and register reads byte-identical to those of the RTL run (Tayberry-NEXT
-Testbench, section 8).
-The case's build takes about 23 minutes and 7 GB.
+record checker as the RTL. Both passed on the netlist of section Synthesis.
+`make gate-reset` saw no unknown control output in 297 cycles, and `make
+gate-case` wrote 67 records without error in 61,112 cycles, with records and
+register reads byte-identical to those of the RTL run (Tayberry-NEXT
+Testbench, section 8). The case's build takes about 23 minutes and 7 GB.
 
 ## Distance-to-fault engine
 
@@ -272,7 +271,7 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
 | Bins within 40 dB of P, worst over the 199 jobs of the 65 top-level cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.029 degree | `test-dtf-chirp_edges` (worst case) |
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
-| Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1, 109.1 and 97.5 dB | `test-dtf-level_20db`, `_40db`, `_60db` |
+| Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1, 109.1 and 97.5 dB | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. One run
@@ -299,25 +298,26 @@ in CI, and it has not been laid out or simulated at gate level.
 ## Known issues
 
 Every failing test, missed target and feature not yet built is listed here
-with its reason. `make test` does not fail on a test named below, and
-reports it as a known issue.
+with its reason. A test listed below as failing is reported by `make test`
+as a known issue and does not fail the run.
 
 - ``test-quad_iso_ramp`` fails. One of its four -60 dB results moves by
   -0.0508 dB against the target of 0.05 dB. Over ten other plant noise seeds
-  (`make iso-study`, Tayberry-NEXT Signal-Path Verification Plan, section 5.3) the mean
-  shift of every result is within 0.024 dB, and one seed in ten fails. Its
-  neighbour's shift comes mostly from the ramp edges of a neighbour placed
-  exactly at the guard minimum, which the window does not remove, and the
-  spread from the ADC rounding, which the neighbour changes sample by sample.
-  In NumPy trials of the same plant the single-run check fails on 7.5 % of
-  noise draws. The 18-bit LO and window coefficients also leave rounding
-  spurs of up to -114 dB, so the demodulator as a whole does not reach the
+  (`make iso-study`, Tayberry-NEXT Signal-Path Verification Plan, section
+  5.3) the mean shift of every result is within 0.024 dB, and one seed in
+  ten fails. Its neighbour's shift comes mostly from the ramp edges of a
+  neighbour placed exactly at the guard minimum, which the window does not
+  remove, and the spread from the ADC rounding, which the neighbour changes
+  sample by sample. In the NumPy trials of the same plant that `make
+  iso-study` runs, the single-run check fails on 7.5 % of noise draws. The
+  18-bit LO and window coefficients also leave rounding spurs of up to -114
+  dB (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
 - `make pnr` has not passed for tnx_ctx and tnx_vec. Neither detailed route
   has finished, and after global routing both meet setup at WC and hold at
-  BC, by +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at least two runs, all stopped before
-  the end, and a detailed route needs up to 12 GB and one and a half to
-  three hours here.
+  BC, by +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at
+  least two runs, all stopped before the end, and a detailed route needs up
+  to 12 GB and one and a half to three hours here.
 - The layouts of the record writer and the demodulator predate two RTL
   changes: the record writer's credit fix for a tail write at head + 1 and
   the demodulator's wider window (Kaiser beta 16, 18 by 23-bit window
@@ -326,18 +326,19 @@ reports it as a known issue.
   demodulator gives 34,390 cells and +793.9 ps worst setup slack at WC
   before placement.
 - The reduced unit layouts leave out parts of their units (section Layout).
-  The vector unit is still 53,115 cells at one slot, because its multiply
-  and interpolation pipelines are built once.
+  The vector unit is still 53,115 cells at one slot (`make pnr-synth-vec`),
+  because its multiply and interpolation pipelines are built once.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
-  isolation target is 472.4 MHz, so at short ramps two instances can hardly
+  isolation target is 472.4 MHz (Tayberry-NEXT Engine Interface
+  Specification, section 6.2), so at short ramps two instances can hardly
   ever play at once. GUARD_MIN resets to 0 and must be set by firmware.
-- The deferral bound is measured as the specification counts a deferral: the
-  points that passed a point over for its conflict. Counted from a point's
-  first pass-over to its start, a point waits up to 10 points
-  (`test-fair_defer_weights`), because contexts with larger deficits are still
-  served first.
-- The scheduler branch that counts a deferral when the count is already three
-  is excluded from coverage as unreachable. Its proof (`make formal`,
+- The deferral bound is measured as the specification counts a deferral,
+  that is by the points that passed a point over for its conflict. Counted
+  from a point's first pass-over to its start, a point waits up to 10 points
+  (`test-fair_defer_weights`), because contexts with larger deficits are
+  still served first.
+- The scheduler branch that counts a deferral when the count is already
+  three is excluded from coverage as unreachable. Its proof (`make formal`,
   `sched-defer`) runs at two contexts, because at eight contexts it was
   still undecided after 15 minutes and at four after 6 minutes.
 - `test-cal_bind_rampdown` still reaches the window between a claim and its
@@ -346,37 +347,36 @@ reports it as a known issue.
   becomes active, and a design that took the point earlier within its claim
   would pass.
 - The submit-to-start bound of 1,147 cycles (Tayberry-NEXT Engine Interface
-  Specification, section 8.3) was derived by reading the RTL and is not proved. The bound
-  checker asserts it exactly, but the record checker sees the start only
-  through STATUS reads, so it catches only an excess that a later read
-  shows. The reference model takes a sweep's start as passed at the next
-  command that waits on the design, so a calibration swap within the 1,147
-  cycles after a submit's response is judged against the banks before the
-  swap only.
+  Specification, section 8.3) was derived by reading the RTL and is not
+  proved. The bound checker asserts it exactly, but the record checker sees
+  the start only through STATUS reads, so it catches only an excess that a
+  later read shows. The reference model takes a sweep's start as passed at
+  the next command that waits on the design, so a calibration swap within
+  the 1,147 cycles after a submit's response is judged against the banks
+  before the swap only.
 - `test-ctl_tail_answer` reaches the cycle in which a RING_TAIL write at
   head + 1 meets the head record's response through the host's timing, and
-  would still pass if a timing change left it with no such cycle. The
-  record writer's bench case `test-dma_tail_answer` hits it on purpose
-  (626 times). While a firmware tail write leaves a ring overfull, the
-  no-overflow assertion of the record writer's checker is not evaluated.
+  would still pass if a timing change left it with no such cycle. The record
+  writer's bench case `test-dma_tail_answer` hits it on purpose (626 times).
+  While a firmware tail write leaves a ring overfull, the no-overflow
+  assertion of the record writer's checker is not evaluated.
 - The random soak (`make soak`) leaves out crosstalk between instances,
   calibration loads that fail, and every load or submit whose outcome
-  depends on timing, such as a load soon after a swap while other sweeps
-  may still hold the bank. Its bench and model cannot yet accept either
-  response of a write and replay the one seen. Over seeds 1 to 16, seed 11
-  failed on a rule the specification left open and gave
-  `test-ctl_worst_halt`, and seed 4 aborted 74 records
-  against 124 to 266 for the other four-instance seeds (Tayberry-NEXT
-  Signal-Path Verification Plan, section 17). The record checker matches a
-  record to its sweep by frequency, index, kind and standard, so two
-  aborted sweeps of one context that start at the same frequency can be
-  confused. The soak gives each sweep of a context its own start frequency
-  to avoid it.
-- A unit at a reduced size is linted and elaborated, but never simulated.
-  At `CONTEXTS=2` the context numbers keep their 3-bit width, so a number
-  of a context that is not built would index past the shortened arrays. No
-  other unit sends one, and the lint of the reduced build waives that
-  truncation for the context unit's files.
+  depends on timing, such as a load soon after a swap while other sweeps may
+  still hold the bank. Its bench and model cannot yet accept either response
+  of a write and replay the one seen. Over seeds 1 to 16, seed 11 failed on
+  a rule the specification left open and gave `test-ctl_worst_halt`, and
+  seed 4 aborted 74 records against 124 to 266 for the other four-instance
+  seeds (Tayberry-NEXT Signal-Path Verification Plan, section 17). The
+  record checker matches a record to its sweep by frequency, index, kind and
+  standard, so two aborted sweeps of one context that start at the same
+  frequency can be confused. The soak gives each sweep of a context its own
+  start frequency to avoid it.
+- A unit at a reduced size is linted and elaborated, but never simulated. At
+  `CONTEXTS=2` the context numbers keep their 3-bit width, so a number of a
+  context that is not built would index past the shortened arrays. No other
+  unit sends one, and the lint of the reduced build waives that truncation
+  for the context unit's files.
 - The reference model takes the guard of a sweep from the settings at its
   submit, so after a GUARD_MIN or GUARD_BINS write its check of overlapping
   tones on the DAC would use the old guard. `test-quad_guard_claims`, which
@@ -393,33 +393,33 @@ reports it as a known issue.
   clears WORST_MARGIN while points are in flight.
 - With R = 16 and S + D a multiple of 4, the next point starts five cycles
   after the cycle of the previous point's last sample, one more than the
-  four of the specification (section 4.1). The synthesizer announces the end
-  of a point when its ramp down starts, and from that announcement to the
-  next start takes 8 cycles at SB_LAT = 2 (claim, evaluation after SB_LAT,
-  issue and the synthesizer's two cycles of phase preparation), while a
-  16-sample ramp down lasts four cycles. A register in `tnx_dds_ctrl` that
-  announces the end in the last dwell cycle, once the point can no longer be
-  cut, meets four cycles in a trial on a copy, but changes the synthesizer
-  after its layout and was not made. No case checks the gap, and the
-  scheduler bench's synthesizer model starts a point two cycles too early,
-  so `test-sched-fairness` reports 3 cycles. At SB_LAT = 3 four cycles
-  cannot be met without announcing a point that may still be cut.
-- The record checker decides which channels of a sweep carry more of
-  another instance than of their own pair from the last plant of the case,
-  not from the plant of that sweep. The three cases that change paths
-  between sweeps (`test-cal_flow_rl`, `test-cal_flow_next`,
-  `test-sig_lat_edges`) change pair 0 only, so no case is affected.
+  four of the Tayberry-NEXT Engine Interface Specification, section 4.1. The
+  synthesizer announces the end of a point when its ramp down starts, and
+  from that announcement to the next start takes 8 cycles at SB_LAT = 2
+  (claim, evaluation after SB_LAT, issue and the synthesizer's two cycles of
+  phase preparation), while a 16-sample ramp down lasts four cycles. A
+  register in `tnx_dds_ctrl` that announces the end in the last dwell cycle,
+  once the point can no longer be cut, meets four cycles in a trial on a
+  copy, but changes the synthesizer after its layout and was not made. No
+  case checks the gap, and the scheduler bench's synthesizer model starts a
+  point two cycles too early, so `test-sched-fairness` reports 3 cycles. At
+  SB_LAT = 3 four cycles cannot be met without announcing a point that may
+  still be cut.
+- The record checker decides which channels of a sweep carry more of another
+  instance than of their own pair from the last plant of the case, not from
+  the plant of that sweep. The three cases that change paths between sweeps
+  (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
+  pair 0 only, so no case is affected.
 - The distance-to-fault engine synthesizes to 164,909 cells (`make
-  synth-dtf`), well above the estimate of 40,000 to 60,000 in Distance-to-Fault
-  Engine Architecture, section 6. The
-  kernel generator keeps two sine generators for one pair per cycle, the
-  write side holds 20 beats in flip-flops, and the CORDIC and the two
-  complex multipliers of the butterfly are built at full width. It has not
-  been laid out (`make pnr` does not take it yet), so the block cannot be
-  part of a release, and above 40,000 cells it needs reduced sizes or a
-  layout by units.
+  synth-dtf`), well above the estimate of 40,000 to 60,000 in
+  Distance-to-Fault Engine Architecture, section 6. The kernel generator
+  keeps two sine generators for one pair per cycle, the write side holds 20
+  beats in flip-flops, and the CORDIC and the two complex multipliers of the
+  butterfly are built at full width. It has not been laid out (`make pnr`
+  does not take it yet), so the block cannot be part of a release, and above
+  40,000 cells it needs reduced sizes or a layout by units.
 - The distance-to-fault engine's accuracy margin is thinnest for
-  impulse-like inputs, where every bin equals P: the transform unit's bench
+  impulse-like inputs, where every bin equals P. The transform unit's bench
   reaches an error floor 89.4 dB below P (`test-dtf-fft-tones`) against the
   85 dB of the specification, from the 18-bit twiddles and kernel values.
   The Kaiser beta 13 table meets its 2^-17 error limit with 0.3 % to spare
@@ -427,30 +427,30 @@ reports it as a known issue.
   bits because it cannot measure its stream ahead, so H loses about one bit
   there.
 - Distance-to-Fault Engine Architecture, section 6, asks that the reported
-  peak bin of a job lie within 0.05 dB of the reference maximum. For a profile whose every bin lies more than 40 dB
-  below P, the bins are bounded only by the 85 dB error floor, and the
-  specification (Tayberry-NEXT Engine Interface Specification, section
-  14.4.3) applies the peak rule only within 40 dB of P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have such a
-  profile (every bin about 100 dB below P), and their reported peak is
-  0.129 dB below the reference maximum.
-- The transform unit's bench checks the kernel and input transforms read from
-  the buffers against NumPy at -90 dB of full scale, a limit of the bench
-  set from the 18-bit twiddle noise after a first run at -100 dB failed for
-  L of 1,024 and above (worst -91.7 dB). Its growth case reaches the forward
-  shift limit only from above and never the inverse upper limit, and the
-  last two forward stages cannot grow by 2 sqrt 2.
+  peak bin of a job lie within 0.05 dB of the reference maximum. For a
+  profile whose every bin lies more than 40 dB below P, the bins are bounded
+  only by the 85 dB error floor, and the specification (Tayberry-NEXT Engine
+  Interface Specification, section 14.4.3) applies the peak rule only within
+  40 dB of P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have
+  such a profile (every bin about 100 dB below P), and their reported peak
+  is 0.129 dB below the reference maximum.
+- The transform unit's bench checks the kernel and input transforms read
+  from the buffers against NumPy at -90 dB of full scale, a limit of the
+  bench set from the 18-bit twiddle noise after a first run at -100 dB
+  failed for L of 1,024 and above (worst -91.7 dB). Its growth case reaches
+  the forward shift limit only from above and never the inverse upper limit,
+  and the last two forward stages cannot grow by 2 sqrt 2.
 - The distance-to-fault bench observes the pass an abort lands in by polling
   STATUS a few cycles earlier, and checks STATUS only where a case reads it.
   The end cycle of a job is not seen at the ports, so the checker bounds it
   from the transfers and RESULT_CODE reads, and IRQ_STATUS, `irq` and the
-  queue are checked to within that window. The cases that put a write into
-  the exact end cycle (`test-dtf-end_cycle_write`, `test-dtf-end_cycle_read`)
-  reach it by waits tuned to the RTL, and a change of job timing moves them
-  off that cycle. Its memory model answers in order with one
-  latency range for reads and writes, and an error fails a whole burst. The
-  host model always drives whole-word strobes and protection 0, and the
-  memory model ID 0, so the ignored AWPROT, ARPROT, WSTRB, BID and RID are
-  not exercised. An abort accepted in the cycle before a job's end is not
-  aimed at by any case.
+  queue are checked to within that window. The cases that put an access into
+  the cycles around a job's end (`test-dtf-end_cycle_write`,
+  `test-dtf-end_cycle_read`, `test-dtf-abort_end_cycle`) reach them by waits
+  tuned to the RTL, and a change of job timing moves them off those cycles.
+  Its memory model answers in order with one latency range for reads and
+  writes, and an error fails a whole burst. The host model always drives
+  whole-word strobes and protection 0, and the memory model ID 0, so the
+  ignored AWPROT, ARPROT, WSTRB, BID and RID are not exercised.
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
