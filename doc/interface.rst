@@ -378,7 +378,11 @@ The global registers are listed in the following table. Access RW* marks the
 global settings, which can be written only while no point is in flight
 (STATUS[0] low). A write to them at other times receives SLVERR. A point is
 in flight from the cycle in which it is selected, so a write accepted in that
-cycle receives SLVERR as well.
+cycle receives SLVERR as well. It stays in flight until its record's write
+response has been received, or until its record is dropped after a halt of
+its ring. The registers see the end of a point's flight up to three cycles
+after that response, so a write accepted in those three cycles may receive
+either response.
 
 ======= ============ ====== ============ =====================================
 Offset  Name         Access Reset        Fields

@@ -1,0 +1,206 @@
+# Rings above 16 records with the head in the last block of 16 and the tail
+# in the first, so that the slots left before the tail wrap past the ring end
+# while up to four points are in flight and the memory answers late. Each
+# tail write lets the head run to the slot before the tail and no further.
+# Four of the rings cross a 4 GB line or end at the top of the 40-bit address
+# space, so the record address carries into RING_BASE_HI and wraps to the base
+seed 1301
+timeout 1500000
+axilat 300 300
+
+# Rings of 32 records from 0x00_FFFF_FE00, 64 from 0x12_FFFF_FC00, 256 from
+# 0x7F_FFFF_F000, 1,024 ending at the top of the address space, and 65,536
+wr 0x1020 0xFFFFFE00
+wr 0x1024 0x00000000
+wr 0x1028 5
+wr 0x1120 0xFFFFFC00
+wr 0x1124 0x00000012
+wr 0x1128 6
+wr 0x1220 0xFFFFF000
+wr 0x1224 0x0000007F
+wr 0x1228 8
+wr 0x1320 0xFFFF0000
+wr 0x1324 0x000000FF
+wr 0x1328 10
+wr 0x1420 0x01000000
+wr 0x1428 16
+
+# First tails: each ring holds two records less than its size, the largest
+# one holds nothing at all
+wr 0x1030 31
+wr 0x1130 63
+wr 0x1230 255
+wr 0x1330 1023
+wr 0x1430 1
+wr 0x0004 1
+
+# One sweep per context, as many points as the tail writes let through
+wr 0x1000 0x01000100
+wr 0x1004 0x00500000
+wr 0x1008 0x2D82D82E
+wr 0x100C 0x000002D8
+wr 0x1010 0x88888889
+wr 0x1014 0x00000888
+wr 0x1018 256
+wr 0x101C 64
+wr 0x1100 0x01000100
+wr 0x1104 0x00900000
+wr 0x1108 0xE38E38E4
+wr 0x110C 0x00000E38
+wr 0x1110 0x55555555
+wr 0x1114 0x00001555
+wr 0x1118 256
+wr 0x111C 64
+wr 0x1200 0x01000100
+wr 0x1204 0x01020000
+wr 0x1208 0xC71C71C7
+wr 0x120C 0x00001C71
+wr 0x1210 0xAAAAAAAB
+wr 0x1214 0x00002AAA
+wr 0x1218 256
+wr 0x121C 64
+wr 0x1300 0x01000100
+wr 0x1304 0x04020000
+wr 0x1308 0xD82D82D8
+wr 0x130C 0x00002D82
+wr 0x1310 0x71C71C72
+wr 0x1314 0x0000471C
+wr 0x1318 256
+wr 0x131C 64
+wr 0x1400 0x01000100
+wr 0x1404 0x00280000
+wr 0x1408 0x55555555
+wr 0x140C 0x00005555
+wr 0x1410 0x38E38E39
+wr 0x1414 0x0000638E
+wr 0x1418 256
+wr 0x141C 64
+
+# Fill: heads at 30, 62, 254 and 1,022, and none on the largest ring
+waitrec 0 0 30 400000
+waitrec 0 1 62 400000
+waitrec 0 2 254 400000
+waitrec 0 3 1022 400000
+wait 3000
+rd 0x102C 30
+rd 0x1040 30
+rd 0x1048 1
+rd 0x1038 0x00000001 0x0000001F
+rd 0x112C 62
+rd 0x1140 62
+rd 0x1148 1
+rd 0x1138 0x00000001 0x0000001F
+rd 0x122C 254
+rd 0x1240 254
+rd 0x1248 1
+rd 0x1238 0x00000001 0x0000001F
+rd 0x132C 1022
+rd 0x1340 1022
+rd 0x1348 1
+rd 0x1338 0x00000001 0x0000001F
+rd 0x142C 0
+rd 0x1440 0
+rd 0x1448 1
+rd 0x1438 0x00000001 0x0000001F
+
+# Tail 3 past the ring end: four records, the last two after the wrap, and
+# the fifth point must wait although the head has not moved yet. The sweeps
+# on the rings of 256 and 1,024 end with their fourth record
+wr 0x1030 3
+waitrec 0 0 34 100000
+wait 3000
+rd 0x102C 2
+rd 0x1040 34
+rd 0x1048 2
+rd 0x1038 0x00000001 0x0000001F
+
+wr 0x1130 3
+waitrec 0 1 66 100000
+wait 3000
+rd 0x112C 2
+rd 0x1140 66
+rd 0x1148 2
+rd 0x1138 0x00000001 0x0000001F
+
+wr 0x1230 3
+waitrec 0 2 258 100000
+wait 3000
+poll 0x1238 0x00000000 0x0000000F 20000
+rd 0x122C 2
+rd 0x1240 258
+rd 0x1248 1
+
+wr 0x1330 3
+waitrec 0 3 1026 100000
+wait 3000
+poll 0x1338 0x00000000 0x0000000F 20000
+rd 0x132C 2
+rd 0x1340 1026
+rd 0x1348 1
+
+# Tail 0: the head runs once round to the last slot
+wr 0x1030 0
+waitrec 0 0 63 200000
+wait 3000
+rd 0x102C 31
+rd 0x1040 63
+rd 0x1048 3
+rd 0x1038 0x00000001 0x0000001F
+wr 0x1130 0
+waitrec 0 1 127 200000
+wait 3000
+rd 0x112C 63
+rd 0x1140 127
+rd 0x1148 3
+rd 0x1138 0x00000001 0x0000001F
+
+# Tail 2 with the head on the last slot: head + 1 wraps at once
+wr 0x1030 2
+waitrec 0 0 65 100000
+wait 3000
+rd 0x102C 1
+rd 0x1040 65
+rd 0x1048 4
+rd 0x1038 0x00000001 0x0000001F
+wr 0x1130 2
+waitrec 0 1 129 100000
+wait 3000
+rd 0x112C 1
+rd 0x1140 129
+rd 0x1148 4
+rd 0x1138 0x00000001 0x0000001F
+
+# Tail 17: fifteen records up to the first slot of the second block
+wr 0x1030 17
+waitrec 0 0 80 100000
+wr 0x1130 17
+waitrec 0 1 144 100000
+
+# Largest ring: tail 20 in the second block, then far behind the head
+wr 0x1430 20
+waitrec 0 4 19 100000
+wait 3000
+rd 0x142C 19
+rd 0x1440 19
+rd 0x1448 2
+rd 0x1438 0x00000001 0x0000001F
+wr 0x1430 0xFFFF
+waitrec 0 4 40 100000
+
+# Every sweep has ended
+poll 0x1038 0x00000000 0x0000000F 20000
+poll 0x1138 0x00000000 0x0000000F 20000
+poll 0x1238 0x00000000 0x0000000F 20000
+poll 0x1338 0x00000000 0x0000000F 20000
+poll 0x1438 0x00000000 0x0000000F 20000
+wait 3000
+rd 0x102C 16
+rd 0x1040 80
+rd 0x112C 16
+rd 0x1140 144
+rd 0x122C 2
+rd 0x1240 258
+rd 0x132C 2
+rd 0x1340 1026
+rd 0x142C 40
+rd 0x1440 40
