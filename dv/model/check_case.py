@@ -28,6 +28,8 @@ MIN_START_GAP     = 64
 START_BOUND       = 1147
 HALT_TAIL         = 12
 PIPELINE_CREDITS  = 8
+HEADER_RESERVED   = 0x8CF8
+CLEAR_GUARD       = 8
 MAX_LISTED        = 40
 
 
@@ -208,6 +210,7 @@ class Checker:
         self.failures = []
         self.notes = []
         self.margin_cache = {}
+        self.room_checked = 0
         self.figures = {"mag_err_db": 0.0, "phase_err_deg": 0.0, "mag_ratio": 0.0,
                         "phase_ratio": 0.0, "demod_mag_db": 0.0, "demod_phase_deg": 0.0,
                         "dac_err_lsb": 0.0, "records": 0, "values_checked": 0,
@@ -266,7 +269,10 @@ class Checker:
         if self.model.instances > 1 and self.dac:
             for epoch in self.model.epochs:
                 quad_checks.check_tone_overlap(self, epoch)
+        if self.room_checked:
+            self.notes.append(f"ring room: {self.room_checked} records checked against the tails written")
         self.check_counters()
+        self.check_interrupts()
         self.check_start_bound()
         for number, words in self.model.directives:
             self.directive(number, words)
@@ -399,6 +405,7 @@ class Checker:
 
         self.check_sequence(label, observed)
         self.check_rings(label, context, observed)
+        self.check_ring_room(label, context, observed)
         self.check_halt_tails(label, context, observed)
 
     def explain_mismatch(self, label, groups, expected_points, observed):
@@ -451,6 +458,43 @@ class Checker:
                 self.fail(f"{label}: more than {ring.size - 1} records in a ring whose tail never moved")
                 return
 
+    def check_ring_room(self, label, context, observed):
+        """No record takes a slot that the tail left unread. Record n of a
+        ring needs room for n + 1 records when it is selected, which lies
+        between the submit of its sweep and its response. A tail counts if it
+        may have been the one in force at some cycle of that span, at the
+        largest room that any head it may have seen allows."""
+        for ring in context.rings:
+            mine = [r for r in observed if r.point.sweep.ring is ring]
+            if not mine or not ring.tail_written:
+                continue
+            moved = self.head_records(observed, ring)
+
+            # Tails in force as (earliest effect, latest effect, room)
+            states = [(None, None, ring.size - 1)]
+            for command, tail in ring.tails:
+                low, high = self.bracket(command)
+                first = sum(1 for r in moved if r.cycle < low)
+                last = sum(1 for r in moved if high is None or r.cycle <= high)
+                fill = max(head + (tail - 1 - head) % ring.size for head in range(first, last + 1))
+                states.append((low, high, fill))
+
+            self.room_checked += len(mine)
+            for n, record in enumerate(mine):
+                since = self.bracket(record.point.sweep.command)[0]
+                rooms = []
+                for k, (low, _, fill) in enumerate(states):
+                    replaced = states[k + 1][1] if k + 1 < len(states) else None
+                    begin = since if low is None else max(since, low)
+                    end = record.cycle if replaced is None else min(record.cycle, replaced)
+                    if begin < end:
+                        rooms.append(fill)
+                if rooms and n >= max(rooms):
+                    self.fail(f"{label}: record line {record.line} is record {n + 1} of its ring, but "
+                              f"the tails in force between its submit and its response leave room "
+                              f"for {max(rooms)}, so it overwrites a slot not yet read")
+                    break
+
     def check_halt_tails(self, label, context, observed):
         """After a failed record, at most HALT_TAIL records of its ring, none
         answered after the submit of a later sweep of the context. Their
@@ -500,6 +544,9 @@ class Checker:
             self.fail(f"{where}: bytes 56 to 63 are not zero")
         if flags & ~0x1F:
             self.fail(f"{where}: reserved point flags 0x{flags:04x}")
+        if (record.value >> 96) & HEADER_RESERVED:
+            self.fail(f"{where}: reserved header bits of bytes 12 and 13 set "
+                      f"(0x{(record.value >> 96) & 0xFFFF:04x})")
         if self.model.instances == 1 and flags & tm.PF_DEFERRED:
             self.fail(f"{where}: deferred with no other instance")
         deferred = bool(flags & tm.PF_DEFERRED)
@@ -511,8 +558,9 @@ class Checker:
             if chflags & 0x80:
                 self.fail(f"{where}: channel {ch} reserved flag set")
         last = bool(flags & tm.PF_LAST)
-        if not record.aborted and not point.last_uncertain and last != point.last:
-            self.fail(f"{where}: last flag {int(last)}, expected {int(point.last)}")
+        if not point.last_uncertain and last != point.last:
+            state = "cut " if record.aborted else ""
+            self.fail(f"{where}: last flag {int(last)} on a {state}point, expected {int(point.last)}")
 
         if record.aborted:
             self.figures["aborted"] += 1
@@ -849,6 +897,121 @@ class Checker:
                 allowed = {h % ring.size for h in range(low, high + 1)}
                 if data & 0xFFFF not in allowed:
                     self.fail(f"{name}: RING_HEAD {data}, expected one of {sorted(allowed)}")
+
+    # -------------------------------------------------------------------------
+    # Interrupt status read by the case
+    # -------------------------------------------------------------------------
+    def check_interrupts(self):
+        """Done and error bits of the contexts in every IRQ_STATUS read. An
+        event answered READ_SLACK cycles before the read and after the last
+        clear of its bit took effect must show. A done bit needs the last
+        record of a sweep with its interrupt bit, answered OKAY after the
+        clear may have taken effect."""
+        clears = {}
+        for command in self.model.commands:
+            if command.op == "wr":
+                addr, data, options = command.args[0], command.args[1], command.args[2:]
+            elif command.op == "resetwr":
+                addr, data, options = command.args[1], command.args[2], command.args[3:]
+            else:
+                continue
+            if tm.parse_number(addr) & ~3 != tm.REG_IRQ_STATUS:
+                continue
+            if options and options[0].lower() != "okay":
+                continue
+            clears.setdefault(command.inst, []).append((command.index, tm.parse_number(data)))
+
+        checked = 0
+        for position, (inst, cycle, addr, data, okay) in enumerate(self.reads):
+            if addr & ~3 != tm.REG_IRQ_STATUS or not okay:
+                continue
+            command_index = self.read_command[position]
+            epoch = max((e for e in self.model.epochs if e.command <= command_index), key=lambda e: e.command)
+            start = self.epoch_start(epoch)
+            name = f"read of IRQ_STATUS at cycle {cycle} (line {self.model.commands[command_index].line})"
+            checked += 1
+            for ctx in range(tm.CONTEXTS):
+                observed = [r for e, r in self.records if self.record_epoch(e) == epoch.index
+                            and r.inst == inst and r.beats == 4 and r.ctx == ctx]
+                for bit, kind in ((1 << ctx, "done"), (1 << (8 + ctx), "error")):
+                    mine = [c for c, value in clears.get(inst, [])
+                            if epoch.command < c < command_index and value & bit]
+                    low, high = self.bracket(mine[-1]) if mine else (start, start)
+                    high = high if high is not None else low
+                    if kind == "done":
+                        sure = [r for r in observed if self.sets_done(r, observed)
+                                and high < r.cycle <= cycle - READ_SLACK]
+                        maybe = [r for r in observed if self.may_set_done(r)
+                                 and low - CLEAR_GUARD <= r.cycle <= cycle]
+                    else:
+                        sure = [r for r in observed if not r.okay and high < r.cycle <= cycle - READ_SLACK]
+                        maybe = None
+                        ended = self.list_error_ended(epoch, inst, ctx, observed, high, cycle - READ_SLACK)
+                        if ended is not None and not data & bit:
+                            self.fail(f"inst {inst} {name}: error bit of ctx {ctx} clear, but the list sweep "
+                                      f"submitted at line {ended[0]} ended with code {ended[1]} by cycle "
+                                      f"{ended[2]}")
+                    if sure and not data & bit:
+                        self.fail(f"inst {inst} {name}: {kind} bit of ctx {ctx} clear, but record line "
+                                  f"{sure[0].line} answered in cycle {sure[0].cycle} should have set it")
+                    if maybe is not None and data & bit and not maybe:
+                        self.fail(f"inst {inst} {name}: {kind} bit of ctx {ctx} set without the last "
+                                  f"record of a sweep with its interrupt bit answered OKAY since "
+                                  f"cycle {low}")
+        if checked:
+            self.notes.append(f"interrupts: {checked} IRQ_STATUS reads checked against the records")
+
+    def list_error_ended(self, epoch, inst, ctx, observed, floor, by):
+        """A list sweep of the context that the model ends with a list entry
+        or list read error, submitted after the floor and shown ended by
+        cycle by. A record of a later sweep of its group shows the end, since
+        an abort would have discarded that sweep too. A STATUS read that
+        found the context idle shows it unless an abort may precede the read.
+        Groups that a reset, halt, full ring or low enable may cut are left
+        out. Returns (line, code, cycle) of the first such sweep."""
+        context = epoch.instances[inst].contexts[ctx]
+        for group in context.groups:
+            if any(reason != "aborted" for reason in group.cut_reasons):
+                continue
+            abort_low = self.bracket(group.abort_command)[0] if group.abort_command is not None else None
+            for sweep in group.sweeps:
+                if sweep.error not in (tm.ERR_LIST_ENTRY, tm.ERR_LIST_READ):
+                    continue
+                low, high = self.bracket(sweep.command)
+                if low < floor or high is None:
+                    continue
+                later = [r.cycle for r in observed if r.point is not None and r.group is group
+                         and r.point.sweep.command > sweep.command and r.cycle <= by]
+                idle = [c for i, c, a, d, ok in self.reads
+                        if i == inst and ok and a & ~3 == tm.context_register(ctx, tm.CR_STATUS)
+                        and d & 0xF == 0 and high <= c <= by and (abort_low is None or c < abort_low)]
+                if later or idle:
+                    line = self.model.commands[sweep.command].line
+                    return line, sweep.error, min(later + idle)
+        return None
+
+    @staticmethod
+    def sets_done(record, observed):
+        """The last record of a sweep with its interrupt bit, answered OKAY
+        on a ring that had not failed before it."""
+        point = record.point
+        if point is None or not record.okay or not point.last or point.last_uncertain:
+            return False
+        if not point.sweep.descriptor.irq:
+            return False
+        ring = point.sweep.ring
+        before = observed[:observed.index(record)]
+        return not any(not r.okay and r.point is not None and r.point.sweep.ring is ring for r in before)
+
+    @staticmethod
+    def may_set_done(record):
+        """An OKAY record that may end a sweep with its interrupt bit."""
+        if not record.okay:
+            return False
+        point = record.point
+        if point is None:
+            return True
+        return bool(point.sweep.descriptor.irq) and (point.last or bool(record.flags & tm.PF_LAST))
 
     # -------------------------------------------------------------------------
     # Sweep start after a submit to an idle context

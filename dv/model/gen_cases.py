@@ -473,6 +473,8 @@ def random_mix(name, seed, calibrate):
             case.add(f"wait {rng.randrange(10, 900)}")
         for ctx in range(8):
             case.idle(ctx, 600000)
+        case.add(f"rdlog 0x{tm.REG_IRQ_STATUS:04x}", "done and error bits of the round")
+        case.wr(tm.REG_IRQ_STATUS, 0xFFFF)
     for ctx in range(8):
         case.counters(ctx)
     return case.write()

@@ -137,6 +137,10 @@ def plant_faults():
               for ch in range(5)), add_margin))
     fault("aborted_value", "sig_abort_dwell", "aborted record with a nonzero magnitude",
           lambda f: edit_records(f, first_aborted, nudge_magnitude(0, 5)))
+    fault("cut_last", "sig_abort_dwell", "last flag of a cut point inverted",
+          lambda f: edit_records(f, first_aborted, lambda v, w: v ^ (tm.PF_LAST << 112)))
+    fault("header", "sig_rl_sweep", "reserved bit 3 of the context byte set",
+          lambda f: edit_records(f, nth_of_ctx(1, 2), lambda v, w: v | (1 << 99)))
     fault("never_cut", "sig_abort_dwell", "abort never cuts the running point",
           synth_options={"cut_rule": lambda response, last_dwell: False})
     fault("late_cut", "sig_dr4_aborts", "abort cuts points whose dwell had finished",
@@ -157,6 +161,10 @@ def plant_faults():
           synth_options={"fixed_plant": True})
     fault("counter", "sig_rl_sweep", "POINTS_DONE one high",
           lambda f: edit_regs(f, 0x1040, 1))
+    fault("irq_lost", "sig_random_mix1", "IRQ_STATUS read without the done bit of context 5",
+          lambda f: edit_regs(f, tm.REG_IRQ_STATUS, -0x20))
+    fault("irq_spurious", "sig_random_mix2", "IRQ_STATUS read with a done bit no sweep end set",
+          lambda f: edit_regs(f, tm.REG_IRQ_STATUS, 0x01))
     fault("unparsed", "sig_rl_sweep", "records.log holds an unparsed line",
           lambda f: append_line(f, "records.log", "W 0 12 zz"))
     fault("missing", "sig_rl_sweep", "records.log missing",

@@ -85,6 +85,8 @@ class Synth:
         self.last_done = [0] * n
         self.rr = [0] * n
         self.epoch_played = []
+        self.irq_clears = [[] for _ in range(n)]
+        self.list_errors = []
 
     def eligible(self, inst, ctx, t):
         run = self.runs[inst][ctx]
@@ -195,7 +197,37 @@ class Synth:
                 run = self.runs[inst][ctx]
                 busy = bool(run.pending and not run.halted) or any(p.done > t for p in mine)
                 return int(busy)
+        if addr & ~3 == tm.REG_IRQ_STATUS:
+            return self.irq_status(inst, t)
         return expected
+
+    def irq_status(self, inst, t):
+        """Done and error bits of the contexts: an event at or after the last
+        clear of its bit sets it."""
+        events = []
+        failed = {}
+        for p in sorted(self.epoch_played, key=lambda p: p.done):
+            if p.inst != inst or not p.written or p.done > t:
+                continue
+            ctx, ring = p.point.ctx, p.point.sweep.ring
+            if not p.okay:
+                events.append((p.done, 1 << (8 + ctx)))
+                failed.setdefault(id(ring), p.done)
+            elif p.point.last and p.point.sweep.descriptor.irq and id(ring) not in failed:
+                events.append((p.done, 1 << ctx))
+        for target, sweep, start in self.list_errors:
+            played = [p for p in self.epoch_played if p.point.sweep is sweep]
+            if target != inst or len(played) != len(sweep.points):
+                continue
+            when = max([start] + [p.t0 for p in played])
+            if when <= t:
+                events.append((when, 1 << (8 + sweep.ctx)))
+        value = 0
+        for when, bit in events:
+            clears = [c for c, data in self.irq_clears[inst] if data & bit and c <= t]
+            if not clears or when >= max(clears):
+                value |= bit
+        return value
 
     def overflows(self, inst, ctx):
         run = self.runs[inst][ctx]
@@ -306,11 +338,15 @@ class Synth:
             run = self.runs[target][sweep.ctx]
             run.pending.extend(sweep.points)
             run.available = self.time + START_DELAY
+            if sweep.error in (tm.ERR_LIST_ENTRY, tm.ERR_LIST_READ):
+                self.list_errors.append((target, sweep, self.time + START_DELAY))
         if command.index in self.model.abort_targets:
             target, ctx = self.model.abort_targets[command.index]
             self.abort(target, ctx, self.time)
         if addr == tm.REG_CTRL and len(command.args) < 3:
             self.enable[inst] = data & 1
+        if addr & ~3 == tm.REG_IRQ_STATUS:
+            self.irq_clears[inst].append((self.time, data))
 
     def wait_records(self, command, inst, ctx, count, timeout):
         limit = self.time + timeout

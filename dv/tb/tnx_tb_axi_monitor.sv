@@ -34,6 +34,7 @@ module tnx_tb_axi_monitor
     input logic [127:0]      wdata,
     input logic [15:0]       wstrb,
     input logic              wlast,
+    input logic              bvalid,
     input logic              bready,
     input logic              arvalid,
     input logic              arready,
@@ -50,6 +51,7 @@ module tnx_tb_axi_monitor
     localparam int       MAX_BEATS = 16;
     localparam int       BEAT_SIZE = 4;
     localparam int       PAGE      = 4096;
+    localparam int       MAX_OPEN  = 4;
     localparam bit [3:0] RECORD_ID = 4'd0;
     localparam bit [3:0] CACHE     = 4'b0011;
     localparam bit [2:0] PROT      = 3'b000;
@@ -83,6 +85,8 @@ module tnx_tb_axi_monitor
     int         aw_lengths [$];
     int         w_lengths [$];
     int         w_count    = 0;
+    int         aw_open    = 0;
+    int         w_open     = 0;
 
     assign aw_now = '{awid, awaddr, awlen, awsize, awburst, awcache, awprot};
     assign ar_now = '{arid, araddr, arlen, arsize, arburst, arcache, arprot};
@@ -151,6 +155,8 @@ module tnx_tb_axi_monitor
             aw_lengths.delete();
             w_lengths.delete();
             w_count    = 0;
+            aw_open    = 0;
+            w_open     = 0;
         end else begin
             reset_seen = 1'b0;
 
@@ -184,8 +190,11 @@ module tnx_tb_axi_monitor
                 check_read_client(ar_now);
             end
 
-            // WLAST placement
+            // WLAST placement and whole-word records
             if (wvalid && wready) begin
+                if (wstrb != '1)
+                    tb_error($sformatf("inst %0d: W beat with WSTRB 0x%04h, records use all ones",
+                                       INDEX, wstrb));
                 w_count++;
                 if (wlast) begin
                     w_lengths.push_back(w_count);
@@ -204,6 +213,17 @@ module tnx_tb_axi_monitor
                     tb_error($sformatf("inst %0d: WLAST after %0d beats of a %0d-beat burst",
                                        INDEX, seen, expected));
             end
+
+            // Record bursts outstanding, counted by address and by data
+            if (awvalid && awready) aw_open++;
+            if (wvalid && wready && wlast) w_open++;
+            if (bvalid && bready) begin
+                aw_open--;
+                w_open--;
+            end
+            if (aw_open > MAX_OPEN || w_open > MAX_OPEN)
+                tb_error($sformatf("inst %0d: %0d write bursts outstanding by address, %0d by data, at most %0d",
+                                   INDEX, aw_open, w_open, MAX_OPEN));
         end
     end
 

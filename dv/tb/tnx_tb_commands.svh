@@ -12,6 +12,8 @@ localparam bit [7:0]  CR_RING_BASE_LO = 8'h20;
 localparam bit [7:0]  CR_RING_BASE_HI = 8'h24;
 localparam bit [7:0]  CR_RING_SIZE    = 8'h28;
 localparam bit [7:0]  CR_DESC7        = 8'h1C;
+localparam bit [15:0] GR_IRQ_STATUS   = 16'h0020;
+localparam bit [15:0] GR_IRQ_ENABLE   = 16'h0024;
 localparam bit [15:0] GR_CAL_ADDR_LO  = 16'h0040;
 localparam bit [15:0] GR_CAL_ADDR_HI  = 16'h0044;
 localparam bit [15:0] GR_CAL_POINTS   = 16'h0058;
@@ -48,6 +50,8 @@ bit [31:0]  shadow_cal_hi  [MAX_INST];
 bit [31:0]  shadow_cal_points [MAX_INST];
 bit [31:0]  shadow_lim_lo  [MAX_INST];
 bit [31:0]  shadow_lim_hi  [MAX_INST];
+bit [31:0]  shadow_irq_enable [MAX_INST];
+longint unsigned irq_due [MAX_INST];
 
 function automatic void reset_shadows();
     for (int i = 0; i < MAX_INST; i++) begin
@@ -62,6 +66,8 @@ function automatic void reset_shadows();
         shadow_cal_points[i] = '0;
         shadow_lim_lo[i]     = '0;
         shadow_lim_hi[i]     = '0;
+        shadow_irq_enable[i] = '0;
+        irq_due[i]           = 0;
     end
     read_windows_clear();
 endfunction
@@ -318,6 +324,12 @@ task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
         2:       slot[2].u_host.read_raw(address, data, resp);
         default: slot[3].u_host.read_raw(address, data, resp);
     endcase
+
+    // A bit set in both IRQ_STATUS and IRQ_ENABLE holds the interrupt up
+    // until a later write clears it, so it is checked in the next cycle
+    if ({address[15:2], 2'b00} == GR_IRQ_STATUS && resp == RESP_OKAY
+        && (data & shadow_irq_enable[inst]) != '0)
+        irq_due[inst] = cycle + 1;
 endtask
 
 // Accepted writes move the bench's view of the rings and staging registers
@@ -333,6 +345,7 @@ function automatic void note_register_write(int inst, bit [15:0] address, bit [3
         GR_CAL_POINTS:  shadow_cal_points[inst] = data;
         GR_LIM_ADDR_LO: shadow_lim_lo[inst] = data;
         GR_LIM_ADDR_HI: shadow_lim_hi[inst] = data;
+        GR_IRQ_ENABLE:  shadow_irq_enable[inst] = data;
         default:        ;
     endcase
     if (address < CTX_BASE || address >= CTX_BASE + 16'(CTX_N) * CTX_STRIDE) return;

@@ -282,6 +282,7 @@ module tnx_tb_top
                 .wdata   (axi_wdata),
                 .wstrb   (axi_wstrb),
                 .wlast   (axi_wlast),
+                .bvalid  (axi_bvalid),
                 .bready  (axi_bready),
                 .arvalid (axi_arvalid),
                 .arready (axi_arready),
@@ -423,6 +424,21 @@ module tnx_tb_top
                 tb_error("sideband valid asserted during reset");
         end
         reset_held <= !rst_n;
+    end
+
+    // ------------------------------------------------------------------------
+    // Interrupt output after IRQ_STATUS reads
+    // ------------------------------------------------------------------------
+    // The read was taken at least one edge before its data was accepted, so
+    // the output must be high in the cycle after the acceptance.
+    always @(posedge clk) begin
+        for (int i = 0; i < NINST; i++) begin
+            if (irq_due[i] != 0 && cycle >= irq_due[i]) begin
+                if (rst_n && !irq_bus[i])
+                    tb_error($sformatf("inst %0d: irq low after an IRQ_STATUS read with an enabled bit set", i));
+                irq_due[i] = 0;
+            end
+        end
     end
 
     // ------------------------------------------------------------------------

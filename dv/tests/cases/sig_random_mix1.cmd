@@ -151,6 +151,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 
 # round 1
 wr 0x1100 0x01024108
@@ -213,6 +215,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 
 # round 2
 wr 0x1100 0x0e002104
@@ -279,6 +283,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 rdlog 0x1040
 rdlog 0x1044
 rdlog 0x1048

@@ -475,6 +475,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 
 # round 1
 mem64 0x8000120 42d60e929c220164
@@ -559,6 +561,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 
 # round 2
 wr 0x1000 0x06002e01
@@ -607,6 +611,8 @@ poll 0x1438 0x0 0xf 600000                   # ctx 4 idle
 poll 0x1538 0x0 0xf 600000                   # ctx 5 idle
 poll 0x1638 0x0 0xf 600000                   # ctx 6 idle
 poll 0x1738 0x0 0xf 600000                   # ctx 7 idle
+rdlog 0x0020                                 # done and error bits of the round
+wr 0x0020 0x0000ffff
 rdlog 0x1040
 rdlog 0x1044
 rdlog 0x1048
