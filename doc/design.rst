@@ -1084,8 +1084,11 @@ error flags are also set one cycle after their response, so an abort
 accepted in the cycle of an error response arrives with the error and wins.
 Aborts and errors are ignored in the start cycle, so an error flag of the
 previous job that is still high then never stops the new job. The first
-cause sets the end code and raises ``o_job_stop``. The read and write sides
-then issue no new AR or AW, the write side sends the W beats of every
+cause sets the end code and raises ``o_job_stop``. The read side stops
+requesting already in the cycle in which an abort write or an error beat is
+accepted, and the write side in the cycle in which an abort write or an error
+response is accepted, so no AR or AW rises after that cycle. From then on
+neither side issues a new AR or AW, the write side sends the W beats of every
 accepted AW, and both accept and drop every outstanding response. A word
 already offered by the fetch beat buffer or the bin queue stays valid until
 it is taken or the next start clears it. The job ends one cycle after the

@@ -689,16 +689,17 @@ show 0 or the end of a reported job. The results that ``waitend`` reads
 belong to the latest job of their number accepted before them, which holds
 across the wrap of JOB_COUNT because at most two jobs are queued.
 
-The checker gives every read request and write burst to a job in submit
-order. A job's requests stop at its cut, which is the abort that ended it,
-its first error response or a reset. A request whose valid rose more than
-one cycle after the cut fails the case when it rose before the next submit
-and belongs to the next job otherwise. Read requests must follow Interface
-Specification, section 14.7.1. With stride 8 they are bursts that cover
-exactly the 16-byte lines of each run between ring ends, in order, within
-one 4 KB page, and with any other stride one 8-byte read per entry. Write
-bursts must follow its section 14.7.2 (address, length, WSTRB, odd tail,
-WLAST, ID, cache and protection).
+The checker gives every read request and write burst to a job in submit order.
+A job's requests stop at its cut, which is the cycle in which the abort that
+ended it or its first error response was accepted, or a reset. A request whose
+valid rose after the cut fails the case when it rose before the next submit
+and belongs to the next job otherwise. A request already valid in the cut
+cycle is kept, because AXI4 does not allow it to be withdrawn. Read requests
+must follow Interface Specification, section 14.7.1. With stride 8 they are
+bursts that cover exactly the 16-byte lines of each run between ring ends, in
+order, within one 4 KB page, and with any other stride one 8-byte read per
+entry. Write bursts must follow its section 14.7.2 (address, length, WSTRB,
+odd tail, WLAST, ID, cache and protection).
 
 For every reported job the checker compares the end code with the ``expect``
 lines or with the error responses in the trace, RESULT_WRITTEN with the
@@ -820,7 +821,10 @@ A submit, an abort, an IRQ_STATUS clear and a result read are put into the
 cycles around a job's end only by waits tuned to the RTL (``end_cycle_read``,
 ``end_cycle_write`` and ``abort_end_cycle``) and by submits repeated across
 the end (``queue_end_race``), so a change of job timing moves the first three
-off those cycles. STATUS is compared only where a case reads it, and
+off those cycles. An error beat or response lands beside a request that is
+ready to leave only through the seed and memory latency of
+``read_error_edge`` and ``write_error_edge``, which a change of timing moves
+in the same way. STATUS is compared only where a case reads it, and
 IRQ_STATUS, ``irq`` and the queue only to within the end window of each job.
 Discards are taken from the ``expect discard`` lines and not derived. An
 ``expect`` line names a job by its number, so after a JOB_COUNT wrap it

@@ -2329,7 +2329,8 @@ are referred to P, the sum of w_k abs(G_k).
 Most of the block's cases are written by its generator and described in
 Tayberry-NEXT Testbench, section 10.7. The cases listed in the following
 table are written by hand for the transfer bounds, the accesses in the end
-cycle of a job, the address widths and the submit codes. Each is run by
+cycle of a job, the address widths, the submit codes and error responses
+beside a request that is ready to leave. Each is run by
 ``make test-dtf-<case>`` and judged by the bench's checker (Tayberry-NEXT
 Testbench, section 10.5), and the sections named are those of the Interface
 Specification.
@@ -2401,13 +2402,22 @@ job_count_wrap       65,536 submits in a ``repeat`` loop, each job ended by a
                      read error, so JOB_COUNT wraps to 0 and the next job
                      takes number 0 and ends done. A reset then returns
                      JOB_COUNT to 0 (section 14.6.1)
+read_error_edge      a read error beat accepted in the cycle in which the next
+                     stride-8 burst would move to the AR register. No AR
+                     rises after that cycle, the job ends with a read error,
+                     and the waiting job then runs (section 14.7.1)
+write_error_edge     a write error response accepted in the cycle in which the
+                     next AW would be loaded. No AW rises after that cycle,
+                     and the job ends with a write error (section 14.7.2)
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
 fixed waits tuned to the job timing of the RTL, with memory answering after
-exactly four cycles. The checker bounds the end of a job only from the ports,
-so a change of timing that moves an access off its cycle in the direction that
-keeps the expected values is not detected.
+exactly four cycles. read_error_edge and write_error_edge reach theirs by
+their seed and memory latency, and the bound checkers of the read and write
+sides hold the same rule in every case. The checker bounds the end of a job
+only from the ports, so a change of timing that moves an access off its cycle
+in the direction that keeps the expected values is not detected.
 
 16.3 Proofs
 -----------

@@ -109,13 +109,18 @@ module tnx_dtf_fetch #(
     reg  [  PRODUCT_W-1:0] product_reg;
 
     wire                   stop;
+    wire                   r_fire;
+    wire                   r_error;
+    wire                   error_beat;
     wire                   halt_now;
     wire                   burst_mode;
     wire                   no_wrap;
     wire [RING_LEFT_W-1:0] ring_entries;
 
+    // An error beat stops requests in its own cycle, a cycle ahead of the
+    // error register
     assign stop         = i_job_stop || halt_reg || error_reg;
-    assign halt_now     = stop || i_job_halt;
+    assign halt_now     = stop || i_job_halt || error_beat;
     assign burst_mode   = (i_job_stride == 13'd8);
     assign no_wrap      = (i_job_ring == {`TNX_DTF_RING_W{1'b0}});
     assign ring_entries = {{(RING_LEFT_W - 1) {1'b0}}, 1'b1} << i_job_ring;
@@ -281,7 +286,6 @@ module tnx_dtf_fetch #(
     wire             a1_free;
     wire             issue_single;
     wire             issue_burst;
-    wire             r_fire;
     wire             flush;
     wire [LOW_W-1:0] low_offset;
     wire [LEN_W-1:0] issue_last;
@@ -431,7 +435,6 @@ module tnx_dtf_fetch #(
     // ------------------------------------------------------------------------
     reg  [1:0] buf_count_reg;
 
-    wire       r_error;
     wire       r_keep;
     wire       buf_room;
 
@@ -439,6 +442,7 @@ module tnx_dtf_fetch #(
     assign m_axi_rready = active_reg && (stop || buf_room);
     assign r_fire       = m_axi_rvalid && m_axi_rready;
     assign r_error      = m_axi_rresp[1];
+    assign error_beat   = r_fire && r_error;
     assign r_keep       = r_fire && !stop && !r_error && info_valid;
 
     always @(posedge clk) begin
@@ -446,7 +450,7 @@ module tnx_dtf_fetch #(
             error_reg <= 1'b0;
         end else if (i_job_start) begin
             error_reg <= 1'b0;
-        end else if (r_fire && r_error) begin
+        end else if (error_beat) begin
             error_reg <= 1'b1;
         end
     end

@@ -111,18 +111,24 @@ module tnx_dtf_wr #(
     reg                  halt_reg;
 
     wire                 stop;
+    wire                 b_fire;
+    wire                 b_okay;
+    wire                 error_response;
     wire                 halt_now;
     wire [  COUNT_W-1:0] m_less_one;
     wire [  BEATS_W-1:0] job_beats;
     wire [  INDEX_W-1:0] last_index;
     wire [ENTRIES_W-1:0] last_entries;
 
-    assign stop         = i_job_stop || halt_reg || error_reg;
-    assign halt_now     = stop || i_job_halt;
-    assign m_less_one   = i_job_m - 1'b1;
-    assign job_beats    = m_less_one[COUNT_W-1:1] + 1'b1;
-    assign last_index   = m_less_one[COUNT_W-1:5];
-    assign last_entries = {1'b0, m_less_one[4:0]} + 1'b1;
+    // An error response stops new bursts in its own cycle, a cycle ahead of
+    // the error register
+    assign stop           = i_job_stop || halt_reg || error_reg;
+    assign error_response = b_fire && !b_okay;
+    assign halt_now       = stop || i_job_halt || error_response;
+    assign m_less_one     = i_job_m - 1'b1;
+    assign job_beats      = m_less_one[COUNT_W-1:1] + 1'b1;
+    assign last_index     = m_less_one[COUNT_W-1:5];
+    assign last_entries   = {1'b0, m_less_one[4:0]} + 1'b1;
 
     // Abort seen ahead of the sequencer's stop, held to the next job
     always @(posedge clk) begin
@@ -221,7 +227,6 @@ module tnx_dtf_wr #(
     wire [   LEN_W-1:0] burst_last;
     wire                aw_load;
     wire                aw_fire;
-    wire                b_fire;
     wire                drain;
 
     assign burst_beats = (aw_left_reg >= {{(BEATS_W - BUF_W) {1'b0}}, BURST_BEATS})
@@ -356,7 +361,6 @@ module tnx_dtf_wr #(
     reg  [  COUNT_W-1:0] written_reg;
     reg                  done_reg;
 
-    wire                 b_okay;
     wire                 b_final;
     wire [ENTRIES_W-1:0] b_entries;
 

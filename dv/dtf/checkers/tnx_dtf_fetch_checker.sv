@@ -12,6 +12,7 @@ module tnx_dtf_fetch_checker #(
     input wire                         rst_n,
     input wire                         i_job_start,
     input wire                         i_job_stop,
+    input wire                         i_job_halt,
     input wire                         stop,
     input wire [       AXI_ADDR_W-1:0] i_job_in_addr,
     input wire [`TNX_DTF_STRIDE_W-1:0] i_job_stride,
@@ -28,6 +29,7 @@ module tnx_dtf_fetch_checker #(
     input wire                         m_axi_rvalid,
     input wire                         m_axi_rready,
     input wire                         m_axi_rlast,
+    input wire [                  1:0] m_axi_rresp,
     input wire                         m_entry_valid,
     input wire                         m_entry_ready,
     input wire [ `TNX_DTF_ENTRY_W-1:0] m_entry_data,
@@ -58,11 +60,12 @@ module tnx_dtf_fetch_checker #(
     reg  [                 2:0] prev_arsize_reg;
     reg                         prev_entry_wait_reg;
     reg  [`TNX_DTF_ENTRY_W-1:0] prev_entry_reg;
-    reg                         prev_stop_reg;
+    reg                         prev_halt_reg;
     reg                         prev_arvalid_reg;
 
     wire                        ar_fire;
     wire                        r_fire;
+    wire                        halted;
     wire                        burst;
     wire [                 8:0] page_end;
     wire [                63:0] ring_low;
@@ -72,6 +75,7 @@ module tnx_dtf_fetch_checker #(
 
     assign ar_fire = m_axi_arvalid && m_axi_arready;
     assign r_fire = m_axi_rvalid && m_axi_rready;
+    assign halted = stop || i_job_halt || (r_fire && m_axi_rresp[1]);
     assign burst = (m_axi_arsize == 3'd4);
     assign page_end = {1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen};
 
@@ -89,7 +93,7 @@ module tnx_dtf_fetch_checker #(
             entries_reg         <= '0;
             prev_ar_wait_reg    <= 1'b0;
             prev_entry_wait_reg <= 1'b0;
-            prev_stop_reg       <= 1'b0;
+            prev_halt_reg       <= 1'b0;
             prev_arvalid_reg    <= 1'b0;
         end else begin
             past_reg <= 1'b1;
@@ -97,7 +101,7 @@ module tnx_dtf_fetch_checker #(
                                  - {5'd0, r_fire};
             prev_ar_wait_reg <= m_axi_arvalid && !m_axi_arready;
             prev_entry_wait_reg <= m_entry_valid && !m_entry_ready && !i_job_start;
-            prev_stop_reg <= stop;
+            prev_halt_reg <= halted;
             prev_arvalid_reg <= m_axi_arvalid;
             if (i_job_start) begin
                 entries_reg <= '0;
@@ -167,9 +171,10 @@ module tnx_dtf_fetch_checker #(
     a_beat_has_entry :
     assert property (r_keep |-> !(beat_first && info_skip_low) || !(beat_last && info_skip_high));
 
-    // After a stop no AR rises and every beat is taken
+    // No AR rises in the cycle after an abort, an error beat or a stop, and
+    // after a stop every beat is taken
     a_stop_no_ar :
-    assert property (stop && $past(stop) && m_axi_arvalid |-> $past(m_axi_arvalid));
+    assert property ($past(halted) && m_axi_arvalid |-> $past(m_axi_arvalid));
 
     a_stop_drain :
     assert property (stop && active_reg |-> m_axi_rready);
@@ -259,7 +264,7 @@ module tnx_dtf_fetch_checker #(
             assert (!prev_ar_wait_reg || (m_axi_arvalid && (m_axi_araddr == prev_araddr_reg)
                                                      && (m_axi_arlen == prev_arlen_reg)
                                                      && (m_axi_arsize == prev_arsize_reg)));
-            f_stop_no_ar : assert (!(stop && prev_stop_reg && m_axi_arvalid) || prev_arvalid_reg);
+            f_stop_no_ar : assert (!(prev_halt_reg && m_axi_arvalid) || prev_arvalid_reg);
             f_entry_hold :
             assert (!prev_entry_wait_reg || (m_entry_valid && (m_entry_data == prev_entry_reg)));
         end
@@ -274,6 +279,7 @@ bind tnx_dtf_fetch tnx_dtf_fetch_checker #(
     .rst_n         (rst_n),
     .i_job_start   (i_job_start),
     .i_job_stop    (i_job_stop),
+    .i_job_halt    (i_job_halt),
     .stop          (stop),
     .i_job_in_addr (i_job_in_addr),
     .i_job_stride  (i_job_stride),
@@ -290,6 +296,7 @@ bind tnx_dtf_fetch tnx_dtf_fetch_checker #(
     .m_axi_rvalid  (m_axi_rvalid),
     .m_axi_rready  (m_axi_rready),
     .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rresp   (m_axi_rresp),
     .m_entry_valid (m_entry_valid),
     .m_entry_ready (m_entry_ready),
     .m_entry_data  (m_entry_data),

@@ -11,7 +11,7 @@ module tnx_dtf_wr_checker #(
     input wire                        clk,
     input wire                        rst_n,
     input wire                        i_job_start,
-    input wire                        i_job_stop,
+    input wire                        i_job_halt,
     input wire [      AXI_ADDR_W-1:0] i_job_out_addr,
     input wire [`TNX_DTF_COUNT_W-1:0] i_job_m,
     input wire                        s_entry_valid,
@@ -30,6 +30,7 @@ module tnx_dtf_wr_checker #(
     input wire                        m_axi_wlast,
     input wire                        m_axi_bvalid,
     input wire                        m_axi_bready,
+    input wire [                 1:0] m_axi_bresp,
     input wire                        o_wr_idle,
     input wire                        o_wr_done,
     input wire [`TNX_DTF_COUNT_W-1:0] o_written_count,
@@ -64,12 +65,13 @@ module tnx_dtf_wr_checker #(
     reg  [         127:0] prev_wdata_reg;
     reg  [          15:0] prev_wstrb_reg;
     reg                   prev_wlast_reg;
-    reg                   prev_stop_reg;
+    reg                   prev_halt_reg;
     reg                   prev_awvalid_reg;
 
     wire                  aw_fire;
     wire                  w_fire;
     wire                  b_fire;
+    wire                  halted;
     wire [           3:0] head_len;
     wire [          12:0] m_plus_one;
     wire [          11:0] job_beats;
@@ -79,6 +81,7 @@ module tnx_dtf_wr_checker #(
     assign aw_fire       = m_axi_awvalid && m_axi_awready;
     assign w_fire        = m_axi_wvalid && m_axi_wready;
     assign b_fire        = m_axi_bvalid && m_axi_bready;
+    assign halted        = stop || i_job_halt || (b_fire && m_axi_bresp[1]);
     assign head_len      = len_ring_reg[len_head_reg];
     assign m_plus_one    = {1'b0, i_job_m} + 13'd1;
     assign job_beats     = m_plus_one[12:1];
@@ -96,13 +99,13 @@ module tnx_dtf_wr_checker #(
             aw_beats_reg     <= 7'd0;
             prev_aw_wait_reg <= 1'b0;
             prev_w_wait_reg  <= 1'b0;
-            prev_stop_reg    <= 1'b0;
+            prev_halt_reg    <= 1'b0;
             prev_awvalid_reg <= 1'b0;
         end else begin
             past_reg         <= 1'b1;
             prev_aw_wait_reg <= m_axi_awvalid && !m_axi_awready;
             prev_w_wait_reg  <= m_axi_wvalid && !m_axi_wready;
-            prev_stop_reg    <= i_job_stop;
+            prev_halt_reg    <= halted;
             prev_awvalid_reg <= m_axi_awvalid;
 
             if (aw_fire) begin
@@ -214,8 +217,9 @@ module tnx_dtf_wr_checker #(
     a_credit_exact :
     assert property ({2'd0, w_credit_reg} == aw_beats_reg);
 
+    // No AW rises in the cycle after an abort, an error response or a stop
     a_stop_no_aw :
-    assert property (stop && $past(stop) && m_axi_awvalid |-> $past(m_axi_awvalid));
+    assert property ($past(halted) && m_axi_awvalid |-> $past(m_axi_awvalid));
 
     a_idle_at_start :
     assert property (i_job_start |-> o_wr_idle && (buf_count == 5'd0));
@@ -258,7 +262,7 @@ module tnx_dtf_wr_checker #(
             assert (!prev_w_wait_reg || (m_axi_wvalid && (m_axi_wdata == prev_wdata_reg)
                                                    && (m_axi_wstrb == prev_wstrb_reg)
                                                    && (m_axi_wlast == prev_wlast_reg)));
-            f_stop_no_aw : assert (!(stop && prev_stop_reg && m_axi_awvalid) || prev_awvalid_reg);
+            f_stop_no_aw : assert (!(prev_halt_reg && m_axi_awvalid) || prev_awvalid_reg);
         end
     end
 
@@ -270,7 +274,7 @@ bind tnx_dtf_wr tnx_dtf_wr_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .i_job_start    (i_job_start),
-    .i_job_stop     (i_job_stop),
+    .i_job_halt     (i_job_halt),
     .i_job_out_addr (i_job_out_addr),
     .i_job_m        (i_job_m),
     .s_entry_valid  (s_entry_valid),
@@ -289,6 +293,7 @@ bind tnx_dtf_wr tnx_dtf_wr_checker #(
     .m_axi_wlast    (m_axi_wlast),
     .m_axi_bvalid   (m_axi_bvalid),
     .m_axi_bready   (m_axi_bready),
+    .m_axi_bresp    (m_axi_bresp),
     .o_wr_idle      (o_wr_idle),
     .o_wr_done      (o_wr_done),
     .o_written_count(o_written_count),

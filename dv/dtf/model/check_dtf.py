@@ -483,8 +483,11 @@ class Checker:
                            f"belongs to no job")
 
     def late(self, run, request, stop, following, kind):
-        """A request after its job's cut, yet before the next job was submitted."""
-        if request.rise <= stop + 1:
+        """A request first valid after its job's cut, yet before the next job
+        was submitted. An error beat, an error response or an abort write
+        acts in the cycle it is accepted, so only a request already valid in
+        that cycle may follow it."""
+        if request.rise <= stop:
             return False
         if request.rise > following:
             return True

@@ -120,6 +120,9 @@ ROUNDING_TERM = 1.05e-4
 PEAK_DB       = 0.05
 CZT_AGREEMENT = 1e-8
 
+# Largest power of ten a code is rebuilt with, well inside double range
+REBUILD_EXPONENT_MAX = 300.0
+
 
 def signed(value, bits):
     value &= (1 << bits) - 1
@@ -439,6 +442,14 @@ class Accuracy:
     failures: list = field(default_factory=list)
 
 
+def level_code(value, window_sum, loss):
+    """Magnitude code of section 14.4.2 for abs(X_m) = value, unrounded and
+    unsaturated."""
+    if value <= 0.0:
+        return -math.inf
+    return 20480.0 * math.log10(value / window_sum) + loss
+
+
 def check_entries(ref, entries, accuracy=None):
     """Checks written entries {bin: 64-bit word} against section 14.4."""
     job = ref.job
@@ -455,35 +466,47 @@ def check_entries(ref, entries, accuracy=None):
         if entry.middle != 0 or entry.flags & ~(FLAG_ABOVE | FLAG_ZERO):
             fail(f"bin {m}: reserved bits set in {word:016x}")
 
+        reference = ref.x[m]
+        magnitude = abs(reference)
+        limit = floor + ROUNDING_TERM * magnitude
+        saturated = not entry.zero and abs(entry.mag) == MAG_MAX
+
         # Zero results
         if entry.zero:
             if entry.mag != MAG_ZERO or entry.phase != 0 or entry.above:
                 fail(f"bin {m}: zero result reads {word:016x}")
-            rebuilt = 0.0
+            error = magnitude
         else:
             if entry.mag == MAG_ZERO:
                 fail(f"bin {m}: code -524288 without the zero flag")
             if entry.above != (entry.mag >= job.threshold):
                 fail(f"bin {m}: threshold flag {int(entry.above)} with code {entry.mag}, "
                      f"threshold {job.threshold}")
-            rebuilt = ref.window_sum * 10.0 ** ((entry.mag - loss) / 20480.0) \
-                * np.exp(2j * np.pi * entry.phase / 65536.0)
 
-        reference = ref.x[m]
-        magnitude = abs(reference)
         # A saturated code bounds the engine's value from one side only, so
-        # it is held against the reference widened by the error limit.
-        limit = floor + ROUNDING_TERM * magnitude
-        if not entry.zero and abs(entry.mag) == MAG_MAX:
-            bound = ref.window_sum * 10.0 ** ((entry.mag - loss) / 20480.0)
-            if (entry.mag > 0 and magnitude + limit < bound) or \
-               (entry.mag < 0 and magnitude - limit > bound):
+        # it is held against the reference widened by the error limit. The
+        # comparison is made in codes, because a long loss ramp puts the
+        # rebuilt value far outside the floating-point range.
+        if saturated:
+            if entry.mag > 0:
+                widened = level_code(magnitude + limit, ref.window_sum, loss)
+                wrong = widened < MAG_MAX
+            else:
+                widened = level_code(magnitude - limit, ref.window_sum, loss)
+                wrong = widened > -MAG_MAX
+            if wrong:
                 fail(f"bin {m}: saturated code {entry.mag}, reference {ref.mag_code[m]:.1f}")
-            rebuilt = None
-        if rebuilt is not None:
+        elif not entry.zero:
+            exponent = (entry.mag - loss) / 20480.0
+            if exponent > REBUILD_EXPONENT_MAX:
+                error = math.inf
+            else:
+                rebuilt = ref.window_sum * 10.0 ** exponent \
+                    * np.exp(2j * np.pi * entry.phase / 65536.0)
+                error = abs(rebuilt - reference)
+
+        if not saturated:
             # Complex error floor
-            error = abs(rebuilt - reference)
-            limit = floor + ROUNDING_TERM * magnitude
             ratio = error / limit if limit > 0 else (0.0 if error == 0 else math.inf)
             if ratio > acc.worst_floor_ratio:
                 acc.worst_floor_ratio, acc.worst_floor_bin = ratio, m

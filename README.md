@@ -418,6 +418,17 @@ as a known issue and does not fail the run.
   butterfly are built at full width. It has not been laid out (`make pnr`
   does not take it yet), so the block cannot be part of a release, and above
   40,000 cells it needs reduced sizes or a layout by units.
+- ``test-dtf-input_level_floor`` fails. The distance-to-fault engine's
+  error floor is fixed against the +6 dB full scale of its 24-bit input, not
+  against P, so a job whose every entry lies far below full scale misses the
+  85 dB floor below P of the specification (section 14.4.3). Every entry at
+  -100 dB (N = 2) gives an error 57 dB below P, every entry at -110 dB
+  (N = 64) a bin 0.16 dB and 1.3 degree off, one -80 dB reflection (N = 256,
+  Hann) an error 71 dB below P, and entries at the most negative code a zero
+  result in every bin. Trials outside the make targets put the limit near
+  -65 dB for one reflection and near -65 dB for a flat input. Meeting the
+  floor at any level needs an input exponent per job, which the block does
+  not have.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P. The transform unit's bench
   reaches an error floor 89.4 dB below P (`test-dtf-fft-tones`) against the
