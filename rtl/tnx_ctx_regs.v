@@ -338,7 +338,7 @@ module tnx_ctx_regs #(
             wresp_ok = !(wdata_reg[8] && (lim_running_reg || line_used_reg[wdata_reg[3:0]]));
             C_RING_BASE_LO, C_RING_BASE_HI: wresp_ok = wctx_idle;
             C_RING_SIZE: wresp_ok = wctx_idle && wsize >= `TNX_RSIZE_MIN && wsize <= `TNX_RSIZE_MAX;
-            C_RING_TAIL: wresp_ok = (wdata_reg & ~wring_mask) == 32'd0;
+            C_RING_TAIL: wresp_ok = (wdata_reg[HW-1:0] & ~wring_mask[HW-1:0]) == {HW{1'b0}};
             R_NONE, R_ID, R_STATUS, R_CAL_STATUS, R_LIM_STATUS, R_LIM_INUSE, C_RING_HEAD:
             wresp_ok = 1'b0;
             default: wresp_ok = 1'b1;

@@ -426,7 +426,7 @@ as a known issue and does not fail the run.
   (N = 64) a bin 0.16 dB and 1.3 degree off, one -80 dB reflection (N = 256,
   Hann) an error 71 dB below P, and entries at the most negative code a zero
   result in every bin. Trials outside the make targets put the limit near
-  -65 dB for one reflection and near -65 dB for a flat input. Meeting the
+  -65 dB for one reflection and between -60 and -70 dB for a flat input. Meeting the
   floor at any level needs an input exponent per job, which the block does
   not have.
 - The distance-to-fault engine's accuracy margin is thinnest for
