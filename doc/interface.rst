@@ -551,6 +551,8 @@ DESC6  [20:0]  dwell D, 256 to 1,048,576 samples
 DESC7  [20:0]  settle S, max(64, R) to 1,048,576 samples
 ====== ======= ================================================================
 
+In list mode the bits of DESC3 above the list address are ignored.
+
 8.2 Checks
 ----------
 

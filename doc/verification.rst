@@ -2577,3 +2577,115 @@ swap within 1,147 cycles of a submit to an idle context would need the
 model to keep both banks as candidates until a STATUS read shows the start,
 as it already does for queued sweeps. Crosstalk between instances and
 calibration loads that fail are not part of the soak either.
+
+18 Unit Bench Races and Handshake Resets
+========================================
+
+18.1 Record Writer and Memory Reads
+-----------------------------------
+
+The unit bench case ``dma_storm`` (``make test-dma_storm``, seed 83, 300,000
+cycles) gives each of the five AXI4 channels its own random stall windows of
+20 to 420 cycles on top of random ready and valid gaps, so that AW, W, B, AR
+and R stall both together and apart. Write responses fail on every context
+and read beats fail by address, each with SLVERR or DECERR. Every ring holds
+16 records, except the 65,536 of context 7, and straddles a 4 MB boundary,
+so that record addresses carry from the ring offset into the upper base
+bits. List reads and calibration and limit loads run beside the records, and
+firmware pauses of up to 12,500 cycles fill the rings.
+
+Three checks run in every case of the bench. A record that the writer took
+after the error response of its context must never be written, and at most
+twelve records beyond the failed one may be (Tayberry-NEXT Engine Interface
+Specification, section 10.3). A calibration or limit read address must not be
+issued while a list request waits with fewer than four list reads open,
+because list reads go first (section 11). Every request must carry AWCACHE
+and ARCACHE 0b0011 and AWPROT and ARPROT 0 (section 10.3).
+
+The case ``dma_reset_hs`` (``make test-dma_reset_hs``, seed 89, 300,000
+cycles) asserts reset in turn in each of 19 states: AW waiting and accepted,
+W waiting in mid-burst and its last beat accepted, B accepted with an error
+and with OKAY, AR waiting, R in mid-burst of a load, a list beat accepted, a
+calibration beat waiting, a record waiting and accepted, a ring credit taken,
+a point withdrawn, a pipeline credit returned, a record answered, a list
+request waiting, a ring restart and a halted ring. The state is sampled after
+the falling edge and reset is asserted there for one to three cycles. Six
+cycles after every reset each ring must show head 0, no halt and a credit,
+and the records that follow are checked as usual. ``dma_reset`` makes the
+same check after its resets.
+
+The results are listed in the following table.
+
+========================== ====== ===============================================
+Run                        Result Figures
+========================== ====== ===============================================
+``make test-dma_storm``    PASS   4,573 records, 4,474 checked, 34 halts, 43
+                                  records written beyond a failed one (at most
+                                  4), 2,692 records past a 4 MB boundary
+``make test-dma_reset_hs`` PASS   144 resets, 7 or 8 in each state, 14,495
+                                  records, 9,919 checked, 92 halts
+========================== ====== ===============================================
+
+Both cases also passed with seeds 1 to 5, and with seed 97 over 3,000,000
+cycles, run from the bench binary. Two deliberate test bugs were applied to
+copies of the RTL. With a writer that never discards a record of a halted
+ring, ``dma_errors`` and ``dma_storm`` failed on records taken after the
+error response. With a reader that takes calibration and limit bursts ahead
+of a waiting list request, both failed on such read addresses.
+The bench before these checks passed ``dma_random``, ``dma_errors``,
+``dma_stall`` and ``dma_reset`` on both copies.
+
+18.2 Context Unit
+-----------------
+
+The case ``race`` (``make test-ctx-race``) drives deferral, overflow, record
+done, record error and margin events at random, half of them on the context
+whose counter is cleared next. Meanwhile counters and IRQ_STATUS bits are
+cleared and read, and a read is at times issued together with a clear on the
+other channel. The clear of a counter is taken in the cycle in which it reaches the
+counter, and that of an interrupt bit in the cycle in which it reaches the
+status register. An event in that cycle must be counted after the clear and
+one in the cycle before must not (sections 7.3 and 12). A read must hold no
+event that came after its response and, between two clears, moves only one
+way. After each of 16 rounds the events stop for 100 cycles, and every
+counter and IRQ_STATUS must read the model's value exactly.
+
+The case then places a calibration swap around the start of a sweep on
+context 5. Sweeps of the seven other contexts are submitted first and delay
+that start by several hundred cycles past its submit response. The sweep must bind the bank active before the swap when it starts in
+the swap cycle or earlier, and the new bank when it starts later (section 12).
+With the other sweeps aborted, a load written behind the swap must be refused
+exactly when context 5 holds the bank that has become inactive. ``reset`` now
+also asserts reset in each of six cycles of a register write, after which no
+write response may follow and the register must read its reset value.
+
+The results are listed in the following table.
+
+======================== ====== =================================================
+Run                      Result Figures
+======================== ====== =================================================
+``make test-ctx-race``   PASS   401 counter clears, 79 with an event in the clear
+                                cycle and 67 in the cycle before, 1,234
+                                interrupt bit clears with 11 and 8, 159 reads
+                                checked and 95 skipped, 100 swaps: 13 in the
+                                start cycle, 46 after the start, 41 before it,
+                                41 loads accepted behind the swap
+``make test-ctx-reset``  PASS   3,495 checks
+======================== ====== =================================================
+
+``race`` also passed with seeds 1 to 3. On a copy of the RTL with two
+deliberate test bugs, a deferral presented in the clear cycle dropped and an
+interrupt clear winning over an event in its cycle, ``race`` failed on both
+counts while ``counters`` passed.
+
+18.3 Limits
+-----------
+
+The clear cycles and the sweep start are read from inside the unit, because
+the specification ties them to no port. A clear that acted one cycle later
+but consistently would still pass. Reads are bounded from above only,
+because the specification gives no latency from an event to its counter. The
+race drives no calibration or limit load results and no list errors, so
+IRQ_STATUS bits 16 to 19 and list error bits are not raced, and a STATUS
+write that clears the error code is not raced against a new error, for which
+the specification gives no order.

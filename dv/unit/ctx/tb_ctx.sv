@@ -744,6 +744,177 @@ module tb_ctx;
         rst_n = 1'b1;
     endtask
 
+    // ------------------------------------------------------------------------
+    // Register accesses racing events
+    // ------------------------------------------------------------------------
+    // Counter k is context k / 4 with selector k % 4 in register order:
+    // points done, deferrals, overflows, worst margin. The clear of a counter
+    // and of an interrupt bit is taken in the cycle in which it reaches the
+    // counter or the status bit, and an event presented in that cycle must be
+    // counted after it.
+    localparam RACE_N    = 4 * CN;
+    localparam IRQ_BITS  = 16;
+    localparam int MARGIN_TOP = 32'h7FFFF;
+
+    bit          race_on = 1'b0;
+    bit          race_watch = 1'b0;
+    int          race_focus = 0;
+    int          race_base [RACE_N];
+    longint      race_log [RACE_N][$];
+    int          race_val [RACE_N][$];
+    longint      race_cut [RACE_N];
+    int          race_read_last [RACE_N];
+    longint      race_read_cut [RACE_N];
+    bit          irq_base [IRQ_BITS];
+    longint      irq_log [IRQ_BITS][$];
+    longint      irq_cut [IRQ_BITS];
+    bit          race_write_open = 1'b0;
+    int          race_write_counter = -1;
+    logic [19:0] race_write_irq = '0;
+    int          race_write_seen = 0;
+    int          race_cuts = 0;
+    int          race_same = 0;
+    int          race_before = 0;
+    int          irq_cuts = 0;
+    int          irq_same = 0;
+    int          irq_before = 0;
+    int          race_reads = 0;
+    int          race_reads_skipped = 0;
+
+    function automatic int race_pick_ctx();
+        return ($urandom_range(0, 1) == 0) ? race_focus : $urandom_range(0, CN - 1);
+    endfunction
+
+    // Events, each logged with the cycle in which the unit samples it
+    always @(negedge clk) begin
+        if (race_on && rst_n) begin
+            int c;
+            defer_inc    = '0;
+            ovf_inc      = '0;
+            rec_valid    = 1'b0;
+            margin_valid = 1'b0;
+            if ($urandom_range(0, 99) < 20) begin
+                c = race_pick_ctx();
+                defer_inc[c] = 1'b1;
+                race_log[4*c+1].push_back(cycle);
+            end
+            if ($urandom_range(0, 99) < 10) begin
+                c = race_pick_ctx();
+                ovf_inc[c] = 1'b1;
+                race_log[4*c+2].push_back(cycle);
+            end
+            if ($urandom_range(0, 99) < 50) begin
+                c         = race_pick_ctx();
+                rec_valid = 1'b1;
+                rec_ctx   = 3'(c);
+                rec_err   = ($urandom_range(0, 99) < 3);
+                rec_last  = ($urandom_range(0, 99) < 40);
+                rec_irq   = ($urandom_range(0, 99) < 60);
+                if (rec_err) begin
+                    irq_log[CN+c].push_back(cycle);
+                end else begin
+                    race_log[4*c].push_back(cycle);
+                    if (rec_last && rec_irq) irq_log[c].push_back(cycle);
+                end
+            end
+            if ($urandom_range(0, 99) < 40) begin
+                int v;
+                c            = race_pick_ctx();
+                v            = $urandom_range(0, (1 << 20) - 1) - (1 << 19);
+                margin_valid = 1'b1;
+                margin_ctx   = 3'(c);
+                margin_value = 20'(v);
+                race_log[4*c+3].push_back(cycle);
+                race_val[4*c+3].push_back(v);
+            end
+        end else if (race_watch) begin
+            defer_inc    = '0;
+            ovf_inc      = '0;
+            rec_valid    = 1'b0;
+            margin_valid = 1'b0;
+        end
+    end
+
+    function automatic int race_value(input int k);
+        int v;
+        if (k % 4 == 3) begin
+            v = race_base[k];
+            foreach (race_val[k][i]) if (race_val[k][i] < v) v = race_val[k][i];
+            return v;
+        end
+        return race_base[k] + race_log[k].size();
+    endfunction
+
+    // Value from the base and the events up to a cycle
+    function automatic int race_value_upto(input int k, input longint last);
+        int v;
+        v = race_base[k];
+        foreach (race_log[k][i]) begin
+            if (race_log[k][i] <= last) begin
+                if (k % 4 == 3) begin
+                    if (race_val[k][i] < v) v = race_val[k][i];
+                end else begin
+                    v++;
+                end
+            end
+        end
+        return v;
+    endfunction
+
+    // The clears, as they reach the counters and the status bits
+    always @(posedge clk) begin
+        if (rst_n && race_watch) begin
+            if (dut.u_counters.i_clear_valid) begin
+                int k;
+                k = 4 * int'(dut.u_counters.i_clear_ctx) + int'(dut.u_counters.i_clear_sel);
+                race_write_seen++;
+                check(race_write_open && k == race_write_counter,
+                      $sformatf("clear of counter %0d with counter %0d written", k, race_write_counter));
+                race_cuts++;
+                foreach (race_log[k][i]) begin
+                    if (race_log[k][i] == cycle) race_same++;
+                    if (race_log[k][i] == cycle - 1) race_before++;
+                end
+                while (race_log[k].size() != 0 && race_log[k][0] < cycle) begin
+                    void'(race_log[k].pop_front());
+                    if (k % 4 == 3) void'(race_val[k].pop_front());
+                end
+                race_base[k] = (k % 4 == 3) ? MARGIN_TOP : 0;
+                race_cut[k]  = cycle;
+            end
+            if (dut.u_regs.irq_clear != '0) begin
+                race_write_seen++;
+                check(race_write_open && dut.u_regs.irq_clear == race_write_irq,
+                      $sformatf("interrupt clear %h with %h written", dut.u_regs.irq_clear, race_write_irq));
+                for (int b = 0; b < IRQ_BITS; b++) begin
+                    if (dut.u_regs.irq_clear[b]) begin
+                        irq_cuts++;
+                        foreach (irq_log[b][i]) begin
+                            if (irq_log[b][i] == cycle) irq_same++;
+                            if (irq_log[b][i] == cycle - 1) irq_before++;
+                        end
+                        while (irq_log[b].size() != 0 && irq_log[b][0] < cycle) void'(irq_log[b].pop_front());
+                        irq_base[b] = 1'b0;
+                        irq_cut[b]  = cycle;
+                    end
+                end
+            end
+        end
+    end
+
+    // Events so far go into the base
+    task automatic race_fold();
+        for (int k = 0; k < RACE_N; k++) begin
+            race_base[k] = race_value(k);
+            race_log[k].delete();
+            race_val[k].delete();
+        end
+        for (int b = 0; b < IRQ_BITS; b++) begin
+            irq_base[b] = irq_base[b] || (irq_log[b].size() != 0);
+            irq_log[b].delete();
+        end
+    endtask
+
     `include "tests_ctx.svh"
 
     // ------------------------------------------------------------------------
@@ -776,6 +947,7 @@ module tb_ctx;
             "reset":    test_reset();
             "ramp":     test_ramp();
             "guard":    test_guard();
+            "race":     test_race();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

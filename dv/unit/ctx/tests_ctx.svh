@@ -974,6 +974,37 @@ task automatic test_reset();
         rready = 1'b0;
         rd_expect(`TNX_REG_ID, `TNX_ID_VALUE, `TNX_RESP_OKAY, "read after a reset in a read");
     end
+
+    // Reset in each cycle of a register write, with the response held back.
+    // No write response may follow the reset, the register reads its reset
+    // value and the next write takes effect.
+    for (int stage = 0; stage < 6; stage++) begin
+        @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = `TNX_REG_LATENCY;
+        wvalid  = 1'b1;
+        wdata   = 32'd99 + 32'(stage);
+        #0.1;
+        while (!(awready && wready)) begin
+            @(negedge clk);
+            #0.1;
+        end
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+        repeat (stage) @(negedge clk);
+        do_reset(1);
+        bready = 1'b1;
+        repeat (8) begin
+            @(negedge clk);
+            #0.1;
+            check(!bvalid, $sformatf("write response after a reset %0d cycles into a write", stage));
+        end
+        bready = 1'b0;
+        rd_expect(`TNX_REG_LATENCY, 32'd0, `TNX_RESP_OKAY, "latency after a reset in a write");
+        wr(`TNX_REG_LATENCY, 32'd7, `TNX_RESP_OKAY, "write after a reset in a write");
+        rd_expect(`TNX_REG_LATENCY, 32'd7, `TNX_RESP_OKAY, "latency written after a reset in a write");
+    end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1212,4 +1243,323 @@ task automatic guard_response();
     end
     axi_gap = 3;
     $display("guard writes with the new settings one cycle before the response %0d of 24", measured);
+endtask
+
+// ----------------------------------------------------------------------------
+// Counter and interrupt clears and reads against events
+// ----------------------------------------------------------------------------
+int  irq_read_last [IRQ_BITS];
+longint irq_read_cut [IRQ_BITS];
+
+// A read with the cycles of its address handshake and of its response
+task automatic race_axi_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                             output longint taken, output longint answered);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = addr;
+    #0.1;
+    while (!arready) begin
+        @(negedge clk);
+        #0.1;
+    end
+    taken = cycle;
+    @(negedge clk);
+    arvalid = 1'b0;
+    repeat ($urandom_range(0, axi_gap)) @(negedge clk);
+    rready = 1'b1;
+    #0.1;
+    while (!rvalid) begin
+        @(negedge clk);
+        #0.1;
+    end
+    answered = cycle;
+    data     = rdata;
+    resp     = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+endtask
+
+// The value read can hold no event after the response, and it moves only
+// one way until the next clear. A clear that meets the read is skipped.
+task automatic race_read_counter(input int k);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      taken;
+    longint      answered;
+    int          bound;
+    race_axi_read(creg(k / 4, 8'h40 + 8'(4 * (k % 4))), data, resp, taken, answered);
+    check(resp == `TNX_RESP_OKAY, $sformatf("counter %0d read answered %0d", k, resp));
+    if (race_cut[k] >= taken) begin
+        race_reads_skipped++;
+        return;
+    end
+    race_reads++;
+    bound = race_value_upto(k, answered);
+    if (k % 4 == 3) begin
+        check(int'(data) >= bound, $sformatf("counter %0d read %0d below the smallest margin %0d so far", k,
+                                             int'(data), bound));
+        if (race_read_cut[k] == race_cut[k])
+            check(int'(data) <= race_read_last[k], $sformatf("counter %0d rose from %0d to %0d without a clear",
+                                                            k, race_read_last[k], int'(data)));
+    end else begin
+        check(int'(data) <= bound, $sformatf("counter %0d read %0d above the %0d events so far", k, data, bound));
+        if (race_read_cut[k] == race_cut[k])
+            check(int'(data) >= race_read_last[k], $sformatf("counter %0d fell from %0d to %0d without a clear",
+                                                            k, race_read_last[k], data));
+    end
+    race_read_last[k] = int'(data);
+    race_read_cut[k]  = race_cut[k];
+endtask
+
+task automatic race_read_irq();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      taken;
+    longint      answered;
+    race_axi_read(`TNX_REG_IRQ_STATUS, data, resp, taken, answered);
+    check(resp == `TNX_RESP_OKAY, "interrupt status read");
+    for (int b = 0; b < IRQ_BITS; b++) begin
+        bit any;
+        if (irq_cut[b] >= taken) continue;
+        any = irq_base[b];
+        foreach (irq_log[b][i]) if (irq_log[b][i] <= answered) any = 1'b1;
+        check(any || !data[b], $sformatf("interrupt bit %0d set with no event since its clear", b));
+        if (irq_read_cut[b] == irq_cut[b] && irq_read_last[b] == 1)
+            check(data[b], $sformatf("interrupt bit %0d fell without a clear", b));
+        irq_read_last[b] = int'(data[b]);
+        irq_read_cut[b]  = irq_cut[b];
+    end
+endtask
+
+task automatic race_clear(input int k);
+    race_focus         = k / 4;
+    race_write_counter = k;
+    race_write_seen    = 0;
+    race_write_open    = 1'b1;
+    wr(creg(k / 4, 8'h40 + 8'(4 * (k % 4))), $urandom, `TNX_RESP_OKAY, "counter clear against events");
+    race_write_open    = 1'b0;
+    race_write_counter = -1;
+    check(race_write_seen == 1, $sformatf("counter %0d write gave %0d clears", k, race_write_seen));
+endtask
+
+task automatic race_irq_clear();
+    logic [31:0] mask;
+    mask = $urandom;
+    if ($urandom_range(0, 1) == 0) mask = mask & (32'h0101_0101 << $urandom_range(0, 7));
+    race_write_irq  = mask[19:0];
+    race_write_seen = 0;
+    race_write_open = 1'b1;
+    wr(`TNX_REG_IRQ_STATUS, mask, `TNX_RESP_OKAY, "interrupt clear against events");
+    race_write_open = 1'b0;
+    check(race_write_seen == ((mask[19:0] != 0) ? 1 : 0),
+          $sformatf("interrupt clear %h gave %0d clears", mask, race_write_seen));
+endtask
+
+task automatic test_race();
+    logic [31:0] data;
+
+    for (int k = 0; k < RACE_N; k++) begin
+        race_base[k]      = (k % 4 == 3) ? MARGIN_TOP : 0;
+        race_cut[k]       = -1;
+        race_read_cut[k]  = -2;
+        race_read_last[k] = 0;
+    end
+    for (int b = 0; b < IRQ_BITS; b++) begin
+        irq_base[b]      = 1'b0;
+        irq_cut[b]       = -1;
+        irq_read_cut[b]  = -2;
+        irq_read_last[b] = 0;
+    end
+    wr(`TNX_REG_IRQ_ENABLE, 32'h0000_FFFF, `TNX_RESP_OKAY, "irq enable");
+    race_watch = 1'b1;
+
+    for (int round = 0; round < 16; round++) begin
+        axi_gap = (round % 2 == 0) ? 0 : 3;
+        race_on = 1'b1;
+        for (int op = 0; op < 60; op++) begin
+            int k;
+            k = $urandom_range(0, RACE_N - 1);
+            case ($urandom_range(0, 6))
+                0, 1: race_clear(k);
+                2:    race_irq_clear();
+                3:    race_read_counter(k);
+                4:    race_read_irq();
+                5: begin
+                    fork
+                        race_clear(k);
+                        race_read_counter(k);
+                    join
+                end
+                default: begin
+                    fork
+                        race_irq_clear();
+                        race_read_irq();
+                    join
+                end
+            endcase
+        end
+
+        // Quiet, then every value exactly
+        @(negedge clk);
+        race_on = 1'b0;
+        repeat (100) @(negedge clk);
+        race_fold();
+        for (int k = 0; k < RACE_N; k++) begin
+            rd(creg(k / 4, 8'h40 + 8'(4 * (k % 4))), data);
+            check(data == 32'(race_base[k]), $sformatf("round %0d: counter %0d of context %0d reads %0d, expected %0d",
+                                                       round, k % 4, k / 4, int'(data), race_base[k]));
+            race_read_last[k] = int'(data);
+            race_read_cut[k]  = race_cut[k];
+        end
+        rd(`TNX_REG_IRQ_STATUS, data);
+        for (int b = 0; b < IRQ_BITS; b++) begin
+            check(data[b] == irq_base[b], $sformatf("round %0d: interrupt bit %0d reads %0d, expected %0d", round,
+                                                    b, data[b], irq_base[b]));
+            irq_read_last[b] = int'(data[b]);
+            irq_read_cut[b]  = irq_cut[b];
+        end
+        check(data[19:16] == 4'd0, "no load interrupt without a load");
+        check(irq == (data[15:0] != 16'd0), $sformatf("interrupt output %0d with status %h", irq, data));
+    end
+    race_watch = 1'b0;
+    axi_gap    = 3;
+
+    check(race_same > 0 && race_before > 0, $sformatf("counter clears met events in %0d cycles and followed them in %0d",
+                                                      race_same, race_before));
+    check(irq_same > 0 && irq_before > 0, $sformatf("interrupt clears met events in %0d cycles and followed them in %0d",
+                                                    irq_same, irq_before));
+    $display("race counter clears %0d with an event in the clear cycle %0d and in the cycle before %0d, interrupt bit clears %0d with %0d and %0d, reads checked %0d skipped %0d",
+             race_cuts, race_same, race_before, irq_cuts, irq_same, irq_before, race_reads, race_reads_skipped);
+
+    race_swap_start();
+endtask
+
+// ----------------------------------------------------------------------------
+// Calibration swap against a sweep start
+// ----------------------------------------------------------------------------
+// A swap applies from the cycle after it, so a sweep that starts in the swap
+// cycle binds the bank active before it. Sweeps of the seven other contexts
+// are submitted first and start ahead of context 5, which delays its start
+// past its submit response, and the swap write is placed around that start.
+// The other sweeps are then aborted, and the load behind the swap is refused
+// exactly when context 5 holds the bank that has become inactive.
+bit     swap_watch = 1'b0;
+longint swap_start_cycle;
+longint swap_exec_cycle;
+
+always @(posedge clk) begin
+    if (swap_watch) begin
+        if (dut.load_valid && dut.load_ctx == 3'd5 && swap_start_cycle < 0) swap_start_cycle = cycle;
+        if (dut.u_regs.accept_cal_swap && swap_exec_cycle < 0) swap_exec_cycle = cycle;
+    end
+end
+
+task automatic race_swap_start();
+    desc_t      d[CN];
+    logic [1:0] resp;
+    bit         old_bank;
+    bit         want;
+    bit         held;
+    int         same;
+    int         start_first;
+    int         swap_first;
+    int         loads;
+    int         n_wait;
+    int         lead;
+    int         delay;
+    longint     response_cycle;
+    longint     write_cycle;
+
+    same        = 0;
+    start_first = 0;
+    swap_first  = 0;
+    loads       = 0;
+    lead        = 0;
+    take_enable = 1'b0;
+    axi_gap     = 0;
+
+    // Bank 1 valid, bank 0 not, so the valid flag tells the banks apart too
+    cal_load(48'd0, 48'd1000, 2, 1'b0);
+    for (int c = 0; c < CN; c++) begin
+        d[c] = linear_desc(c, 0, 48'd100 * (c + 1), 48'd100 * (c + 1) + 48'd700, 3, 256, 64);
+        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), d[c][w], `TNX_RESP_OKAY, "staging");
+    end
+
+    for (int n = 0; n < 100; n++) begin
+        old_bank         = model_active_bank;
+        swap_start_cycle = -1;
+        swap_exec_cycle  = -1;
+        swap_watch       = 1'b1;
+        for (int c = 0; c < CN; c++) begin
+            if (c == 5) continue;
+            axi_write(creg(c, `TNX_CR_DESC7), d[c][7], resp);
+            check(resp == `TNX_RESP_OKAY, $sformatf("submit to context %0d ahead of the swap", c));
+        end
+        axi_write(creg(5, `TNX_CR_DESC7), d[5][7], resp);
+        check(resp == `TNX_RESP_OKAY, "submit against a swap");
+        response_cycle = cycle;
+
+        // The first round measures the start, the others place the swap around
+        // the start of the round before
+        delay = (n == 0) ? 1200 : lead + (n % 7) - 3;
+        repeat ((delay > 0) ? delay : 0) @(negedge clk);
+        write_cycle = cycle;
+        wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap against a sweep start");
+        n_wait = 0;
+        while (!(head_valid == '1 && swap_start_cycle >= 0 && swap_exec_cycle >= 0) && n_wait < 3000) begin
+            @(negedge clk);
+            n_wait++;
+        end
+        swap_watch        = 1'b0;
+        model_active_bank = !model_active_bank;
+        check(head_valid == '1 && swap_start_cycle >= 0 && swap_exec_cycle >= 0,
+              $sformatf("heads %b, sweep start %0d or swap %0d not seen", head_valid, swap_start_cycle,
+                        swap_exec_cycle));
+        if (!(head_valid == '1 && swap_start_cycle >= 0 && swap_exec_cycle >= 0)) break;
+        lead = int'((swap_start_cycle - response_cycle) - (swap_exec_cycle - write_cycle));
+        if (swap_start_cycle == swap_exec_cycle) same++;
+        else if (swap_start_cycle < swap_exec_cycle) start_first++;
+        else swap_first++;
+        want = (swap_start_cycle > swap_exec_cycle) ? !old_bank : old_bank;
+        check(head_point[5*PTW+`TNX_PT_BANK] == want
+              && head_point[5*PTW+`TNX_PT_BANK_VALID] == model_bank_valid[want],
+              $sformatf("start in cycle %0d, swap in cycle %0d from bank %0d: bound bank %0d valid %0d, want %0d valid %0d",
+                        swap_start_cycle, swap_exec_cycle, old_bank, head_point[5*PTW+`TNX_PT_BANK],
+                        head_point[5*PTW+`TNX_PT_BANK_VALID], want, model_bank_valid[want]));
+
+        // With the other sweeps aborted, a load into the bank that context 5
+        // holds is refused, and one into the other bank runs
+        for (int c = 0; c < CN; c++) begin
+            if (c != 5) wr(creg(c, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort beside the swap race");
+        end
+        repeat (5) @(negedge clk);
+        held = (head_point[5*PTW+`TNX_PT_BANK] != model_active_bank);
+        axi_write(`TNX_REG_CAL_CTRL, 32'd1, resp);
+        check(resp == (held ? `TNX_RESP_SLVERR : `TNX_RESP_OKAY),
+              $sformatf("load with the inactive bank %0s answered %0d", held ? "held" : "free", resp));
+        if (resp == `TNX_RESP_OKAY) begin
+            loads++;
+            n_wait = 0;
+            while (!cal_load_start && n_wait < 1000) begin
+                @(posedge clk);
+                n_wait++;
+            end
+            @(negedge clk);
+            cal_load_done = 1'b1;
+            @(negedge clk);
+            cal_load_done = 1'b0;
+            model_bank_valid[!model_active_bank] = 1'b1;
+        end
+
+        wr(creg(5, `TNX_CR_CTRL), 32'd1, `TNX_RESP_OKAY, "abort after the swap race");
+        repeat (5) @(negedge clk);
+    end
+    take_enable = 1'b1;
+    axi_gap     = 3;
+    check(same > 0 && start_first > 0 && swap_first > 0,
+          $sformatf("swap and start in one cycle %0d times, start first %0d, swap first %0d", same, start_first,
+                    swap_first));
+    check(loads > 0, "no load ran behind a swap");
+    $display("race swaps against a sweep start: same cycle %0d, start first %0d, swap first %0d, loads behind the swap %0d, start lead %0d",
+             same, start_first, swap_first, loads, lead);
 endtask

@@ -19,10 +19,11 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # cal: load refusals, reciprocal for every step length, binding at sweep start
 # limit: line loads, loading and used lines
 # counters: event counters, clears, interrupts, record write error
-# reset: reset in mid-traffic and an access in the first cycle after
+# reset: reset in mid-traffic, in each cycle of a read and a write, and an access in the first cycle after
 # ramp: RAMP writes against the settle of queued and running sweeps
 # guard: guard settings write flag against accepted, refused and other writes
-CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard
+# race: counter and interrupt clears, reads and a calibration swap against events in one cycle
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
@@ -54,7 +55,7 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi; \
 	timeout 900 $(CTX_BIN) +TEST=$(1) $(CTX_SIM_ARGS) > $$$$log 2>&1; \
 	if grep -qx "TEST PASS $(1)" $$$$log && ! grep -qE "Assertion failed|%Error|ERROR" $$$$log; then \
-	    { echo PASS; grep -E "^(checks|linear|list|guard) " $$$$log; } > $$$$res; \
+	    { echo PASS; grep -E "^(checks|linear|list|guard|race) " $$$$log; } > $$$$res; \
 	    echo "test-ctx-$(1): PASS"; \
 	else \
 	    { echo FAIL; grep -E "ERROR|Assertion|%Error|^checks" $$$$log | head -n 40; \

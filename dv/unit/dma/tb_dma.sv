@@ -19,6 +19,11 @@ module tb_dma;
 
     localparam logic [1:0] OKAY   = 2'b00;
     localparam logic [1:0] SLVERR = 2'b10;
+    localparam logic [1:0] DECERR = 2'b11;
+
+    // Reset targets, one per handshake state
+    localparam TARGETS    = 19;
+    localparam BEYOND_MAX = 12;
 
     // ------------------------------------------------------------------------
     // Clock, reset and settings
@@ -38,6 +43,8 @@ module tb_dma;
     bit     shrink_mode;
     bit     answer_mode;
     bit     stray_mode;
+    bit     storm_mode;
+    bit     target_mode;
     bit     traffic_on;
     longint cycle;
     int     errors;
@@ -276,6 +283,46 @@ module tb_dma;
         return (longint'(ctx) << 32) | longint'(unsigned'(seq));
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Storm stalls, halt boundary and list order
+    // ------------------------------------------------------------------------
+    // Stall windows of AW, W, B, AR and R, each channel on its own
+    longint chan_stall_until [5];
+
+    function automatic bit chan_stalled(input int k);
+        return cycle < chan_stall_until[k];
+    endfunction
+
+    // A record taken after the error response of its context is never
+    // written, and at most twelve records beyond the failed one are
+    longint handover_cycle[longint];
+    bit     err_seen [CN];
+    longint err_cycle [CN];
+    int     err_seq [CN];
+    int     written_beyond;
+    int     beyond_most;
+
+    task automatic check_halt_boundary(input int c, input int seq);
+        longint key;
+        if (!err_seen[c]) return;
+        key = record_key(c, seq);
+        written_beyond = written_beyond + 1;
+        if ((seq - err_seq[c]) > beyond_most) beyond_most = seq - err_seq[c];
+        if (handover_cycle.exists(key) && (handover_cycle[key] > err_cycle[c]))
+            fail($sformatf("ctx %0d: record %0d taken in cycle %0d written after the error response in cycle %0d",
+                           c, seq, handover_cycle[key], err_cycle[c]));
+        if ((seq - err_seq[c]) > BEYOND_MAX)
+            fail($sformatf("ctx %0d: record %0d written %0d beyond the failed record %0d", c, seq,
+                           seq - err_seq[c], err_seq[c]));
+    endtask
+
+    int carried_writes;
+
+    bit ar_free_last;
+    bit list_wait_last;
+    int list_open_last;
+    int list_blocked;
+
     function automatic int ctx_of_addr(input longint addr);
         for (int c = 0; c < CN; c++) begin
             if ((addr >= longint'(base_of[c])) && (addr < longint'(base_of[c]) + (64 << size_log2_of[c])))
@@ -287,7 +334,13 @@ module tb_dma;
     task automatic place_ring(input int c);
         base_of[c]      = AXI_ADDR_W'(40'h10_0000_0000) + AXI_ADDR_W'(c) * AXI_ADDR_W'(40'h0100_0000)
                         + AXI_ADDR_W'($urandom_range(4095)) * 64;
-        size_log2_of[c] = (c == 7) ? 16 : 4 + $urandom_range(2);
+        size_log2_of[c] = (c == 7) ? 16 : storm_mode ? 4 : 4 + $urandom_range(2);
+
+        // In the storm every ring straddles a 4 MB boundary, where the record
+        // address carries from the ring offset into the upper base bits
+        if (storm_mode)
+            base_of[c] = AXI_ADDR_W'(40'h10_0000_0000) + AXI_ADDR_W'(c) * AXI_ADDR_W'(40'h0100_0000)
+                       + AXI_ADDR_W'(40'h40_0000) - AXI_ADDR_W'(1 + $urandom_range((c == 7) ? 63 : 14)) * 64;
     endtask
 
     // Ring inputs change only on clock edges, as register outputs would
@@ -375,6 +428,9 @@ module tb_dma;
         if (!rst_n) begin
             pipe.delete();
             withdraws.delete();
+            // A reset of one cycle may hold no falling edge, so the takes are
+            // cleared here as well
+            takes_total     = 0;
             returns_total   <= 0;
             return_valid    <= 1'b0;
             s_db_valid      <= 1'b0;
@@ -396,6 +452,7 @@ module tb_dma;
             // Record hand-over, sequence numbers by arrival order
             if (s_db_valid && s_db_ready) begin
                 p = pipe.pop_front();
+                handover_cycle[record_key(p.ctx, seq_model[p.ctx])] = cycle;
                 expected_record[record_key(p.ctx, seq_model[p.ctx])] = build_record(p, seq_model[p.ctx]);
                 expected_done[record_key(p.ctx, seq_model[p.ctx])]   = {p.irq, p.last};
                 seq_model[p.ctx] = seq_model[p.ctx] + 1;
@@ -578,6 +635,7 @@ module tb_dma;
             aw_queue.delete();
             b_queue.delete();
             done_expect.delete();
+            for (int c = 0; c < CN; c++) err_seen[c] = 1'b0;
             m_axi_awready <= 1'b0;
             m_axi_wready  <= 1'b0;
             m_axi_bvalid  <= 1'b0;
@@ -589,9 +647,22 @@ module tb_dma;
             int      seq;
 
             if (stall_mode && (cycle >= stall_until + 2000) && chance(2)) stall_until = cycle + 5000;
+            if (storm_mode) begin
+                for (int k = 0; k < 5; k++) begin
+                    if ((cycle >= chan_stall_until[k]) && chance(3)) chan_stall_until[k] = cycle + 20 + $urandom_range(400);
+                end
+            end
 
-            m_axi_awready <= (stall_mode && (cycle < stall_until)) ? 1'b0 : 1'(rate_mode || chance(600));
-            m_axi_wready  <= 1'(rate_mode || chance(stall_mode ? 900 : 700));
+            if (storm_mode) begin
+                m_axi_awready <= !chan_stalled(0) && chance(450);
+                m_axi_wready  <= !chan_stalled(1) && chance(550);
+            end else begin
+                m_axi_awready <= (stall_mode && (cycle < stall_until)) ? 1'b0 : 1'(rate_mode || chance(600));
+                m_axi_wready  <= 1'(rate_mode || chance(stall_mode ? 900 : 700));
+            end
+
+            if (m_axi_awvalid && ((m_axi_awcache != 4'b0011) || (m_axi_awprot != 3'b000)))
+                fail($sformatf("record write with AWCACHE %b AWPROT %b", m_axi_awcache, m_axi_awprot));
 
             if (m_axi_awvalid && m_axi_awready) aw_queue.push_back(longint'(m_axi_awaddr));
 
@@ -603,10 +674,13 @@ module tb_dma;
                     addr = aw_queue.pop_front();
                     for (int i = 0; i < 4; i++) memory[(addr >> 4) + i] = w_beats[i];
                     b.addr = addr;
-                    b.due  = cycle + 1 + (rate_mode ? 0 : $urandom_range(stall_mode ? 10 : 60));
+                    b.due  = cycle + 1 + (rate_mode ? 0 : $urandom_range(stall_mode ? 10 : storm_mode ? 120 : 60));
                     c      = ctx_of_addr(addr);
                     if (c < 0) fail($sformatf("record written outside every ring at %h", addr));
-                    b.resp = ((c >= 0) && (c < 4) && !recovering[c] && chance(write_err_permille)) ? SLVERR : OKAY;
+                    b.resp = ((c >= 0) && (c < (storm_mode ? CN : 4)) && !recovering[c] && chance(write_err_permille))
+                           ? ((storm_mode && chance(500)) ? DECERR : SLVERR) : OKAY;
+                    if (c >= 0) check_halt_boundary(c, int'(w_beats[0][31:0]));
+                    if ((c >= 0) && ((addr >> 22) != (longint'(base_of[c]) >> 22))) carried_writes = carried_writes + 1;
                     if ((b_queue.size() != 0) && (b.due < b_queue[b_queue.size()-1].due))
                         b.due = b_queue[b_queue.size()-1].due;
                     b_queue.push_back(b);
@@ -622,6 +696,11 @@ module tb_dma;
                 b   = b_queue.pop_front();
                 c   = ctx_of_addr(b.addr);
                 seq = int'(memory[b.addr>>4][31:0]);
+                if ((c >= 0) && (b.resp != OKAY) && !err_seen[c]) begin
+                    err_seen[c]  = 1'b1;
+                    err_cycle[c] = cycle;
+                    err_seq[c]   = seq;
+                end
                 if (expected_done.exists(record_key(c, seq))) begin
                     done_expect.push_back('{ctx: c, err: (b.resp != OKAY),
                                             irq: expected_done[record_key(c, seq)][1],
@@ -632,7 +711,7 @@ module tb_dma;
                 m_axi_bvalid <= 1'b0;
             end
             if ((!m_axi_bvalid || m_axi_bready) && (b_queue.size() != 0) && (b_queue[0].due <= cycle)
-                && (rate_mode || chance(700))) begin
+                && (rate_mode || chance(storm_mode ? 500 : 700)) && !(storm_mode && chan_stalled(2))) begin
                 m_axi_bvalid <= 1'b1;
                 m_axi_bresp  <= b_queue[0].resp;
                 m_axi_bid    <= 4'd0;
@@ -676,6 +755,7 @@ module tb_dma;
             end
             expected_record.delete();
             expected_done.delete();
+            handover_cycle.delete();
         end else begin
             ring_reset <= '0;
             for (int c = 0; c < CN; c++) begin
@@ -687,7 +767,8 @@ module tb_dma;
                 head = int'(ring_head[c*HW+:HW]);
 
                 // Firmware falls behind now and then, so rings fill up
-                if (!rate_mode && (cycle >= pause_until[c]) && chance(1)) pause_until[c] = cycle + 500 + $urandom_range(2500);
+                if (!rate_mode && (cycle >= pause_until[c]) && chance(1))
+                    pause_until[c] = cycle + 500 + $urandom_range(storm_mode ? 12000 : 2500);
                 if (((head + 1) & ((1 << size_log2_of[c]) - 1)) == tail_of[c]) full_seen = full_seen + 1;
 
                 // Consume at the tail
@@ -728,6 +809,7 @@ module tb_dma;
                     place_ring(c);
                     ring_reset[c] <= 1'b1;
                     restart_wait[c] = 6;
+                    err_seen[c]     = 1'b0;
                 end else if (restart_wait[c] != 0) begin
                     restart_wait[c] = restart_wait[c] - 1;
                     if (restart_wait[c] == 0) begin
@@ -787,6 +869,10 @@ module tb_dma;
             candidates.delete();
 
             arready_roll = chance(500);
+            if (storm_mode) arready_roll = arready_roll && !chan_stalled(3);
+
+            if (m_axi_arvalid && ((m_axi_arcache != 4'b0011) || (m_axi_arprot != 3'b000)))
+                fail($sformatf("read with ARCACHE %b ARPROT %b", m_axi_arcache, m_axi_arprot));
 
             if (m_axi_arvalid && m_axi_arready) begin
                 ar.addr = longint'(m_axi_araddr);
@@ -841,7 +927,7 @@ module tb_dma;
                     strays_sent  = strays_sent + 1;
                     stray_sending = 1'b1;
                 end
-            end else if ((!m_axi_rvalid || moved) && chance(stall_mode ? 500 : 800)) begin
+            end else if ((!m_axi_rvalid || moved) && chance(stall_mode ? 500 : 800) && !(storm_mode && chan_stalled(4))) begin
                 for (int i = 1; i < 4; i++) begin
                     if ((ar_by_id[i].size() != 0) && (ar_by_id[i][0].due <= cycle)) candidates.push_back(i);
                 end
@@ -852,7 +938,8 @@ module tb_dma;
                     m_axi_rvalid <= 1'b1;
                     m_axi_rid    <= 4'(id);
                     m_axi_rdata  <= read_pattern(ar.addr + 16 * ar.beat);
-                    m_axi_rresp  <= read_fails(ar.addr + 16 * ar.beat) ? SLVERR : OKAY;
+                    m_axi_rresp  <= !read_fails(ar.addr + 16 * ar.beat) ? OKAY
+                                  : (storm_mode && ar.addr[4]) ? DECERR : SLVERR;
                     m_axi_rlast  <= (ar.beat == ar.len);
                 end
             end
@@ -908,6 +995,9 @@ module tb_dma;
     always @(posedge clk) begin
         if (!rst_n) begin
             list_expect.delete();
+            ar_free_last   = 1'b0;
+            list_wait_last = 1'b0;
+            list_open_last = 0;
             list_req_valid <= 1'b0;
             cal_req_valid  <= 1'b0;
             lim_req_valid  <= 1'b0;
@@ -917,6 +1007,16 @@ module tb_dma;
             lim_left       <= 0;
         end else begin
             list_t l;
+
+            // List reads go first: no calibration or limit read address is
+            // issued while a list request waits with room for it
+            if (m_axi_arvalid && ar_free_last && (m_axi_arid != 4'd1) && list_wait_last && (list_open_last < 4))
+                fail($sformatf("read of ID %0d issued while a list request waited with %0d list reads open",
+                               m_axi_arid, list_open_last));
+            ar_free_last   = !m_axi_arvalid || m_axi_arready;
+            list_wait_last = list_req_valid && !list_req_ready;
+            list_open_last = list_expect.size();
+            if (list_wait_last && (list_open_last < 4) && (m_axi_arvalid && !m_axi_arready)) list_blocked = list_blocked + 1;
 
             // List prefetch
             if (list_req_valid && list_req_ready) begin
@@ -942,7 +1042,7 @@ module tb_dma;
             end
 
             // Calibration load
-            cal_rd_ready <= 1'(chance(stall_mode ? 300 : 700));
+            cal_rd_ready <= 1'(chance((stall_mode || storm_mode) ? 300 : 700));
             if (cal_req_valid && cal_req_ready) begin
                 cal_req_valid <= 1'b0;
                 cal_next      <= longint'(cal_req_addr);
@@ -964,7 +1064,7 @@ module tb_dma;
             end
 
             // Limit load
-            lim_rd_ready <= 1'(chance(stall_mode ? 300 : 600));
+            lim_rd_ready <= 1'(chance((stall_mode || storm_mode) ? 300 : 600));
             if (lim_req_valid && lim_req_ready) begin
                 lim_req_valid <= 1'b0;
                 lim_next      <= longint'(lim_req_addr);
@@ -983,6 +1083,104 @@ module tb_dma;
                     fail($sformatf("limit beat at %h wrong", lim_next));
                 lim_next <= lim_next + 16;
                 lim_left <= lim_left - 1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset in each handshake state
+    // ------------------------------------------------------------------------
+    // The state is looked at after the falling edge, when every input of the
+    // cycle is settled, and reset is asserted then, so the unit sees it at
+    // the rising edge that would complete or hold that handshake.
+    int     target_now;
+    int     target_hits [TARGETS];
+    int     target_misses;
+    longint target_from;
+    longint target_give_up;
+    int     after_reset_checks;
+
+    function automatic string target_name(input int t);
+        case (t)
+            0:       return "AW waiting";
+            1:       return "AW accepted";
+            2:       return "W waiting mid-burst";
+            3:       return "W last beat accepted";
+            4:       return "B error accepted";
+            5:       return "B okay accepted";
+            6:       return "AR waiting";
+            7:       return "R mid-burst of a load";
+            8:       return "R list beat accepted";
+            9:       return "calibration beat waiting";
+            10:      return "record waiting";
+            11:      return "record accepted";
+            12:      return "ring credit taken";
+            13:      return "point withdrawn";
+            14:      return "pipeline credit returned";
+            15:      return "record answered";
+            16:      return "list request waiting";
+            17:      return "ring restart";
+            18:      return "ring halted";
+            default: return "none";
+        endcase
+    endfunction
+
+    function automatic bit target_met(input int t);
+        case (t)
+            0:  return m_axi_awvalid && !m_axi_awready;
+            1:  return m_axi_awvalid && m_axi_awready;
+            2:  return m_axi_wvalid && !m_axi_wready && (w_count != 0);
+            3:  return m_axi_wvalid && m_axi_wready && m_axi_wlast;
+            4:  return m_axi_bvalid && m_axi_bready && (m_axi_bresp != OKAY);
+            5:  return m_axi_bvalid && m_axi_bready && (m_axi_bresp == OKAY);
+            6:  return m_axi_arvalid && !m_axi_arready;
+            7:  return m_axi_rvalid && !r_stray_now && (m_axi_rid != 4'd1) && (ar_by_id[int'(m_axi_rid)&3].size() != 0)
+                    && (ar_by_id[int'(m_axi_rid)&3][0].beat > 0);
+            8:  return m_axi_rvalid && m_axi_rready && (m_axi_rid == 4'd1);
+            9:  return cal_rd_valid && !cal_rd_ready;
+            10: return s_db_valid && !s_db_ready;
+            11: return s_db_valid && s_db_ready;
+            12: return take_valid;
+            13: return return_valid;
+            14: return credit_return;
+            15: return rec_done_valid;
+            16: return list_req_valid && !list_req_ready;
+            17: return ring_reset != '0;
+            18: return ring_halted != '0;
+            default: return 1'b0;
+        endcase
+    endfunction
+
+    // After reset every ring is empty, running and offered, whatever was in flight
+    task automatic check_after_reset();
+        repeat (6) @(posedge clk);
+        #0.2;
+        if (!rst_n) return;
+        after_reset_checks = after_reset_checks + 1;
+        for (int c = 0; c < CN; c++) begin
+            if ((ring_head[c*HW+:HW] != '0) || ring_halted[c] || !ring_credit[c])
+                fail($sformatf("ctx %0d after reset: head %0d halted %0d credit %0d", c, ring_head[c*HW+:HW],
+                               ring_halted[c], ring_credit[c]));
+        end
+    endtask
+
+    always @(negedge clk) begin
+        if (target_mode && traffic_on && rst_n && (cycle >= target_from)) begin
+            #0.2;
+            if (target_met(target_now)) begin
+                rst_n = 1'b0;
+                target_hits[target_now] = target_hits[target_now] + 1;
+                repeat (1 + $urandom_range(2)) @(posedge clk);
+                #0.2 rst_n = 1'b1;
+                check_after_reset();
+                target_now     = (target_now + 1) % TARGETS;
+                target_from    = cycle + 200 + $urandom_range(3000);
+                target_give_up = target_from + 40000;
+            end else if (cycle >= target_give_up) begin
+                target_misses  = target_misses + 1;
+                target_now     = (target_now + 1) % TARGETS;
+                target_from    = cycle + 1;
+                target_give_up = target_from + 40000;
             end
         end
     end
@@ -1236,6 +1434,8 @@ module tb_dma;
         shrink_mode        = 1'b0;
         answer_mode        = 1'b0;
         stray_mode         = 1'b0;
+        storm_mode         = 1'b0;
+        target_mode        = 1'b0;
         case (test_name)
             "errors": begin
                 write_err_permille = 15;
@@ -1247,6 +1447,16 @@ module tb_dma;
             "shrink": shrink_mode = 1'b1;
             "tail_answer": answer_mode = 1'b1;
             "stray": stray_mode = 1'b1;
+            "storm": begin
+                storm_mode         = 1'b1;
+                write_err_permille = 8;
+                read_err_permille  = 20;
+            end
+            "reset_hs": begin
+                target_mode        = 1'b1;
+                write_err_permille = 15;
+                read_err_permille  = 20;
+            end
             default: ;
         endcase
 
@@ -1282,6 +1492,17 @@ module tb_dma;
         cal_go          = 1'b0;
         lim_go          = 1'b0;
         for (int i = 0; i < 4; i++) ar_count[i] = 0;
+        for (int k = 0; k < 5; k++) chan_stall_until[k] = 0;
+        for (int t = 0; t < TARGETS; t++) target_hits[t] = 0;
+        target_now         = 0;
+        target_misses      = 0;
+        target_from        = 2000;
+        target_give_up     = target_from + 40000;
+        after_reset_checks = 0;
+        written_beyond     = 0;
+        carried_writes     = 0;
+        beyond_most        = 0;
+        list_blocked       = 0;
         for (int c = 0; c < CN; c++) place_ring(c);
 
         rst_n = 1'b0;
@@ -1312,6 +1533,7 @@ module tb_dma;
                 #0.2 rst_n = 1'b1;
                 resets_done = resets_done + 1;
                 next_reset  = cycle + 3000 + $urandom_range(6000);
+                check_after_reset();
             end
         end
 
@@ -1320,7 +1542,15 @@ module tb_dma;
         while (!drained() && (cycle < watchdog)) @(posedge clk);
         repeat (20) @(posedge clk);
 
-        if (!drained()) fail("watchdog: traffic did not drain");
+        if (!drained()) begin
+            fail("watchdog: traffic did not drain");
+            $display("state: pipe %0d withdraws %0d db valid %0d inflight %b credits free %0d lists %0d loads %0d/%0d",
+                     pipe.size(), withdraws.size(), s_db_valid, ctx_inflight, credits_free(), list_expect.size(),
+                     cal_left, lim_left);
+            for (int c = 0; c < CN; c++)
+                $display("state: ctx %0d head %0d tail %0d recovering %0d halted %0d credit %0d", c,
+                         ring_head[c*HW+:HW], tail_of[c], recovering[c], ring_halted[c], ring_credit[c]);
+        end
         for (int c = 0; c < CN; c++) begin
             if (next_check[c] != seq_model[c])
                 fail($sformatf("ctx %0d: %0d records handed over, %0d checked", c, seq_model[c], next_check[c]));
@@ -1328,6 +1558,14 @@ module tb_dma;
         if (consumed_total == 0) fail("no record was checked");
         if ((test_name == "errors") && (halts_total == 0)) fail("no ring halted");
         if (reset_mode && (resets_done == 0)) fail("no reset was applied");
+        if (target_mode) begin
+            for (int t = 0; t < TARGETS; t++) begin
+                if (target_hits[t] == 0) fail($sformatf("no reset landed on: %s", target_name(t)));
+            end
+        end
+        if (storm_mode && (carried_writes == 0)) fail("no record was written past a 4 MB boundary");
+        if (((test_name == "errors") || storm_mode || target_mode) && (written_beyond == 0))
+            fail("no record was written beyond a failed one");
 
         if (!rate_mode && !answer_mode && (full_seen == 0)) fail("no ring was ever full");
         if (answer_mode && (answer_hits == 0)) fail("no tail write landed with the head on the answered slot");
@@ -1336,7 +1574,16 @@ module tb_dma;
         if (stray_mode && (strays_accepted != strays_sent))
             fail($sformatf("%0d stray beats sent, %0d accepted", strays_sent, strays_accepted));
         if (rate_mode && (delivered_total * 64 <= run_cycles)) fail($sformatf("%0d records in %0d cycles, fewer than one per 64 cycles", delivered_total, run_cycles));
-        if (answer_mode)
+        if (target_mode) begin
+            for (int t = 0; t < TARGETS; t++) $display("reset on %s: %0d", target_name(t), target_hits[t]);
+            $display("figures: targeted resets %0d, missed targets %0d, checks after reset %0d, records %0d checked %0d halts %0d written beyond a failed record %0d (most %0d)",
+                     target_hits.sum(), target_misses, after_reset_checks, delivered_total, consumed_total, halts_total,
+                     written_beyond, beyond_most);
+        end else if (storm_mode)
+            $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d written beyond a failed record %0d (most %0d) records past a 4 MB boundary %0d full-ring cycles %0d read beats %0d lists %0d loads %0d/%0d, cycles a list request waited behind an AR %0d",
+                     real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total,
+                     written_beyond, beyond_most, carried_writes, full_seen, reads_beats, list_done, cal_loads, lim_loads, list_blocked);
+        else if (answer_mode)
             $display("figures: tail writes onto the answered slot %0d, missed %0d, credit mismatches %0d, records %0d checked %0d",
                      answer_hits, answer_misses, credit_mismatches, delivered_total, consumed_total);
         else if (stray_mode)
@@ -1346,9 +1593,9 @@ module tb_dma;
             $display("figures: tail writes %0d, takes beyond the room %0d, credit mismatches %0d, records %0d checked %0d",
                      tail_writes, beyond_room, credit_mismatches, delivered_total, consumed_total);
         else
-            $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d full-ring cycles %0d writes %0d read beats %0d lists %0d loads %0d/%0d resets %0d",
-                     real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total, full_seen, writes_total, reads_beats,
-                     list_done, cal_loads, lim_loads, resets_done);
+            $display("figures: %0.1f cycles per record, records %0d checked %0d discarded %0d halts %0d written beyond a failed record %0d (most %0d) full-ring cycles %0d writes %0d read beats %0d lists %0d loads %0d/%0d resets %0d",
+                     real'(run_cycles) / ((delivered_total > 0) ? delivered_total : 1), delivered_total, consumed_total, discarded_total, halts_total,
+                     written_beyond, beyond_most, full_seen, writes_total, reads_beats, list_done, cal_loads, lim_loads, resets_done);
         if (errors == 0) $display("TEST PASS %s", test_name);
         else $display("TEST FAIL %s errors %0d", test_name, errors);
         $finish;

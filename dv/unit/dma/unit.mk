@@ -10,7 +10,8 @@ DMA_SOURCES := rtl/tnx_fifo.v rtl/tnx_ram_sp.v $(shell cat rtl/tnx_dma.f) \
 
 # Test name, seed and cycles of traffic
 DMA_CASES   := dma_random:11:300000 dma_errors:23:300000 dma_stall:37:300000 dma_reset:41:300000 dma_rate:53:20000 \
-               dma_shrink:61:200000 dma_tail_answer:67:100000 dma_stray:71:100000
+               dma_shrink:61:200000 dma_tail_answer:67:100000 dma_stray:71:100000 \
+               dma_storm:83:300000 dma_reset_hs:89:300000
 
 DMA_TESTS   := $(foreach case,$(DMA_CASES),test-$(word 1,$(subst :, ,$(case))))
 UNIT_TESTS  += $(DMA_TESTS)

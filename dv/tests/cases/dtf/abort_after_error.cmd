@@ -356,7 +356,7 @@ wr 0x080 0x00000000
 wr 0x084 0x000FB000
 wr 0x004 0x00000001
 
-# The wait puts the abort about 400 cycles after the error response and 400 cycles
+# The wait puts the abort about 400 cycles after the error response and 600 cycles
 # before the last outstanding response. Check both from the trace when the
 # engine's timing changes.
 wait 2070

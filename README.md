@@ -405,6 +405,21 @@ as a known issue and does not fail the run.
   point two cycles too early, so `test-sched-fairness` reports 3 cycles. At
   SB_LAT = 3 four cycles cannot be met without announcing a point that may
   still be cut.
+- Some rules of the specification are checked only in the unit benches or
+  the bound checkers, or not at all, because the engine's top-level bench
+  cannot drive or see them. Its memory model never answers DECERR on record
+  writes or list reads and never reorders responses across IDs, its host
+  model never overlaps a read with a write and cannot accept either response
+  of a write, so a global-setting write in the exact cycle of a selection
+  or a counter clear meeting an event is not judged at the top (the context
+  unit's bench races both). No top-level check covers the four-cycle gap
+  between points (section 4.1, see the R = 16 issue), zero samples between
+  points, the ramp down of a cut point, the fall of `irq` after a clear,
+  counter wrap at 2^32 or list reads going first (the record writer's bench
+  checks the last). The deferred flag of a record is checked only where a
+  case asks for it, and the exact selection order only in the scheduler
+  bench. A stale list answer crossing the new reads of the same context was
+  not reached.
 - The record checker decides which channels of a sweep carry more of another
   instance than of their own pair from the last plant of the case, not from
   the plant of that sweep. The three cases that change paths between sweeps
@@ -462,6 +477,10 @@ as a known issue and does not fail the run.
   Its memory model answers in order with one latency range for reads and
   writes, and an error fails a whole burst. The host model always drives
   whole-word strobes and protection 0, and the memory model ID 0, so the
-  ignored AWPROT, ARPROT, WSTRB, BID and RID are not exercised.
+  ignored AWPROT, ARPROT, WSTRB, BID and RID are not exercised. The host
+  model makes one register access at a time, so a read and a write accepted
+  in one cycle are not driven, and the cases that place an error response
+  in one exact cycle (`test-dtf-read_error_edge`,
+  `test-dtf-write_error_edge`) hold there only at their seed and latency.
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
