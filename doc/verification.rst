@@ -34,6 +34,15 @@ whose streams carry more of another instance than of its own pair is not
 compared, and the zero flag of a channel without an own path is then left
 open.
 
+The global settings R, LAT, GUARD_MIN and GUARD_BINS are read when a point
+is selected, not when its sweep is submitted. The model keeps every accepted
+write of them as a new version, and each point carries the earliest and
+latest version it may have played with. A write accepted with OKAY had no
+point in flight, so it came before a point's selection exactly when it came
+before that point's record response. Where a response falls between the reads
+around a write, the checker tries each possible version when it places the
+point in the DAC trace, and without a trace it takes the newer settings.
+
 Every point of a sweep is corrected with one calibration bank, the bank that
 was active in the cycle in which the sweep started (Interface Specification,
 section 5.3). A sweep starts no earlier than the OKAY response of its submit
@@ -96,7 +105,10 @@ aborted record        only as the last record of an aborted group, with
                       flags, and no overrange or zero flag
 sequence              0, 1, 2 ... per context after each reset, a gap only
                       before the first record on a ring written after a
-                      halt
+                      halt, equal to the points of the context located in
+                      the DAC trace after the halted ring's last record, or
+                      without a DAC trace at most the smaller of 8 and the
+                      points left on the halted ring
 ring                  record h of a ring configuration at base + 64 x (h mod
                       size), a failed record and those after it included,
                       never more than size - 1 records while the tail is not
@@ -2030,10 +2042,10 @@ head in every cycle and carries the case.
 ``quad_guard_claims`` writes the settings while a claim is up only four
 times, twice per waiting instance, and it checks the guard that a claim
 carries, not the cycle in which the new settings reached the scheduler.
-The tone check of section 2.4 takes a point's guard from the settings at
-its submission, so after a rewrite it would judge an overlap on the DAC with
-a stale guard. The points of ``quad_guard_claims`` never overlap, so the
-stale guard is never used there.
+The tone check of section 2.4 takes a point's guard from the settings that
+may have been in force when the point was selected, as described in section
+1, so a rewrite between a submit and its points is judged with the new
+guard.
 
 A claim raised in the cycle in which the write is accepted rises one cycle
 later with the guard under the old settings, which is the outcome that

@@ -430,21 +430,22 @@ def claim_window_directive(checker, number, args):
         return
     epoch_count, record = found[0]
     point = record.point
-    word, guard = tm.tone_word(point.fcw), point.sweep.guard
+    word, guards = tm.tone_word(point.fcw), point.guard_candidates()
+    shown = "/".join(f"{g:08x}" for g in sorted(guards))
     claims, starts = claim_spans(sideband.get((checker.record_epoch(epoch_count), inst), []))
 
     # The point starts at the first active tone of its word and guard after the submit
     submitted = checker.bracket(point.sweep.command)[0]
-    start = next((c for c, w, g in starts if c > submitted and (w, g) == (word, guard)), None)
+    start = next((c for c, w, g in starts if c > submitted and w == word and g in guards), None)
     if start is None:
-        checker.fail(f"{where}: no active tone {word:08x}/{guard:08x} of point {index} after cycle {submitted}")
+        checker.fail(f"{where}: no active tone {word:08x}/{shown} of point {index} after cycle {submitted}")
         return
     claim = None
     for rise, fall, w, g in claims:
-        if (w, g) == (word, guard) and submitted < rise <= start:
+        if w == word and g in guards and submitted < rise <= start:
             claim = (rise, fall)
     if claim is None:
-        checker.fail(f"{where}: no claim {word:08x}/{guard:08x} of point {index} before its start at {start}")
+        checker.fail(f"{where}: no claim {word:08x}/{shown} of point {index} before its start at {start}")
         return
     rise, fall = claim
 

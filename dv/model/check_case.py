@@ -8,6 +8,7 @@ import math
 import os
 import sys
 from dataclasses import dataclass, field
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -19,6 +20,7 @@ import tnx_model as tm  # noqa: E402
 
 DAC_TOLERANCE     = 2.0
 LOCATE_TOLERANCE  = 3.0
+PREFIX_LEVEL      = 4 * LOCATE_TOLERANCE
 DEMOD_MAG_DB      = 0.02
 DEMOD_PHASE_DEG   = 0.1
 ABORT_GUARD       = 16
@@ -210,6 +212,7 @@ class Checker:
         self.failures = []
         self.notes = []
         self.margin_cache = {}
+        self.halt_gaps = []
         self.room_checked = 0
         self.figures = {"mag_err_db": 0.0, "phase_err_deg": 0.0, "mag_ratio": 0.0,
                         "phase_ratio": 0.0, "demod_mag_db": 0.0, "demod_phase_deg": 0.0,
@@ -253,7 +256,9 @@ class Checker:
                 inst_records = [r for r in epoch_records if r.inst == state.inst and r.beats == 4]
                 for ctx in range(tm.CONTEXTS):
                     self.check_context(epoch, state, ctx, [r for r in inst_records if r.ctx == ctx])
+                self.resolve_settings(epoch, state, inst_records)
                 self.check_traces(epoch, state, inst_records)
+                self.check_halt_gaps(epoch, state, inst_records)
                 predictor = tm.PointPredictor(self.model.plant, state.inst)
                 for record in inst_records:
                     if record.point is not None:
@@ -427,20 +432,25 @@ class Checker:
     def check_sequence(self, label, observed):
         """Numbers follow one another, also in the records after a failed
         one on its ring. The numbers that the halt consumed show as one gap
-        before the first record on a later ring."""
+        before the first record on a later ring, whose size check_halt_gaps
+        checks once the points are placed in the DAC trace."""
         expected = 0
         halted_ring = None
+        previous = None
         for record in observed:
             ring = record.point.sweep.ring
             gap_allowed = halted_ring is not None and ring is not halted_ring
             if record.seq != expected and not (gap_allowed and record.seq > expected):
                 self.fail(f"{label}: record line {record.line} sequence {record.seq}, expected {expected}")
                 return
+            if gap_allowed:
+                self.halt_gaps.append((label, previous, record, halted_ring))
             expected = record.seq + 1
             if gap_allowed:
                 halted_ring = None
             if not record.okay and halted_ring is None:
                 halted_ring = ring
+            previous = record
 
     def check_rings(self, label, context, observed):
         """Every record takes the next slot of its ring, also one that fails
@@ -522,6 +532,105 @@ class Checker:
                     self.fail(f"{where}, and record line {late[0].line} was answered in cycle {late[0].cycle}, "
                               f"after the submit of line {line}, which completed by cycle {high}")
 
+    def check_halt_gaps(self, epoch, state, records):
+        """Every record dropped after a halt consumes one sequence number, so
+        the gap before the first record on a restarted ring equals the points
+        of the context that played after the last written record. With the
+        DAC trace around the halt those points are placed in it, following
+        the last written one in order. Without it the gap is only bounded by
+        the eight pipeline credits and the points left on the halted ring."""
+        mine = {id(r) for r in records}
+        gaps = [g for g in self.halt_gaps if id(g[1]) in mine]
+        self.halt_gaps = [g for g in self.halt_gaps if id(g[1]) not in mine]
+        trace = self.dac.get(state.inst)
+        for label, last, following, ring in gaps:
+            gap = following.seq - last.seq - 1
+            context = state.contexts[last.ctx]
+            failed = next((r for r in records if r.ctx == last.ctx and not r.okay and r.point is not None
+                           and r.point.sweep.ring is ring), last)
+            runs = self.points_after(context, ring, last.point)
+            ceiling = min(PIPELINE_CREDITS, sum(len(points) for points, _ in runs))
+            where = (f"{label}: record line {following.line} (sequence {following.seq}) follows record "
+                     f"line {last.line} (sequence {last.seq}) of the halted ring")
+            played = None
+            if (trace is not None and last.t0 is not None and following.t0 is not None
+                    and trace.covers(last.t0, following.t0)):
+                played, unexplained = self.dropped_played(trace, records, runs, last, following, failed)
+            if played is None:
+                self.notes.append(f"halt gap: {label} sequence gap {gap} before record line {following.line}, "
+                                  f"bounded by 0 to {ceiling} without the DAC trace around the halt")
+                if gap > ceiling:
+                    self.fail(f"{where}: {gap} numbers skipped, at most {ceiling} points can have played "
+                              f"after the last written record")
+                continue
+            allowed = {played, played + 1} if unexplained else {played}
+            self.notes.append(f"halt gap: {label} sequence gap {gap} before record line {following.line}, "
+                              f"{played} points played after the last written record"
+                              + (" and one more may be hidden in a short cut" if unexplained else ""))
+            if gap not in allowed:
+                self.fail(f"{where}: {gap} numbers skipped, but {played} points of the context played after "
+                          f"the last written record, each of which consumes one")
+
+    @staticmethod
+    def points_after(context, ring, point):
+        """Points of a ring that may play after a point, as runs of
+        (points, aborted): the rest of its group, then each later group."""
+        runs = []
+        seen = False
+        for group in context.groups:
+            points = [p for s in group.sweeps if s.ring is ring for p in s.points]
+            if seen:
+                runs.append((points, group.abort_command is not None))
+            else:
+                position = next((i for i, p in enumerate(points) if p is point), None)
+                if position is not None:
+                    seen = True
+                    runs.append((points[position + 1:], group.abort_command is not None))
+        return runs
+
+    def dropped_played(self, trace, records, runs, last, following, failed):
+        """Points placed in the DAC trace after the last written record and
+        before the first record on the new ring, in order. A run ends at its
+        first point not found, and the next run counts only after an abort.
+        Returns the count and whether a nonzero DAC word that no placed point
+        explains remains, as a point cut at its first samples leaves."""
+        known = {r.t0 for r in records if r.t0 is not None}
+        covered = [(r.t0, r.t0 + (r.point.settle + r.point.dwell + r.point.ramp + 3) // 4)
+                   for r in records if r.t0 is not None and r.point is not None]
+        stop = following.t0
+        previous = last.t0
+        count = 0
+        for points, aborted in runs:
+            for point in points:
+                options = self.setting_options(point, failed.cycle) or [point.latest]
+                point.use(options[-1])
+                probe = SimpleNamespace(point=point, aborted=True, cycle=stop)
+                start = previous + MIN_START_GAP
+                found = None
+                while True:
+                    found = self.locate(trace, probe, start)
+                    if found is None or found not in known:
+                        break
+                    start = found + 1
+                if found is None:
+                    break
+                count += 1
+                previous = found
+                covered.append((found, found + (point.settle + point.dwell + point.ramp + 3) // 4))
+            else:
+                continue
+            if not aborted:
+                break
+        begin = previous + 1
+        active = np.zeros(max(0, stop - begin), dtype=bool)
+        for first, end in covered:
+            low, high = max(first, begin), min(end, stop)
+            if low < high:
+                active[low - begin:high - begin] = True
+        words = trace.samples[4 * (begin - trace.first):4 * (stop - trace.first)].reshape(-1, 4)
+        unexplained = bool(np.any(np.any(words != 0, axis=1) & ~active)) if len(words) else False
+        return count, unexplained
+
     def head_records(self, records, ring):
         """OKAY records of a ring that moved its head, those before its first failure."""
         moved = []
@@ -532,6 +641,47 @@ class Checker:
                 break
             moved.append(record)
         return moved
+
+    # -------------------------------------------------------------------------
+    # Global settings a point played with
+    # -------------------------------------------------------------------------
+    def setting_options(self, point, cycle):
+        """Settings versions a point may have played with, given a cycle by
+        which it was surely selected and not before which it could have left
+        flight: its record's response, or the halt that dropped its record.
+        An accepted RAMP, LATENCY or guard write found no point in flight, so
+        it precedes the selection exactly when it precedes that cycle. The
+        write lies between the logged events around it."""
+        settings = point.sweep.settings
+        low_version, high_version = point.earliest, point.latest
+        for version in range(point.earliest + 1, point.latest + 1):
+            low, high = self.bracket(settings[version].command)
+            if high is not None and high <= cycle:
+                low_version = version
+            elif low >= cycle:
+                high_version = version - 1
+                break
+        if high_version < low_version:
+            return None
+        return list(range(low_version, high_version + 1))
+
+    def resolve_settings(self, epoch, state, records):
+        for record in records:
+            point = record.point
+            if point is None or point.sweep is None:
+                continue
+            options = self.setting_options(point, record.cycle)
+            if options is None:
+                line = self.model.commands[point.sweep.settings[point.earliest].command].line
+                self.fail(f"epoch {epoch.index} inst {state.inst} record line {record.line} (ctx {point.ctx} "
+                          f"index {point.index}) answered in cycle {record.cycle}, before the settings write "
+                          f"of line {line}, but its sweep could not play before that write")
+                options = [point.earliest]
+            point.options = options
+            point.use(options[-1])
+            if len(options) > 1:
+                self.notes.append(f"settings: record line {record.line} answered between the reads around "
+                                  f"a settings write, {len(options)} versions tried")
 
     # -------------------------------------------------------------------------
     # One record against its point
@@ -685,9 +835,18 @@ class Checker:
         first = max(trace.first, self.reset_cycles.get(epoch.command, trace.first))
         for record in played:
             start = first if previous is None else previous + MIN_START_GAP
-            record.t0 = self.locate(trace, record, start)
+            point = record.point
+            options = point.options or [point.latest]
+            record.t0 = None
+            for version in reversed(options):
+                point.use(version)
+                record.t0 = self.locate(trace, record, start)
+                if record.t0 is not None:
+                    point.options = [version]
+                    break
             if record.t0 is None:
-                covered = trace.first + trace.cycles - 1
+                point.use(options[-1])
+                covered = min(trace.first + trace.cycles, record.cycle) - 1
                 self.fail(f"inst {state.inst} record line {record.line}: point not found in the dac trace "
                           f"(searched from cycle {start} to {covered})")
                 return
@@ -701,35 +860,68 @@ class Checker:
                 self.check_capture(state, record)
 
     def locate(self, trace, record, start):
+        """Cycle of the point's first sample, searched from start up to the
+        record's response, which follows the start of its point. A cut point
+        may show only a short part of its start, so for it every prefix
+        length that is not lost in the tolerance is tried and the earliest
+        fit is taken, the longer prefix at equal cycles. An identical point
+        played later is then never taken for it."""
         point = record.point
         total = point.settle + point.dwell + point.ramp
-        lengths = [min(total, point.ramp + 48)]
+        full = min(total, point.ramp + 48)
+        lengths = [full]
         if record.aborted:
-            lengths += [min(total, 16), min(total, 8), min(total, 4)]
+            length = full // 2
+            while length >= 4:
+                lengths.append(length)
+                length //= 2
+        stop = min(record.cycle, trace.first + trace.cycles)
+        best = None
         for length in lengths:
             template = tm.ideal_dac(point, np.arange(length))
-            cycle = max(start, trace.first)
-            last = trace.first + trace.cycles - (length + 3) // 4
-            while cycle <= last:
-                stop = min(last + 1, cycle + SEARCH_CHUNK)
-                begin = 4 * (cycle - trace.first)
-                span = trace.samples[begin:4 * (stop - trace.first) + length]
-                windows = np.lib.stride_tricks.sliding_window_view(span, length)[::4][:stop - cycle]
-                good = np.all(np.abs(windows - template) <= LOCATE_TOLERANCE, axis=1)
-                present = trace.present[cycle - trace.first:stop - trace.first]
-                good &= present[:len(good)]
-                hits = np.flatnonzero(good)
-                if hits.size:
-                    # A weak or constant tone (F = 0) also matches a few
-                    # cycles early within the tolerance, so the run of
-                    # matching cycles is searched for the best fit
-                    first = int(hits[0])
-                    end = first
-                    while end + 1 < len(good) and good[end + 1]:
-                        end += 1
-                    errors = np.sum((windows[first:end + 1] - template) ** 2, axis=1)
-                    return cycle + first + int(np.argmin(errors))
-                cycle = stop
+            if length != full and np.max(np.abs(template)) < PREFIX_LEVEL:
+                continue
+            hit = self.first_fit(trace, template, start, stop if best is None else best)
+            if hit is not None and (best is None or hit < best):
+                best = hit
+
+        # A point cut within its first near-zero ramp samples leaves no prefix
+        # above the tolerance, and the shortest prefixes are then the last resort
+        if best is None and record.aborted:
+            for length in (16, 8, 4):
+                best = self.first_fit(trace, tm.ideal_dac(point, np.arange(min(total, length))), start, stop)
+                if best is not None:
+                    break
+        return best
+
+    @staticmethod
+    def first_fit(trace, template, start, stop):
+        """First cycle in [start, stop) at which the trace fits the template."""
+        length = len(template)
+        cycle = max(start, trace.first)
+        last = min(stop - 1, trace.first + trace.cycles - (length + 3) // 4)
+        while cycle <= last:
+            end = min(last + 1, cycle + SEARCH_CHUNK)
+            begin = 4 * (cycle - trace.first)
+            span = trace.samples[begin:4 * (end - trace.first) + length]
+            if len(span) < length:
+                return None
+            windows = np.lib.stride_tricks.sliding_window_view(span, length)[::4][:end - cycle]
+            good = np.all(np.abs(windows - template) <= LOCATE_TOLERANCE, axis=1)
+            present = trace.present[cycle - trace.first:end - trace.first]
+            good &= present[:len(good)]
+            hits = np.flatnonzero(good)
+            if hits.size:
+                # A weak or constant tone (F = 0) also matches a few
+                # cycles early within the tolerance, so the run of
+                # matching cycles is searched for the best fit
+                first = int(hits[0])
+                run_end = first
+                while run_end + 1 < len(good) and good[run_end + 1]:
+                    run_end += 1
+                errors = np.sum((windows[first:run_end + 1] - template) ** 2, axis=1)
+                return cycle + first + int(np.argmin(errors))
+            cycle = end
         return None
 
     def check_waveform(self, trace, record):
@@ -1159,7 +1351,11 @@ class Checker:
             if later:
                 count = min(count, max(0, later[0].seq - last.seq - 1))
                 latest = later[0].cycle
+            # A dropped point was selected before the halt and left flight after it
+            failed = next(r for r in mine if not r.okay)
             for j, point in enumerate(dropped[:count]):
+                options = self.setting_options(point, failed.cycle) or [point.latest]
+                point.use(options[-1])
                 low, high = self.predicted_margin(inst, point)
                 if low is None:
                     continue

@@ -48,7 +48,9 @@ def span(checker, record, next_start=None):
 
 
 def tone(record):
-    return tm.tone_word(record.point.fcw), record.point.sweep.guard
+    # A point whose claim may have risen before a guard write could carry
+    # either guard, and the smaller one is taken
+    return tm.tone_word(record.point.fcw), min(record.point.guard_candidates())
 
 
 def conflict(a, b):

@@ -213,12 +213,70 @@ def append_line(folder, name, text):
         handle.write(text + "\n")
 
 
+# -----------------------------------------------------------------------------
+# Model and checker pieces on hand-made inputs
+# -----------------------------------------------------------------------------
+def settings_at_play():
+    """RAMP and LATENCY written after a submit with the enable low apply to
+    the points of that sweep, which play after the write."""
+    name = "ctl_ramp_queued"
+    if not os.path.exists(case_path(name)):
+        return f"{name}.cmd not found"
+    model = tm.CaseModel(case_path(name))
+    wanted = {0: (256, 64), 1: (32, 64)}
+    for ctx, (ramp, latency) in wanted.items():
+        points = [p for e in model.epochs for state in e.instances
+                  for g in state.contexts[ctx].groups for p in g.points]
+        if not points:
+            return f"no points of ctx {ctx}"
+        for point in points:
+            if (point.ramp, point.latency) != (ramp, latency) or point.earliest != point.latest:
+                return (f"ctx {ctx} point {point.index} plays with R {point.ramp} LAT {point.latency} "
+                        f"(versions {point.earliest} to {point.latest}), expected R {ramp} LAT {latency}")
+    return None
+
+
+def cut_before_twin():
+    """A cut point is placed at its own start, not at a later identical point."""
+    import numpy as np
+    settle, dwell, ramp = 64, 256, 16
+    sweep = tm.Sweep(0, None, ramp, 0, None, [], None, 0)
+    point = tm.Point(0, 0, tm.hz_to_fcw(100e6), 0x1234, settle, dwell, ramp, 0, 0, 0, 1, False, sweep)
+    trace = check_case.DenseTrace(0, 1999, 4)
+    trace.present[:] = True
+    trace.samples = np.zeros(4 * trace.cycles)
+    cut_at, twin_at = 100, 600
+    trace.samples[4 * cut_at:4 * cut_at + 40] = np.round(tm.ideal_dac(point, np.arange(40)))
+    total = settle + dwell + ramp
+    trace.samples[4 * twin_at:4 * twin_at + total] = np.round(tm.ideal_dac(point, np.arange(total)))
+    record = check_case.Record(0, 1900, 0, 4, True, [], 1)
+    record.flags = tm.PF_ABORTED
+    record.point = point
+    checker = check_case.Checker.__new__(check_case.Checker)
+    found = checker.locate(trace, record, 0)
+    if found != cut_at:
+        return f"cut point placed at cycle {found}, expected {cut_at}"
+    return None
+
+
+def unit_checks():
+    failures = []
+    for name, test in (("settings at play", settings_at_play), ("cut point before its twin", cut_before_twin)):
+        error = test()
+        print(f"  {name:<28} {'PASS' if error is None else 'FAIL ' + error}")
+        if error is not None:
+            failures.append(f"{name}: {error}")
+    return failures
+
+
 # =============================================================================
 # Main
 # =============================================================================
 def main():
     os.makedirs(BUILD_DIR, exist_ok=True)
     failures = []
+    print("model and checker pieces")
+    failures += unit_checks()
     names = sorted(os.path.basename(p)[:-4] for p in glob.glob(os.path.join(CASE_DIR, "sig_*.cmd")))
     if not names:
         print("FAIL no sig_ cases found")

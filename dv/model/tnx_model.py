@@ -383,6 +383,50 @@ class Point:
     last: bool
     sweep: object
     last_uncertain: bool = False
+    guard: int = 0
+    submitted: int = 0
+    earliest: int = 0
+    latest: int = 0
+    options: list = field(default_factory=list)
+
+    # R, LAT and the guard are read when the point plays. The settings
+    # versions it may have played with run from earliest to latest, and
+    # the checker narrows them to options from the record's response cycle.
+    def use(self, version):
+        settings = self.sweep.settings[version]
+        self.ramp = settings.ramp
+        self.latency = settings.latency
+        self.guard = settings.guard(self.dwell)
+
+    def guard_candidates(self):
+        """Guards the point's claim may carry. A claim up when a guard
+        write was accepted keeps the guard of the settings before it."""
+        settings = self.sweep.settings
+        guards = set()
+        for version in self.options or [self.latest]:
+            guards.add(settings[version].guard(self.dwell))
+            while version > self.submitted and settings[version].enable:
+                version -= 1
+                guards.add(settings[version].guard(self.dwell))
+        return guards
+
+
+@dataclass
+class Settings:
+    """Global settings in force after an accepted write (or at reset)."""
+    command: int
+    ramp_log2: int = 4
+    latency: int = 0
+    guard_min: int = 0
+    guard_bins: int = 8
+    enable: int = 0
+
+    @property
+    def ramp(self):
+        return 1 << self.ramp_log2
+
+    def guard(self, dwell):
+        return tone_guard(self.guard_min, self.guard_bins, dwell)
 
 
 @dataclass
@@ -414,6 +458,8 @@ class Sweep:
     ended: bool = False
     bound: object = None
     submit_bank: object = None
+    settings: list = field(default_factory=list)
+    may_play: bool = True
 
     @property
     def most_records(self):
@@ -766,6 +812,7 @@ class InstanceState:
         self.lines = [None] * 16
         self.lines_loading = set()
         self.contexts = [ContextState(c, epoch) for c in range(CONTEXTS)]
+        self.settings = [Settings(-1)]
         self.ring_counter = ring_counter
         for context in self.contexts:
             context.ring.ident = next(ring_counter)
@@ -903,17 +950,25 @@ class CaseModel:
             return
         if addr == REG_CTRL:
             state.enable = data & 1
+            if state.enable:
+                for context in state.contexts:
+                    for sweep in context.sweeps:
+                        sweep.may_play = True
         elif addr == REG_RAMP:
             if not 4 <= (data & 15) <= 10:
                 self.error(command, "RAMP outside 4 to 10 must receive SLVERR")
             else:
                 state.ramp_log2 = data & 15
+                self.settings_written(state, command)
         elif addr == REG_LATENCY:
             state.latency = data & 0x3FF
+            self.settings_written(state, command)
         elif addr == REG_GUARD_MIN:
             state.guard_min = data
+            self.settings_written(state, command)
         elif addr == REG_GUARD_BINS:
             state.guard_bins = data & 0xFF
+            self.settings_written(state, command)
         elif addr == REG_CAL_ADDR_LO:
             state.cal["addr"] = (state.cal["addr"] & ~0xFFFFFFFF) | (data & 0xFFFFFFF0)
         elif addr == REG_CAL_ADDR_HI:
@@ -943,6 +998,24 @@ class CaseModel:
                     state.lines[line] = None
                 else:
                     state.lines[line] = [signed(self.memory.read(lo + 4 * g, 4), 20) for g in range(128)]
+
+    def settings_written(self, state, command):
+        """An accepted global-setting write found no point in flight, so it
+        applies to every point selected after it. Points of a sweep that
+        could not yet play (enable low since its submit) take it for sure,
+        and those of any other sweep not known to have ended may take it."""
+        state.settings.append(Settings(command.index, state.ramp_log2, state.latency,
+                                       state.guard_min, state.guard_bins, state.enable))
+        version = len(state.settings) - 1
+        for context in state.contexts:
+            for sweep in context.sweeps:
+                if sweep.ended:
+                    continue
+                for point in sweep.points:
+                    point.latest = version
+                    if not sweep.may_play:
+                        point.earliest = version
+                    point.use(version)
 
     def calibration_control(self, state, command, data, read_errors):
         if data & 1 and data & 2:
@@ -1120,6 +1193,8 @@ class CaseModel:
                       [bank], limit, command.index)
         sweep.guard = tone_guard(state.guard_min, state.guard_bins, descriptor.dwell)
         sweep.submit_bank = bank
+        sweep.settings = state.settings
+        sweep.may_play = bool(state.enable)
 
         # A case may change the plant between sweeps (calibration standards)
         sweep.plant = self.plant.copy()
@@ -1178,6 +1253,10 @@ class CaseModel:
                                       sweep.latency, d.kind, d.standard, d.mask,
                                       i == d.points - 1, sweep,
                                       last_uncertain=bool(sweep.error) and i == len(words) - 1))
+        version = len(sweep.settings) - 1 if sweep.settings else 0
+        for point in sweep.points:
+            point.submitted = point.earliest = point.latest = version
+            point.guard = sweep.guard
 
     # -------------------------------------------------------------------------
     # End of an epoch

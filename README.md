@@ -377,11 +377,6 @@ as a known issue and does not fail the run.
   context that is not built would index past the shortened arrays. No other
   unit sends one, and the lint of the reduced build waives that truncation
   for the context unit's files.
-- The reference model takes the guard of a sweep from the settings at its
-  submit, so after a GUARD_MIN or GUARD_BINS write its check of overlapping
-  tones on the DAC would use the old guard. `test-quad_guard_claims`, which
-  rewrites the guards while claims wait, checks every claim against the
-  settings in force when it rose, and its points never overlap.
 - A read beat whose ID has a burst open is taken as that burst's data, so
   the specification's "no request outstanding" is met as "no burst open".
   Beats of no open burst are dropped (`test-dma_stray`, unit bench only),
