@@ -793,9 +793,9 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-Most cases are written by ``gen_dtf_cases.py``. Twelve are written by hand,
-among them the end-cycle, address-width and JOB_COUNT wrap cases, and the
-Tayberry-NEXT Signal-Path Verification Plan (section 16.2) lists them. The
+Most cases are written by ``gen_dtf_cases.py``. The cases written by hand,
+among them the end-cycle, address-width and JOB_COUNT wrap cases, are listed
+in the Tayberry-NEXT Signal-Path Verification Plan, section 16.2. The
 generated cases cover single and double reflections on and between bins,
 open and short ends, random coefficients with every window, reflections at half-bin positions with every
 window, the zoomed span with the open end outside it, single reflections at

@@ -352,79 +352,252 @@ paths of pair 0 before each sweep, and the model keeps the plant as it
 stands at each submit.
 
 The control cases are also written by hand and run by ``make test-<case>``
-on one instance. Besides the record checker, each compares its own register
+on one instance, except ctl_four_inst, which runs on the four-instance build.
+Besides the record checker, each compares its own register
 reads with values written into the case from the Interface Specification.
 The control cases listed in the following table check the rules of halts,
-interrupts, reset, ring room, the ramp length and the sweep arithmetic.
+aborts, interrupts, reset, ring room, the ramp length, the submit checks, the
+table loads, the selection order and the sweep arithmetic.
 
-===================== ========================================================
-Case                  Checks
-===================== ========================================================
-ctl_halt_submit       an error response on ring slot 2 of a ten-point sweep
-                      with interrupt. RING_HEAD and POINTS_DONE stay at 2,
-                      STATUS shows the halt with code 14 and IRQ_STATUS the
-                      error bit without a done bit. Submits are refused with
-                      code 14 and queue nothing while context 1 runs, also
-                      after a RING_TAIL write, until a RING_SIZE write
-                      restarts the ring at head and tail 0
-ctl_halt_outstanding  the same error on slot 2 of twelve shortest points
-                      whose record responses come 400 cycles late, so later
-                      records are already taken when it arrives. The head
-                      stays at 2, the records after the failed one must meet
-                      the halt rule of section 2.1, and a ring base write
-                      restarts the context from slot 0
-ctl_reset_values      a reset of 8 cycles with changed settings, a loaded
-                      limit line and calibration bank, two contexts running
-                      and a 1,024-point calibration load under way. Every
-                      global register and those of contexts 0, 3 and 7 read
-                      their reset values, nothing runs afterwards, a
-                      limited submit naming the line is refused with code
-                      11, and new loads complete
-ctl_irq_rules         a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
-                      when the bit is enabled, write-1-to-clear of one bit at
-                      a time, no bit for submits rejected with codes 2 and 7
-                      or for a sweep aborted in its third point, the done
-                      bit of a sweep whose last point an abort cut in its
-                      dwell, and the done bit of a sweep that ends normally
-ctl_addr_lowbits      register accesses with address bits [1:0] set, DESC7
-                      kept after a submit rejected with code 4, CAL_CTRL and
-                      LIM_CTRL writes without an action bit (OKAY, no load),
-                      a load and swap in one write refused, and a list at
-                      0x12_0020_0000 while the same low address holds
-                      entries above 800 MHz, so the upper address bits must
-                      reach the bus
-ctl_tail_shrink       a ring of 16 made full by a tail of 1 before its first
-                      point, so the context is never selected and OVERFLOWS
-                      counts 1 while context 1 runs. The tail then moves to
-                      the head (15 records) and behind the head across the
-                      wrap (3 records, head 2), with RING_HEAD, POINTS_DONE
-                      and OVERFLOWS read at each stop
-ctl_back_to_back      six-point sweeps of one context back to back at R 16,
-                      from D 256 and S 64 to D 4099 and S 1025 with lengths
-                      that end inside a cycle, then at R 1024, with the DAC
-                      trace, so every point is matched against its words
-ctl_list_first        a list sweep whose first entry is above 800 MHz (code
-                      12) and one whose first line answers SLVERR (code 13),
-                      each with interrupt and a linear sweep queued behind.
-                      Neither list writes a record, the queued sweeps run,
-                      and IRQ_STATUS shows the two error bits and no done bit
-ctl_ramp_release      RAMP writes to R 128, accepted once a sweep of S 64 has
-                      ended by a list entry error, a record write halt, its
-                      last point or an abort, and after a rejected submit of
-                      S 64. With the enable low a running sweep of S 100
-                      refuses R 128 and accepts R 64 until it is aborted. At
-                      R 128 a settle of 127 is refused with code 6 and one of
-                      128 is accepted
-ctl_sweep_edges       linear sweeps with f_start equal to f_stop, one LSB
-                      down and one LSB up, seven points from 800 MHz down to
-                      0, and 65,535 points over the whole band in both
-                      directions, aborted after 40 records, so the header
-                      tuning words test the step division
-===================== ========================================================
+======================== ========================================================
+Case                     Checks
+======================== ========================================================
+ctl_halt_submit          an error response on ring slot 2 of a ten-point sweep
+                         with interrupt. RING_HEAD and POINTS_DONE stay at 2,
+                         STATUS shows the halt with code 14 and IRQ_STATUS the
+                         error bit without a done bit. Submits are refused with
+                         code 14 and queue nothing while context 1 runs, also
+                         after a RING_TAIL write, until a RING_SIZE write
+                         restarts the ring at head and tail 0
+ctl_halt_outstanding     the same error on slot 2 of twelve shortest points
+                         whose record responses come 400 cycles late, so later
+                         records are already taken when it arrives. The head
+                         stays at 2, the records after the failed one must meet
+                         the halt rule of section 2.1, and a ring base write
+                         restarts the context from slot 0
+ctl_reset_values         a reset of 8 cycles with changed settings, a loaded
+                         limit line and calibration bank, two contexts running
+                         and a 1,024-point calibration load under way. Every
+                         global register and those of contexts 0, 3 and 7 read
+                         their reset values, nothing runs afterwards, a
+                         limited submit naming the line is refused with code
+                         11, and new loads complete
+ctl_irq_rules            a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
+                         when the bit is enabled, write-1-to-clear of one bit at
+                         a time, no bit for submits rejected with codes 2 and 7
+                         or for a sweep aborted in its third point, the done
+                         bit of a sweep whose last point an abort cut in its
+                         dwell, and the done bit of a sweep that ends normally
+ctl_addr_lowbits         register accesses with address bits [1:0] set, DESC7
+                         kept after a submit rejected with code 4, CAL_CTRL and
+                         LIM_CTRL writes without an action bit (OKAY, no load),
+                         a load and swap in one write refused, and a list at
+                         0x12_0020_0000 while the same low address holds
+                         entries above 800 MHz, so the upper address bits must
+                         reach the bus
+ctl_tail_shrink          a ring of 16 made full by a tail of 1 before its first
+                         point, so the context is never selected and OVERFLOWS
+                         counts 1 while context 1 runs. The tail then moves to
+                         the head (15 records) and behind the head across the
+                         wrap (3 records, head 2), with RING_HEAD, POINTS_DONE
+                         and OVERFLOWS read at each stop
+ctl_back_to_back         six-point sweeps of one context back to back at R 16,
+                         from D 256 and S 64 to D 4099 and S 1025 with lengths
+                         that end inside a cycle, then at R 1024, with the DAC
+                         trace, so every point is matched against its words
+ctl_list_first           a list sweep whose first entry is above 800 MHz (code
+                         12) and one whose first line answers SLVERR (code 13),
+                         each with interrupt and a linear sweep queued behind.
+                         Neither list writes a record, the queued sweeps run,
+                         and IRQ_STATUS shows the two error bits and no done bit
+ctl_ramp_release         RAMP writes to R 128, accepted once a sweep of S 64 has
+                         ended by a list entry error, a record write halt, its
+                         last point or an abort, and after a rejected submit of
+                         S 64. With the enable low a running sweep of S 100
+                         refuses R 128 and accepts R 64 until it is aborted. At
+                         R 128 a settle of 127 is refused with code 6 and one of
+                         128 is accepted
+ctl_sweep_edges          linear sweeps with f_start equal to f_stop, one LSB
+                         down and one LSB up, seven points from 800 MHz down to
+                         0, and 65,535 points over the whole band in both
+                         directions, aborted after 40 records, so the header
+                         tuning words test the step division
+ctl_abort_full           two aborts of a context with a full ring of 16, a sweep
+                         running and four descriptors queued. Four submits at
+                         once after the first abort all queue, one more is
+                         accepted and the next is refused with code 1, and ring
+                         writes are refused while the new sweep waits on the full
+                         ring. After the second abort a ring write is accepted at
+                         once, and 20 points run on the restarted ring
+ctl_abort_full_ring      an abort of a context stalled on a full ring of 16, with
+                         room given by a tail write 20 cycles later, first alone
+                         and then while context 1 runs and a new sweep is
+                         submitted at once after the abort. With the DAC trace
+                         on, no point of the aborted sweeps may play, and the
+                         next sweep continues the ring and the sequence at the
+                         stalled head
+ctl_bresp_error          SLVERR on slot 3 of a 12-point sweep of context 0 halts
+                         it with RING_HEAD and POINTS_DONE at 3, code 14 and
+                         error bit 8 of IRQ_STATUS, while context 1 writes all 12
+                         records. A ring base write and a STATUS clear then
+                         restart context 0 for five more points
+ctl_desc_checks          submits on context 5 that fail each check from code 2 to
+                         code 11, the lowest failing check giving the code,
+                         nothing queued by a refused submit, the code cleared by
+                         a STATUS write and kept by an accepted submit, a list
+                         sweep whose stop frequency is ignored, settles against
+                         R, a full queue, an abort that empties queue and sweep,
+                         and the largest dwell and settle at the band edge
+ctl_desc_order2          submits with two failing checks at once, each refused
+                         with the lower code, a halted ring that gives code 14
+                         only when every lower check passes and that an abort
+                         does not restart, a limit line whose load met a read
+                         error (code 11 until a good load), and settles against R
+                         of 1,024 and 512 for submits and RAMP writes
+ctl_dr1_awstall          three contexts of 60 shortest points (S 64, D 256, R 16)
+                         at LAT 1023 with AWREADY held low for 5,000 cycles once
+                         records flow. Every record arrives after the stall, and
+                         POINTS_DONE, RING_HEAD, OVERFLOWS and STATUS agree with
+                         them
+ctl_eight_abort          eight contexts of fixed random weights, each with a
+                         sweep running and four queued, over four rounds under
+                         AW, W and B backpressure. The heaviest is aborted and
+                         refilled at once, two are aborted with the enable low,
+                         the enable is toggled while claims are up, and all eight
+                         are aborted back to back and refilled. One sweep per
+                         context on rewritten rings must then end. DAC trace on
+ctl_four_inst            the four-instance build. Each instance reads its ID and
+                         its index in STATUS, sets GUARD_MIN and runs two
+                         contexts of 12 and 10 points that overlap those of the
+                         other instances, and every sweep completes
+ctl_halt_abort_wrap      SLVERR on the last slot of a ring of 16, with the
+                         records taken behind it wrapping to slots 0 and up, met
+                         by an abort of the same context stepped one cycle at a
+                         time across the error response, first beside a busy
+                         context 1 and then alone. Every round must halt with the
+                         head at 15, and the ring must restart and run again
+ctl_halt_credits         SLVERR after 300 cycles on every record of context 7, so
+                         six sweeps of shortest points halt with later points
+                         taken, written or dropped, while context 0 plays 60
+                         back-to-back points before the halts and 60 after them
+                         with the DAC trace on. Every sweep must end
+ctl_halt_two_ctx         record write errors on slots 14 and 15 of context 0 and
+                         slots 0 and 1 of context 1, whose rings of 16 lie side
+                         by side, under B and W backpressure and in later rounds
+                         AWREADY low for 400 cycles. Context 1 is submitted 0, 60
+                         or 120 cycles after 10 to 14 records of context 0. Both
+                         halt at their first failed slot in every round, and
+                         context 2 writes without loss
+ctl_list_errors          a list sweep of context 0 ended by an entry above 800
+                         MHz (code 12) and one of context 1 ended by SLVERR on
+                         the line of entries 2 and 3 (code 13), each after two
+                         points, with a linear sweep queued behind each that
+                         runs. IRQ_STATUS shows both error bits
+ctl_list_stale_error     list reads of an aborted sweep answered late with SLVERR
+                         or an entry above 800 MHz while the context's next sweep
+                         runs, which must end normally with no error code, no
+                         error interrupt and every record. In the last rounds a
+                         record write halt on slot 0 discards a list sweep whose
+                         reads are held back on R, and the ring restarts
+ctl_ramp_queued          RAMP and LATENCY changed while descriptors wait with the
+                         enable low, with the DAC trace and a plant delay of 64.
+                         Points play at the R and are captured at the LAT in
+                         force when they play (submitted at R 16 and LAT 0,
+                         played at R 256 and LAT 64, then submitted at R 256 and
+                         played at R 32)
+ctl_ramp_settle          RAMP writes with the enable low against two contexts
+                         that each run one settle with another queued. R above a
+                         running settle of 64 and, after an abort, above a queued
+                         settle of 128 is refused. The sweeps then play at R 16,
+                         and once idle R 128 is accepted and a settle of 128
+                         plays at it
+ctl_random_mix1          six contexts of fixed random weights, five NEXT sweeps
+                         and a list of 24 entries, with backpressure of 25 % on
+                         all five channels and memory latency of 0 to 30 cycles.
+                         Some contexts are aborted while running and resubmitted
+                         with the same staging words, and the untouched contexts
+                         complete
+ctl_random_mix2          the same with eight contexts of RL, NEXT and list sweeps
+                         and backpressure of 10 to 50 %
+ctl_regs_busy            RAMP, LATENCY, GUARD_MIN and GUARD_BINS writes refused
+                         and kept while points of D 16,384 are in flight, CTRL
+                         accepted at any time, ring base and size writes refused
+                         on the busy context and accepted on an idle one,
+                         RING_TAIL writes accepted, and every setting accepted
+                         once the enable is cleared and nothing is in flight
+ctl_reserved_bits        writes with bits set above the fields of RAMP,
+                         RING_SIZE, CAL_CTRL, LIM_CTRL and RING_TAIL, each
+                         accepted or refused on its field alone and read back as
+                         the field, then five points on a ring of 256
+ctl_reset_traffic        a reset of 20 cycles with records in flight under AW, W
+                         and B backpressure, after which the global and context
+                         registers read their reset values and a new sweep is
+                         numbered from 0. Resets are then followed by a write, a
+                         read and a submit of the reset staging words (code 4) in
+                         the first cycle
+ctl_ring_fill            a 40-point sweep on a ring of 16, which stops at 15
+                         records (OVERFLOWS 1) while context 1 runs on. Tail
+                         writes then drain the ring in three steps, with
+                         RING_HEAD, POINTS_DONE and OVERFLOWS read at each, and
+                         the counters are cleared
+ctl_ring_max             a ring of 65,536 records 1 KB below the 4 GB line, made
+                         full before its first point by a tail of 1 and then
+                         worked at the edges of the 16-bit indices (tail on the
+                         slot past the head, 0xFFFF and behind the head), and a
+                         ring of 16 records 512 bytes below the 8 GB line whose
+                         writes cross that line and wrap back below it
+ctl_ring_wrap_blocks     rings of 32, 64, 256, 1,024 and 65,536 records with the
+                         head in the last block of 16 and the tail in the first,
+                         while memory answers after 300 cycles. Each tail write
+                         lets the head run to the slot before the tail and no
+                         further. Four rings cross a 4 GB line or end at the top
+                         of the 40-bit address space, so record addresses carry
+                         into RING_BASE_HI and wrap to the base
+ctl_ring_write_inflight  ring base and size writes of an idle context whose
+                         records still wait in the writer behind a stalled AW
+                         channel, after a sweep's last selection, after an abort
+                         that cut a point and after a record write halt. Each is
+                         refused until the records land on the old ring, and
+                         context 1 is never held up
+ctl_select_order         eight contexts of weights 1 to 15, all backlogged at the
+                         first selection, with point counts near their weighted
+                         shares, so the sweeps end one after another
+                         (``fairness``)
+ctl_select_weights       four contexts that each run three sweeps of different
+                         weights back to back, all submitted with the enable low,
+                         so each stays backlogged across its sweep boundaries.
+                         The case has no fairness directive, so the shares are
+                         not measured
+ctl_sweep_down           descending linear sweeps of context 1 (7 points from 700
+                         to 100 MHz, and 6 points from exactly 800 MHz to a
+                         tuning word of 0x1001) and 4 points with equal start and
+                         stop
+ctl_sweep_full           a linear sweep of 65,535 points from a tuning word of 1
+                         up to 800 MHz, played to its end into a ring of 65,536
+                         records, which it leaves full. One more point then
+                         counts one overflow and runs after a tail write, with
+                         the head wrapping to 0
+ctl_sweep_list           list sweeps of context 3, six entries with upper bits
+                         set, the band edge and zero, then three entries from a
+                         line boundary that is not 32-byte aligned
+ctl_sweep_up             ascending linear sweeps (RL of 9 points from 100 to 200
+                         MHz with interrupt, one point at 150 MHz, and NEXT on
+                         pairs 1 to 3 from 10 to 790 MHz), with the done bit read
+                         and cleared
+ctl_tables               limit and calibration loads with memory answering after
+                         3,000 cycles. A second load is refused while one runs,
+                         submits naming a loading line are refused with code 11,
+                         a queued descriptor holds its line until an abort, and a
+                         read error leaves line 4 invalid. A bank 1 load, a swap
+                         and a bank 0 load into a read error follow, with
+                         CAL_STATUS and IRQ_STATUS read
+======================== ========================================================
 
-ctl_back_to_back logs in the DAC trace the gap between a point's last sample
-and the next start, but no check compares that gap with the four cycles of
-Interface Specification, section 4.1.
+ctl_back_to_back and ctl_halt_credits log in the DAC trace the gap between a
+point's last sample and the next start, but no check compares that gap with
+the four cycles of Interface Specification, section 4.1. A lost pipeline
+credit in ctl_halt_credits therefore fails the case only if it stops a sweep
+from ending.
 
 4 Four-Instance Cases
 =====================
@@ -476,7 +649,15 @@ quad_guard_claims        three rounds in which instance 0 or 1 holds a point of
                          reads, and a write to the holding instance must be
                          refused. Sideband trace on (``claimguards`` on
                          instances 0 and 1)
+quad_enable_toggle       four instances with three contexts each in one 40 MHz
+                         band, so nearly every claim conflicts and waits. Over 16
+                         rounds each enable is cleared and set at random moments
+                         and contexts are aborted and refilled at once. Every
+                         instance must drain afterwards, and no two conflicting
+                         tones may overlap on the DAC
 ======================== ========================================================
+
+quad_enable_toggle is written by hand, not by the generator.
 
 The two-run cases need their reference run first: test-quad_iso_base_steady
 before test-quad_iso_steady, test-quad_iso_base_ramp before test-quad_iso_ramp
@@ -785,9 +966,40 @@ cal_load_errors     read errors on the last and on the first beat of
 sig_abort_burst     R 16, LAT 0, seven contexts of S 64 and D 256, three
                     bursts of six aborts aimed at the playing context, each
                     abort bracketed by reads, with the DAC trace (``burst``)
+cal_grid_tiny       bank 1 of 1,024 points one tuning-word LSB apart at
+                    300 MHz and bank 0 of two points with a step of 2^47 + 1,
+                    so every point of the band lies between them. Return loss
+                    is corrected from lists below, on, between and beyond the
+                    grid points, with the clamped flag checked on every record
+cal_inuse_flight    a one-point sweep whose record is held back by a stalled
+                    AW channel and a W channel that is never ready, so only
+                    the point in flight holds bank 1 and line 3. Loads of
+                    both, global settings and ring writes are refused until
+                    the record is written, also after an abort, which must not
+                    drop the record
+cal_inuse_shared    sweeps of every context started with the enable low and
+                    bound to bank 1, three naming line 3 with the limit on,
+                    one with it off, and a submit naming line 4 refused with
+                    code 10. The holders are aborted one at a time, and the
+                    bank and line stay in use, with loads refused, until the
+                    last holder has gone
+cal_line_release    five lines, each held by one way a sweep can end (its last
+                    point, a list entry above 800 MHz, a list read error, a
+                    record write halt and an abort with points in flight).
+                    Once the context is idle, LIM_INUSE reads 0 for the line
+                    and a load of it is accepted
+cal_loads_together  a 1,024-point calibration load under read backpressure
+                    beside three list sweeps and three limit loads, the second
+                    of them into a read error that must fail only its line. A
+                    later load of bank 0 into a read error beside a limit load
+                    fails only the bank. Corrected and limited sweeps then
+                    check the bank and line contents
 =================== ==========================================================
 
 test-cal_swap_alone must run before test-cal_swap_live.
+
+cal_grid_tiny, cal_inuse_flight, cal_inuse_shared, cal_line_release and
+cal_loads_together are written by hand, not by the generator.
 
 cal_load_page, cal_load_high and cal_load_edge are copies of cal_limits, not
 written by the generator. Only their table addresses and seeds differ, and
@@ -953,8 +1165,8 @@ test-sig_abort_burst       PASS   aborts 16.6 to 17.2 cycles apart, two of
                                   lost record
 ========================== ====== ===========================================
 
-cal_load_page, cal_load_high and cal_load_edge were added after these runs
-and have no figures in this table.
+cal_load_page, cal_load_high, cal_load_edge and the five cases written by
+hand were added after these runs and have no figures in this table.
 
 8.6 Planted Faults
 ------------------
@@ -2341,9 +2553,10 @@ are referred to P, the sum of w_k abs(G_k).
 Most of the block's cases are written by its generator and described in
 Tayberry-NEXT Testbench, section 10.7. The cases listed in the following
 table are written by hand for the transfer bounds, the accesses in the end
-cycle of a job, the address widths, the submit codes and error responses
-beside a request that is ready to leave. Each is run by
-``make test-dtf-<case>`` and judged by the bench's checker (Tayberry-NEXT
+cycle of a job, the address widths, the submit codes, error responses beside
+a request that is ready to leave, aborts after an error, stalls on every
+channel, the count, offset and loss limits and low input levels. Each is run
+by ``make test-dtf-<case>`` and judged by the bench's checker (Tayberry-NEXT
 Testbench, section 10.5), and the sections named are those of the Interface
 Specification.
 
@@ -2421,6 +2634,37 @@ read_error_edge      a read error beat accepted in the cycle in which the next
 write_error_edge     a write error response accepted in the cycle in which the
                      next AW would be loaded. No AW rises after that cycle,
                      and the job ends with a write error (section 14.7.2)
+abort_after_error    an abort about 400 cycles after a read error on the first
+                     single beat, with the other beats held back by latency,
+                     ends job 0 with code 3, discards the waiting job and sets
+                     only the error bit. An abort after a write error on
+                     burst 0 of 64 ends with code 4 in the same way. A job
+                     after each runs normally (section 14.8)
+channel_stalls       N 1,601 and M 2,048 with 90 % backpressure on all five
+                     channels, then R, W and B each held in its own pass, and
+                     aborts with W held after an AW of the output pass and with
+                     AR held in the load, each ending aborted. A job after the
+                     stalls ends normally
+count_limits         N and M of 2,048 with odd chirp words, a job with all
+                     2,048 entries substituted and one with all clipped from
+                     the largest code with the ignored bits set, so the counts
+                     need all twelve bits, a ring of two entries read 2,048
+                     times round from an upper half, and a ring of 65,536
+                     entries that starts at its last entry
+input_level_floor    entries far below full scale, two at -100 dB in phase, 64
+                     at -110 dB with random phases, one reflection at -80 dB
+                     with the Hann window, and 16 entries at the most negative
+                     code, not masked
+loss_ramp_limits     LOSS_START and LOSS_STEP at their limits. The largest pair
+                     saturates every bin past bin 0 high, the smallest
+                     saturates every bin low without a zero result, the mixed
+                     pairs ramp through the whole code range both ways, and an
+                     odd start takes a step of -1 (section 14.4.2)
+offset_carry         start indices of 65,530, 65,535 and 65,000 without a ring,
+                     whose sum with k passes 65,535, at strides 8 (inside a
+                     burst), 4,096 (offsets up to 276 MB) and 24 with the input
+                     wrapping at 2^40, and an output that wraps at 2^40 after
+                     its first burst. Memory is dumped after each job
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
