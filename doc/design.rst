@@ -1196,11 +1196,13 @@ The following limits are known and were left in the design.
   in flip-flops.
 - Accuracy near impulses. The 18-bit twiddles and the 18-bit H of the
   product stage set the error floor near strong reflections, at -89.4 dB
-  relative to P in ``make test-dtf-fft-tones`` and at -88.1 dB for single
-  reflections in ``make test-dtf-level_20db``, ``test-dtf-level_40db`` and
-  ``test-dtf-level_60db``. The limit is 85 dB below P (Interface
-  Specification, section 14.4.3). Random coefficients reach -106.1 dB in
-  ``make test-dtf-fft-random``.
+  relative to P in ``make test-dtf-fft-tones``. In ``make
+  test-dtf-level_20db``, ``test-dtf-level_40db`` and ``test-dtf-level_60db``
+  the worst complex error over all bins is -88.1 dB relative to P in each,
+  at the bins next to the single reflection, while the bins outside the
+  band within 40 dB of P stay at -110.1, -109.1 and -97.5 dB. The limit is
+  85 dB below P (Interface Specification, section 14.4.3). Random
+  coefficients reach -106.1 dB in ``make test-dtf-fft-random``.
 - Window margin. The Kaiser beta 13 table meets its limit of 2^-17 by 0.3 %
   (``make test-dtf-prep-tables``), so any change to it or to its
   interpolation must be measured again.

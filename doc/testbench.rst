@@ -419,8 +419,9 @@ Target              Standard cells                       SRAM macros
                     specify blocks ignored
 =================== ==================================== ====================
 
-Verilator did not finish translating the 475,264 cell instances of the full
-netlist with the PDK's Verilog models, so ``gate-case`` does not use them.
+Verilator did not finish translating the full netlist with the PDK's Verilog
+models, tried on the netlist of an earlier synthesis run with 475,264 cell
+instances, so ``gate-case`` does not use them.
 Before the Verilator build, the netlist is cut at module ends into eight
 parts (``GATE_PARTS``), and one Yosys run per part reads the Liberty files
 without ``-lib``, so each cell becomes the logic of its ``function`` and
@@ -434,11 +435,13 @@ have none.
 
 ``DFFHQx4``, the only flip-flop type of the netlist, has the ``ff`` group
 ``clocked_on`` ``CLK`` and ``next_state`` ``D``, with ``Q`` taken from
-``IQ``. It is imported as a positive-edge flip-flop, and the converted
-netlist holds exactly 52,016 ``always @(posedge clk)`` blocks, one per
-flip-flop. The 71 combinational cell types of the netlist were compared
-with the PDK's Verilog models in Yosys (``equiv_simple``), outside the make
-targets, and every one was equivalent.
+``IQ``. It is imported as a positive-edge flip-flop, so the converted
+netlist holds one ``always @(posedge clk)`` block per flip-flop. The blocks
+were counted on the earlier netlist, whose 52,016 blocks matched its 52,016
+flip-flops, and not on the netlist of the results below. The 71
+combinational cell types of the earlier netlist were compared with the PDK's
+Verilog models in Yosys (``equiv_simple``), outside the make targets, and
+every one was equivalent.
 
 The gate-level targets are listed in the following table. Neither runs in CI.
 
@@ -579,8 +582,9 @@ Specification, section 14.4.1, as a direct double-precision sum. The phase
 word of every term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers,
 so the direct sum carries no phase rounding beyond the final conversion. A
 second evaluation uses ``scipy.signal.czt``, and a job whose two evaluations
-differ by more than 1e-8 P fails. The largest difference in the committed
-cases is 2.2e-10 P (``make test-dtf-random_jobs_66``).
+differ by more than 1e-8 P fails. The largest difference seen is 2.2e-10 P
+(``make test-dtf-random_jobs_66``), over the 65 cases that the block had at
+the time, of its 85 now.
 
 From X_m the model derives the reference codes, flags, peak bin and first bin
 of Interface Specification, section 14.4.2, the substitution and clip counts,
@@ -793,20 +797,9 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-Most cases are written by ``gen_dtf_cases.py``. The cases written by hand,
-among them the end-cycle, address-width and JOB_COUNT wrap cases, are listed
-in the Tayberry-NEXT Signal-Path Verification Plan, section 16.2. The
-generated cases cover single and double reflections on and between bins,
-open and short ends, random coefficients with every window, reflections at half-bin positions with every
-window, the zoomed span with the open end outside it, single reflections at
--20, -40 and -60 dB and the -40 and -80 dB pair, N = 2 with M = 1, L = 64,
-L = 128 and L = 4,096, N + M - 1 at and above the powers of two, chirp words
-at zero, one half and all ones, full-scale inputs, ring wrap across the ring
-end and a 4 KB page, strides 8 to 4,096, substituted and clipped entries,
-every submit error code, the queue, submits and aborts racing a job's end or
-error, aborts in every pass, read and write errors, resets, interrupts,
-address bits above the AXI4 address, random jobs on six seeds and randomly
-timed aborts on two seeds.
+The 85 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
+section 16.2. Of them, 65 are written by ``gen_dtf_cases.py`` and 20 by hand,
+among them the end-cycle, address-width and JOB_COUNT wrap cases.
 
 ``test-dtf-throughput`` runs N = 1,601 and M = 2,048 with reads answered
 after 64 cycles and no backpressure. It fails when both the cycles from the

@@ -131,9 +131,9 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, missed (see known issues), 4 cycles otherwise at R = 16 and 1 cycle from R = 32 up, from a probe on the DAC trace. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_back_to_back`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over 70 cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over 65 cases, with its generated tables excluded. | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over the 107 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over the 85 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
-| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 65 rows, 60 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
+| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -269,9 +269,9 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 199 jobs of the 65 top-level cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.029 degree | `test-dtf-chirp_edges` (worst case) |
+| Bins within 40 dB of P, worst over every job of the 85 top-level cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.029 degree | `test-dtf-chirp_edges` (worst case) |
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
-| Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1, 109.1 and 97.5 dB | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
+| Single reflections at -20, -40 and -60 dB, worst complex error below P, in the bins outside the band within 40 dB of P and in all bins | 85 dB | 110.1, 109.1 and 97.5 dB outside the band, 88.1 dB in all bins of each, at the bins next to the reflection | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. One run
