@@ -540,16 +540,35 @@ only for the ring registers and the addresses of the read windows.
 -----------
 
 The bench ``tnx_dtf_tb_top`` holds one ``tnx_dtf`` with the engine's
-AXI4-Lite host model and AXI4 memory model. The host model has a 16-bit
-address, of which the engine takes the low 12 bits, and the command layer
-refuses a register address of 0x1000 or above. The memory model is shared
-with the engine's bench. Two package settings serve this bench and keep their
-defaults there: ``record_tracking`` switches off the record checks of
-completed bursts, and ``error_resp`` selects SLVERR or DECERR for the error
-windows. A port trace
-records every transfer at both buses, and a Python checker compares it with
-the reference model after the run. Clock, reset, watchdog and verdict follow
-sections 2 and 6.
+AXI4-Lite host model, a register bus switch and an AXI4 memory model of its
+own. The host model has a 16-bit address, of which the engine takes the low
+12 bits, and the command layer refuses a register address of 0x1000 or
+above. The memory model works on the engine bench's memory and settings in
+``tnx_tb_pkg``, and the package setting ``error_resp`` (SLVERR or DECERR for
+the error windows) keeps its default there. A port trace records every
+transfer at both buses, and a Python checker compares it with the reference
+model after the run. Clock, reset, watchdog and verdict follow sections 2
+and 6.
+
+The memory model accepts up to eight write and eight read requests and
+answers in request order, as the engine's single ID requires. The latency of
+a read counts from its AR transfer and that of a write from its last W beat,
+each drawn uniformly from its own range, and no response overtakes an
+earlier one. Backpressure follows section 3.2. A write burst that touches the
+write error window receives the error response and leaves memory unchanged.
+A read that touches the read error window carries the error on every beat,
+or in beat mode only on the beats whose own bytes touch it (the 8 bytes of a
+single beat, the 16-byte line of a burst beat). BID and RID are the request's
+ID by default, or a fixed value, or a value from 1 to 15 drawn for every
+response from the case seed.
+
+The bus switch passes the host model through. For a paired access it takes
+the register port while the host model is idle, presents AW and W in one
+cycle and AR a given number of cycles later or earlier, holds each valid
+until it is accepted, takes both responses, and hands the port back one idle
+cycle later. WSTRB, AWPROT and ARPROT, which the engine ignores, are the host
+model's (0xF and 0), a fixed value, or a value drawn from the case seed again
+after every transfer of their channel.
 
 The files are listed in the following table.
 
@@ -558,6 +577,9 @@ File                                         Content
 ============================================ ==================================
 ``dv/dtf/tb/tnx_dtf_tb_top.sv``              clock, reset, engine, host,
                                              memory, trace
+``dv/dtf/tb/tnx_dtf_tb_memory.sv``           AXI4 memory model
+``dv/dtf/tb/tnx_dtf_tb_lite.sv``             register bus switch, paired
+                                             accesses, ignored fields
 ``dv/dtf/tb/tnx_dtf_tb_commands.svh``        case file parser and commands
 ``dv/dtf/tb/tnx_dtf_tb_trace.sv``            port trace for the checker
 ``dv/dtf/tb/tb.mk``                          builds and case targets
@@ -619,9 +641,9 @@ entry fields             bits [55:36] and flags [63:58] zero
 
 The case commands are listed in the following table. Numbers, defaults,
 ``seed``, ``timeout``, ``reset``, ``wr``, ``rd``, ``rdlog``, ``poll``,
-``wait``, ``mem``, ``mem64``, ``axibp``, ``axilat`` and ``axierr`` behave as
-in section 4, and the commands of the plant and of several instances do not
-exist here.
+``wait``, ``mem``, ``mem64``, ``axibp``, ``axilat MIN MAX`` and ``axierr``
+behave as in section 4, and the commands of the plant and of several
+instances do not exist here.
 
 ============================================ ==================================================
 Command                                      Action
@@ -630,6 +652,12 @@ Command                                      Action
 ``wr ADDR DATA any``                         write whose response is not compared
 ``resetwr CYCLES ADDR DATA [okay|slverr]``   reset, then a write presented in the first cycle
 ``resetrd CYCLES ADDR EXP [MASK]``           reset, then a read presented in the first cycle
+``resetcut CYCLES MODE ADDR RADDR EXP``      present a register access at ADDR as MODE says
+                                             (``write``, ``aw``, ``w``, ``read`` or
+                                             ``both``), reset from the edge after its
+                                             first accept with the valids held to the
+                                             first reset edge and no response taken, then
+                                             read RADDR in the first cycle
 ``waitend JOB TIMEOUT``                      read RESULT_CODE until it names JOB with an end
                                              code, then every result register and
                                              IRQ_STATUS
@@ -639,11 +667,32 @@ Command                                      Action
 ``irq LEVEL``                                compare ``irq`` now
 ``dump ADDR BYTES``                          write memory lines into the trace
 ``axierrresp slverr|decerr``                 response of later error windows (slverr)
+``axilat rd|wr MIN MAX``                     latency range of reads or of writes alone
+``axierr rdbeat LO HI``                      read error on the beats that touch [LO, HI)
+                                             only
+``axirespid BID RID``                        response IDs, each ``echo``, 0 to 15 or
+                                             ``random`` (echo)
+``litestrb host|random|MASK``                WSTRB of later register writes (host)
+``liteprot host|random|VALUE``               AWPROT and ARPROT of later register accesses
+                                             (host)
+``pair WADDR WDATA RADDR [LEAD]``            a write and a read presented together, the
+                                             read LEAD cycles later, negative for earlier
+                                             (0)
+``trigger readwait|rburst|wburst|bwait T``   wait until read beats are outstanding, a read
+                                             or write burst is split by a transfer that is
+                                             not its last, or a write response is
+                                             outstanding, at most T cycles
 ``expect end JOB CODE``                      for the checker: the job's end code
 ``expect either JOB CODE CODE``              for the checker: either end code is accepted
 ``expect discard JOB``                       for the checker: the waiting job is discarded
 ``expect throughput``                        for the checker: measure and check Interface
                                              Specification, section 14.9
+``expect meets COUNT``                       for the checker: at least COUNT register reads
+                                             and writes accepted in one cycle
+``expect busy read|rburst|wburst|write``     for the checker: the next reset cuts that
+                                             traffic
+``expect same JOB JOB``                      for the checker: both jobs write the same
+                                             entries and give the same results
 ``repeat COUNT`` ... ``endrepeat``           run the lines between them COUNT times
 ============================================ ==================================================
 
@@ -651,7 +700,9 @@ Loops may nest, and the ``end`` of a case must lie outside every loop. The
 bench runs a loop from its own lines, and the checker unrolls it, so a reset
 inside a loop counts once per pass. Job numbers in ``expect`` lines count
 from the last reset command before them. The default watchdog is 400,000
-cycles.
+cycles. ``trigger`` returns in the cycle after the edge that showed its
+traffic, so a ``reset``, ``resetwr`` or ``resetrd`` that follows it takes
+``rst_n`` low at the next edge.
 
 10.4 Trace
 ----------
@@ -661,25 +712,25 @@ that took it. The lines are listed in the following table. A request line
 carries the address, AxLEN, AxSIZE, AxBURST, AxID, AxCACHE, AxPROT and the
 cycle in which its valid rose.
 
-=============================================== ======================================
-Line                                            Event
-=============================================== ======================================
-``X <cycle> <rst_n>``                           reset level at the start and on change
-``I <cycle> <irq>``                             interrupt level at the start and on
-                                                change
-``LW <cycle> <addr> <data> <resp> <accept>``    register write at its B transfer, with
-                                                the later of its AW and W transfers
-``LR <cycle> <addr> <data> <resp> <accept>``    register read at its R transfer
-``AR <cycle> <addr> <fields> <rise>``           read request
-``R <cycle> <resp> <last>``                     read beat
-``AW <cycle> <addr> <fields> <rise>``           write request
-``W <cycle> <data> <strb> <last>``              write beat
-``B <cycle> <resp>``                            write response
-``M <cycle> <addr> <data64>``                   memory preload by the case
-``E <cycle> <job>``                             start of the results of ``waitend``
-``D <cycle> <addr> <data128>``                  memory dump
-``F <cycle> <errors>``                          end of the run
-=============================================== ======================================
+============================================================= ======================================
+Line                                                          Event
+============================================================= ======================================
+``X <cycle> <rst_n>``                                         reset level at the start and on change
+``I <cycle> <irq>``                                           interrupt level at the start and on
+                                                              change
+``LW <cycle> <addr> <data> <resp> <accept> <wstrb> <awprot>`` register write at its B transfer, with
+                                                              the later of its AW and W transfers
+``LR <cycle> <addr> <data> <resp> <accept> <arprot>``         register read at its R transfer
+``AR <cycle> <addr> <fields> <rise>``                         read request
+``R <cycle> <resp> <last> <rid>``                             read beat
+``AW <cycle> <addr> <fields> <rise>``                         write request
+``W <cycle> <data> <strb> <last>``                            write beat
+``B <cycle> <resp> <bid>``                                    write response
+``M <cycle> <addr> <data64>``                                 memory preload by the case
+``E <cycle> <job>``                                           start of the results of ``waitend``
+``D <cycle> <addr> <data128>``                                memory dump
+``F <cycle> <errors>``                                        end of the run
+============================================================= ======================================
 
 10.5 Checker
 ------------
@@ -687,7 +738,12 @@ Line                                            Event
 ``check_dtf.py`` replays the register writes to know the staging registers,
 the JOB_COUNT value and the IRQ_ENABLE value, and checks every register read
 against them, the response of every write against the access rules, and
-reads of unmapped addresses. STATUS must keep its field rules and never fall
+reads of unmapped addresses. A read is judged by the register values of the
+cycle in which its address was accepted, so a write or submit accepted in
+that same cycle is not yet seen (Interface Specification, section 14.5.1).
+The staging registers, IRQ_ENABLE and JOB_COUNT are compared after the whole
+trace is read, because the response of a write can follow that of a read
+accepted after it. Writes are judged as whole words whatever their WSTRB. STATUS must keep its field rules and never fall
 back to an earlier pass except to 0 or 1, and every RESULT_CODE read must
 show 0 or the end of a reported job. The results that ``waitend`` reads
 belong to the latest job of their number accepted before them, which holds
@@ -742,11 +798,35 @@ check of Interface Specification, section 14.6.1, applies, and SUBMIT_ERR must
 then read a code that fits: 1 only when the queue may be full, and the lowest
 failing check only when the queue may have room.
 
+For a job that ends with a read error, RESULT_SUBST and RESULT_CLIP may
+count only the entries of the read beats up to and including its first error
+beat, because the later beats are dropped (Interface Specification, section
+14.7.1). ``expect same`` compares the written entries of two jobs and their
+RESULT_PEAK, RESULT_PEAK_MAG, RESULT_FIRST, RESULT_SUBST, RESULT_CLIP and
+RESULT_WRITTEN.
+
+At every reset the checker finds from the trace the memory traffic that the
+reset cuts, and an ``expect busy`` line fails the case when the named kind
+is absent. The kinds are listed in the following table.
+
+======== ==================================================================
+Kind     Traffic at the first edge of the reset
+======== ==================================================================
+read     read beats requested and not yet received
+rburst   the oldest open read burst has received some but not all beats
+wburst   the open write burst has sent some but not all W beats
+write    write bursts with every W beat sent and no response yet
+======== ==================================================================
+
 The checker prints one ``figure`` line per job with the worst band errors,
 the worst complex error relative to P (over all bins and outside the band),
 the largest share of the complex error limit used, the peak error, the
 number of threshold flags left unchecked in the ambiguity band, the
-disagreement of the two model evaluations and RESULT_CYCLES.
+disagreement of the two model evaluations and RESULT_CYCLES. It also prints
+one line per reset with the traffic of the table above, the number of
+register reads and writes accepted in one cycle where a case has any, and
+the number of transfers that carried a WSTRB other than 0xF, a nonzero
+AWPROT or ARPROT, or a nonzero BID or RID where a case drove any.
 
 10.6 Port Assertions
 --------------------
@@ -801,6 +881,52 @@ The 85 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
 section 16.2. Of them, 65 are written by ``gen_dtf_cases.py`` and 20 by hand,
 among them the end-cycle, address-width and JOB_COUNT wrap cases.
 
+The generated cases of the memory and register ports and of resets in
+mid-traffic are listed in the following table. The sections named are those
+of the Interface Specification.
+
+================== ===========================================================
+Case               Checks
+================== ===========================================================
+mem_latency_split  reads answered after 80 to 140 cycles and writes after 0
+                   to 2, then reads after 0 to 2 and writes after 150 to 260
+                   with a waiting job, then single-beat reads after exactly
+                   200 cycles. Every job ends done (section 14.7)
+read_error_beat    a read error on one beat: inside a burst with masked
+                   entries after it and a waiting job, on the first beat of a
+                   job, on the last beat holding one entry, and after a ring
+                   wrap. Each job ends with a read error and writes nothing,
+                   RESULT_SUBST counts no entry after the error beat, and the
+                   waiting job and a later one end done (sections 14.6.2 and
+                   14.7.1)
+ignored_fields     one job run with response ID 0, whole strobes and
+                   protection 0, then with random BID, RID, WSTRB, AWPROT and
+                   ARPROT, then with IDs of 15, WSTRB 0 and protection 7. The
+                   three give the same entries and results (``expect same``).
+                   A read error and a write error with random IDs end with
+                   their codes (sections 14.3 and 14.5.1)
+lite_same_cycle    52 register writes and reads accepted in one cycle: every
+                   staging register, IRQ_ENABLE, ID and JOB_COUNT (refused),
+                   an unmapped address, refused and accepted submits against
+                   SUBMIT_ERR, JOB_COUNT, STATUS and OUT_COUNT, aborts
+                   against STATUS and RESULT_CODE, and an IRQ_STATUS clear.
+                   Each read returns the values before the write, and a
+                   sweep of the read from two cycles before to two after the
+                   write shows the new value only when the read is accepted
+                   later (sections 14.5.1 and 14.8)
+reset_mid_traffic  resets with read beats outstanding, with a read burst
+                   split, with a write burst split and with write responses
+                   outstanding (``expect busy``), each followed by a read or
+                   write in the first cycle after it, and a job after them
+                   that ends done (sections 14.2 and 14.8)
+reset_cut_access   resets that cut a register write and read accepted and
+                   unanswered, an AW alone, a W alone, a read alone and a
+                   CTRL write, the last pair while a job runs. The first
+                   cycle after each reset reads a reset value, no response
+                   of a cut access appears, and later writes take neither
+                   the cut address nor the cut data (sections 14.2 and 14.8)
+================== ===========================================================
+
 ``test-dtf-throughput`` runs N = 1,601 and M = 2,048 with reads answered
 after 64 cycles and no backpressure. It fails when both the cycles from the
 submit's B transfer to the last write response and RESULT_CYCLES exceed
@@ -824,4 +950,9 @@ Discards are taken from the ``expect discard`` lines and not derived. An
 applies to every job of that number. The pass at which an abort lands is known
 from STATUS a few cycles earlier, not from the ports. The start of a job and
 the end latency are bounded from the ports only to within 64 cycles each. The
-memory model answers in order, with one latency range for reads and writes.
+memory model answers in request order, which the engine's single ID
+requires, and a write error fails a whole burst, which has one response. A
+paired access is one write and one read, taken only while the host model is
+idle. ``resetcut`` ensures that an access was accepted before its reset, but
+the trace does not log an accept without its response, so the checker does
+not see the cut access.

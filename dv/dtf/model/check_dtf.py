@@ -25,6 +25,7 @@ IRQ_DONE        = 0x1
 IRQ_ERROR       = 0x2
 IRQ_ABORTED     = 0x4
 IRQ_FIELDS      = 0x7
+BUSY_KINDS      = ("read", "rburst", "wburst", "write")
 
 
 # =============================================================================
@@ -37,6 +38,9 @@ class Expectations:
     either: dict = field(default_factory=dict)
     throughput: bool = False
     addr_w: int = 40
+    meets: int = 0
+    busy: dict = field(default_factory=dict)
+    same: list = field(default_factory=list)
 
 
 def case_commands(path):
@@ -80,7 +84,7 @@ def read_case(path):
     expect = Expectations()
     epoch = 0
     for number, words in case_commands(path):
-        if words[0] in ("reset", "resetwr", "resetrd"):
+        if words[0] in ("reset", "resetwr", "resetrd", "resetcut"):
             epoch += 1
         if words[0] == "addrw":
             expect.addr_w = int(words[1], 0)
@@ -94,6 +98,12 @@ def read_case(path):
             expect.discards.add((epoch, int(words[2], 0)))
         elif words[1] == "throughput" and len(words) == 2:
             expect.throughput = True
+        elif words[1] == "meets" and len(words) == 3:
+            expect.meets = int(words[2], 0)
+        elif words[1] == "busy" and len(words) == 3 and words[2] in BUSY_KINDS:
+            expect.busy.setdefault(epoch + 1, set()).add(words[2])
+        elif words[1] == "same" and len(words) == 4:
+            expect.same.append((epoch, int(words[2], 0), int(words[3], 0)))
         else:
             raise SystemExit(f"{path}:{number}: unknown expectation '{' '.join(words)}'")
     return expect
@@ -199,6 +209,12 @@ class Checker:
         self.dumps = []
         self.irq_changes = []
         self.code_reads = []
+        self.value_reads = []
+        self.history = {}
+        self.submit_accepts = {}
+        self.lite_accepts = {}
+        self.reset_busy = {}
+        self.ignored = {"wstrb": 0, "awprot": 0, "arprot": 0, "bid": 0, "rid": 0}
 
     def error(self, text):
         self.errors.append(text)
@@ -231,6 +247,8 @@ class Checker:
             raise ValueError("event before the opening reset")
         if tag == "X":
             if words[2] == "0":
+                if self.epoch >= 0:
+                    self.note_busy(self.epoch + 1, cycle)
                 self.epoch += 1
                 self.resets.append(cycle)
                 self.rises.append(None)
@@ -250,9 +268,16 @@ class Checker:
         elif tag == "D":
             self.dumps.append((int(words[2], 16), int(words[3], 16)))
         elif tag == "LW":
+            if len(words) > 7:
+                self.ignored["wstrb"] += int(words[6], 16) != 0xF
+                self.ignored["awprot"] += int(words[7]) != 0
+            self.lite_accepts.setdefault(self.epoch, ([], []))[0].append(int(words[5]))
             self.register_write(cycle, int(words[2], 16), int(words[3], 16), int(words[4]),
                                 int(words[5]))
         elif tag == "LR":
+            if len(words) > 6:
+                self.ignored["arprot"] += int(words[6]) != 0
+            self.lite_accepts.setdefault(self.epoch, ([], []))[1].append(int(words[5]))
             self.register_read(cycle, int(words[2], 16), int(words[3], 16), int(words[4]),
                                int(words[5]))
         elif tag == "E":
@@ -267,6 +292,8 @@ class Checker:
                 return
             read = self.open_reads[0]
             read.beats.append((cycle, int(words[2]), int(words[3])))
+            if len(words) > 4:
+                self.ignored["rid"] += int(words[4]) != 0
             if int(words[3]) != (len(read.beats) == read.length + 1):
                 self.error(f"cycle {cycle}: RLAST {words[3]} on beat {len(read.beats)} of "
                            f"{read.length + 1} (memory model)")
@@ -291,6 +318,8 @@ class Checker:
                 return
             write = self.b_pending.popleft()
             write.resp, write.resp_cycle = int(words[2]), cycle
+            if len(words) > 3:
+                self.ignored["bid"] += int(words[3]) != 0
             if write.resp == 0:
                 self.apply_write(write)
         elif tag == "I":
@@ -342,6 +371,9 @@ class Checker:
                        f"expected {expected}")
         if resp == 0:
             self.staging.write(offset, data)
+            if offset in dm.STAGING:
+                self.history.setdefault((self.epoch, offset), []).append(
+                    (accept, self.staging.read(offset)))
             if offset == dm.REG_IRQ_ENABLE:
                 self.irq_enable = data & IRQ_FIELDS
                 self.enable_writes.append((self.epoch, accept, data & IRQ_FIELDS))
@@ -356,6 +388,7 @@ class Checker:
             self.snapshot = dict(self.memory)
             self.memory_changed = False
         run = JobRun(self.epoch, number, accept, cycle, job, self.snapshot)
+        self.submit_accepts.setdefault(self.epoch, []).append(accept)
         self.jobs.append(run)
         self.epoch_jobs[self.epoch].append(run)
         self.numbered.setdefault((self.epoch, number), []).append(run)
@@ -388,12 +421,8 @@ class Checker:
             wanted = dm.ID_VALUE
         elif offset == dm.REG_CTRL:
             wanted = 0
-        elif offset in dm.STAGING:
-            wanted = self.staging.read(offset)
-        elif offset == dm.REG_IRQ_ENABLE:
-            wanted = self.irq_enable
-        elif offset == dm.REG_JOB_COUNT:
-            wanted = self.job_count & 0xFFFF
+        elif offset in dm.STAGING or offset in (dm.REG_IRQ_ENABLE, dm.REG_JOB_COUNT):
+            self.value_reads.append((self.epoch, cycle, accept, offset, data))
         elif offset == dm.REG_SUBMIT_ERR:
             self.submit_err_reads.append((self.epoch, cycle, accept, data))
             return
@@ -435,6 +464,114 @@ class Checker:
             return
         run.results = values
         run.end_marker = marker
+
+    def note_busy(self, epoch, cycle):
+        """Memory traffic that a reset cuts, from the transfers before it."""
+        busy = {
+            "read": sum(read.length + 1 - len(read.beats) for read in self.open_reads),
+            "rburst": int(bool(self.open_reads) and 0 < len(self.open_reads[0].beats)),
+            "wburst": len(self.open_writes[0].beats) if self.open_writes else 0,
+            "write": sum(1 for write in self.b_pending if write.beats and write.beats[-1][3]),
+        }
+        self.reset_busy[epoch] = (cycle, busy)
+
+    def check_values(self):
+        """Staging registers, IRQ_ENABLE and JOB_COUNT as they were in the
+        cycle in which each read was accepted. A write or submit accepted in
+        that same cycle is not yet seen."""
+        enable_history = {}
+        for epoch, accept, value in self.enable_writes:
+            enable_history.setdefault((epoch, dm.REG_IRQ_ENABLE), []).append((accept, value))
+        for epoch, cycle, accept, offset, data in self.value_reads:
+            if offset == dm.REG_JOB_COUNT:
+                accepts = self.submit_accepts.get(epoch, [])
+                wanted = bisect.bisect_left(accepts, accept) & 0xFFFF
+            else:
+                if offset == dm.REG_IRQ_ENABLE:
+                    history, reset = enable_history.get((epoch, offset), []), 0
+                else:
+                    history, reset = self.history.get((epoch, offset), []), dm.STAGING[offset][1]
+                index = bisect.bisect_left([when for when, _ in history], accept) - 1
+                wanted = history[index][1] if index >= 0 else reset
+            if data != wanted:
+                self.error(f"cycle {cycle}: read {offset:03x} accepted at cycle {accept} gave "
+                           f"{data:08x}, expected {wanted:08x}")
+
+    def check_ports(self):
+        """Reads and writes accepted in one cycle, the traffic cut by each
+        reset, and the ignored fields that the bench drove."""
+        meets = 0
+        for writes, reads in self.lite_accepts.values():
+            meets += len(set(writes) & set(reads))
+        if meets or self.expect.meets:
+            self.figures.append(f"figure register reads and writes accepted in one cycle {meets}")
+        if meets < self.expect.meets:
+            self.error(f"{meets} register reads and writes met in one cycle, the case asks for "
+                       f"{self.expect.meets}")
+        for epoch in sorted(self.reset_busy):
+            cycle, busy = self.reset_busy[epoch]
+            self.figures.append(
+                f"figure reset {epoch} at cycle {cycle} read_beats_outstanding {busy['read']} "
+                f"read_burst_split {busy['rburst']} write_beats_of_open_burst {busy['wburst']} "
+                f"write_responses_outstanding {busy['write']}")
+        for epoch, kinds in sorted(self.expect.busy.items()):
+            if epoch not in self.reset_busy:
+                self.error(f"reset {epoch} named by an expect busy line never came")
+                continue
+            cycle, busy = self.reset_busy[epoch]
+            for kind in sorted(kinds):
+                if not busy[kind]:
+                    self.error(f"reset {epoch} at cycle {cycle} cut no {kind} traffic")
+        if any(self.ignored.values()):
+            self.figures.append("figure ignored fields driven " + " ".join(
+                f"{name} {count}" for name, count in self.ignored.items()))
+
+    def check_same(self):
+        """Jobs that the case ran twice with the same staging and input must
+        give the same entries and results."""
+        for epoch, first, second in self.expect.same:
+            runs = []
+            for number in (first, second):
+                found = self.numbered.get((epoch, number), [])
+                runs.append(found[-1] if found else None)
+            if None in runs or any(run.results is None for run in runs):
+                self.error(f"expect same {first} {second}: a job has no results")
+                continue
+            one, two = runs
+            if one.results[1:7] != two.results[1:7]:
+                self.error(f"jobs {first} and {second}: results "
+                           f"{' '.join(f'{v:x}' for v in one.results[1:7])} and "
+                           f"{' '.join(f'{v:x}' for v in two.results[1:7])} differ")
+            if getattr(one, "entries", None) != getattr(two, "entries", None):
+                differ = sorted(m for m in set(one.entries) | set(two.entries)
+                                if one.entries.get(m) != two.entries.get(m))
+                self.error(f"jobs {first} and {second}: {len(differ)} output entries differ, "
+                           f"first at bin {differ[0] if differ else None}")
+
+    def error_bound(self, run, ref):
+        """Entries that a read-error job may have prepared: those of the beats
+        up to and including its first error beat. Later beats are dropped."""
+        responses = [resp for read in run.reads for _, resp, _ in read.beats]
+        failing = next((index for index, resp in enumerate(responses) if resp != 0), None)
+        if failing is None:
+            return ref.subst, ref.clip
+        job = run.job
+        beat, previous_line, previous_index = -1, None, None
+        subst = clip = 0
+        for k in range(job.n):
+            index = job.start + k
+            if job.ring:
+                index %= 1 << job.ring
+            line = dm.entry_address(job, k) >> 4
+            if job.stride != 8 or previous_index is None or index != previous_index + 1 \
+                    or line != previous_line:
+                beat += 1
+            previous_line, previous_index = line, index
+            if beat > failing:
+                break
+            subst += int(ref.inp.substituted[k])
+            clip += int(ref.inp.clipped[k])
+        return subst, clip
 
     # -------------------------------------------------------------------------
     # Attribution of memory transactions to jobs
@@ -652,7 +789,13 @@ class Checker:
         elif subst > ref.subst or clip > ref.clip:
             self.error(f"{name}: RESULT_SUBST {subst} CLIP {clip} above the full counts "
                        f"{ref.subst} {ref.clip}")
+        if code == dm.END_READ:
+            most_subst, most_clip = self.error_bound(run, ref)
+            if subst > most_subst or clip > most_clip:
+                self.error(f"{name}: RESULT_SUBST {subst} CLIP {clip}, but the beats up to the "
+                           f"first read error hold only {most_subst} and {most_clip}")
 
+        run.entries = entries
         accuracy = dm.check_entries(ref, entries)
         if code == dm.END_DONE and len(entries) == job.m:
             dm.check_results(ref, entries, peak, peak_mag, first, accuracy)
@@ -949,6 +1092,9 @@ class Checker:
         self.end_windows()
         self.check_queue()
         self.check_interrupts()
+        self.check_values()
+        self.check_ports()
+        self.check_same()
 
         # Every RESULT_CODE read shows no end yet or the end of a reported job
         ends = {}

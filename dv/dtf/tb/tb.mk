@@ -19,7 +19,8 @@ DTF_TB_RTL_LIST  ?= $(DTF_F)
 DTF_TB_CHECKERS  ?= $(wildcard dv/dtf/checkers/*.sv)
 DTF_TB_SOURCES   := dv/tb/tnx_tb_pkg.sv \
                     dv/tb/tnx_tb_axil_master.sv \
-                    dv/tb/tnx_tb_axi_mem.sv \
+                    $(DTF_TB_DIR)/tnx_dtf_tb_memory.sv \
+                    $(DTF_TB_DIR)/tnx_dtf_tb_lite.sv \
                     $(DTF_TB_DIR)/tnx_dtf_tb_trace.sv \
                     $(DTF_TB_DIR)/tnx_dtf_tb_top.sv
 DTF_TB_DEPENDS    = $(DTF_TB_SOURCES) $(DTF_TB_DIR)/tnx_dtf_tb_commands.svh $(DTF_TB_CHECKERS) \

@@ -84,6 +84,38 @@ function automatic bit is_resp(string text);
     return text == "okay" || text == "slverr";
 endfunction
 
+// A lead of the pair command may be negative
+function automatic bit parse_signed(string text, output longint value);
+    longint unsigned magnitude;
+    bit              good;
+    if (text.len() > 1 && text[0] == "-") begin
+        good  = parse_number(text.substr(1, text.len() - 1), magnitude);
+        value = -longint'(magnitude);
+    end else begin
+        good  = parse_number(text, magnitude);
+        value = longint'(magnitude);
+    end
+    return good;
+endfunction
+
+// Response IDs: the request's (echo), fixed, or random from 1 to 15 (16)
+function automatic int id_mode(string text);
+    longint unsigned value;
+    if (text == "echo") return -1;
+    if (text == "random") return 16;
+    void'(parse_number(text, value));
+    return int'(value);
+endfunction
+
+// Register bus fields: the host's, fixed, or drawn at every transfer (16)
+function automatic int field_mode(string text);
+    longint unsigned value;
+    if (text == "host") return -1;
+    if (text == "random") return 16;
+    void'(parse_number(text, value));
+    return int'(value);
+endfunction
+
 function automatic string resp_text(bit [1:0] resp);
     return (resp == RESP_OKAY) ? "okay" : (resp == RESP_SLVERR) ? "slverr" : $sformatf("resp %0d", resp);
 endfunction
@@ -182,6 +214,7 @@ function automatic bit check_syntax(case_line_t entry);
     int              count;
     bit              good;
     longint unsigned number;
+    longint          signed_value;
     bit [127:0]      wide;
 
     name  = entry.words[0];
@@ -199,12 +232,20 @@ function automatic bit check_syntax(case_line_t entry);
             good = count == 3 || count == 4;
         "resetrd":
             good = count == 3 || count == 4;
+        "resetcut":
+            good = count == 5;
         "rd":
             good = count >= 2 && count <= 4;
         "poll":
             good = count == 4;
-        "mem", "axibp", "axilat", "waitend", "waitpass", "dump":
+        "mem", "axibp", "waitend", "waitpass", "dump", "axirespid", "trigger":
             good = count == 2;
+        "axilat":
+            good = count == 2 || count == 3;
+        "litestrb", "liteprot":
+            good = count == 1;
+        "pair":
+            good = count == 3 || count == 4;
         "mem64":
             good = count >= 2 && count <= 9;
         "waitidle":
@@ -239,7 +280,15 @@ function automatic bit check_syntax(case_line_t entry);
         if (name == "mem" && n == 2) word_good = parse_wide_hex(word, 32, wide);
         if (name == "mem64" && n >= 2) word_good = parse_wide_hex(word, 16, wide);
         if (name == "axibp" && n == 1) word_good = word inside {"aw", "w", "b", "ar", "r"};
-        if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "off"};
+        if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "rdbeat", "off"};
+        if (name == "axilat" && n == 1 && count == 3) word_good = word inside {"rd", "wr"};
+        if (name == "axirespid") word_good = word_good || word inside {"echo", "random"};
+        if (name == "litestrb" || name == "liteprot")
+            word_good = word_good || word inside {"host", "random"};
+        if (name == "pair" && n == 4) word_good = parse_signed(word, signed_value);
+        if (name == "resetcut" && n == 2) word_good = word inside {"write", "aw", "w", "read", "both"};
+        if (name == "trigger" && n == 1)
+            word_good = word inside {"readwait", "rburst", "wburst", "bwait"};
         if (name == "axierrresp") word_good = word inside {"slverr", "decerr"};
         if (!word_good) begin
             tb_error($sformatf("%s:%0d: cannot parse '%s'", case_path, entry.number, word));
@@ -250,8 +299,25 @@ function automatic bit check_syntax(case_line_t entry);
         tb_error($sformatf("%s:%0d: malformed axierr", case_path, entry.number));
         return 1'b0;
     end
+    if (name == "axirespid" && (number_at(entry, 1) > 15 || number_at(entry, 2) > 15)) begin
+        tb_error($sformatf("%s:%0d: response ID above 15", case_path, entry.number));
+        return 1'b0;
+    end
+    if ((name == "litestrb" && number_at(entry, 1) > 15) || (name == "liteprot" && number_at(entry, 1) > 7)) begin
+        tb_error($sformatf("%s:%0d: %s value out of range", case_path, entry.number, name));
+        return 1'b0;
+    end
+    if (name == "pair" && (number_at(entry, 1) >= 64'(REG_SPACE) || number_at(entry, 3) >= 64'(REG_SPACE))) begin
+        tb_error($sformatf("%s:%0d: register address above 12 bits", case_path, entry.number));
+        return 1'b0;
+    end
     if ((name == "wr" || name == "rd" || name == "rdlog" || name == "poll")
         && parse_number(entry.words[1], number) && number >= 64'(REG_SPACE)) begin
+        tb_error($sformatf("%s:%0d: register address above 12 bits", case_path, entry.number));
+        return 1'b0;
+    end
+    if ((name == "resetcut")
+        && (number_at(entry, 3) >= 64'(REG_SPACE) || number_at(entry, 4) >= 64'(REG_SPACE))) begin
         tb_error($sformatf("%s:%0d: register address above 12 bits", case_path, entry.number));
         return 1'b0;
     end
@@ -389,7 +455,11 @@ task automatic run_command(case_line_t entry);
     case (name)
 
         // Setup
-        "seed":    reseed(number_at(entry, 1));
+        "seed": begin
+            reseed(number_at(entry, 1));
+            u_memory.seed_ids(number_at(entry, 1));
+            u_lite.seed_fields(number_at(entry, 1));
+        end
         "addrw": begin
             if (number_at(entry, 1) != 64'(AXI_ADDR_W)) begin
                 tb_error($sformatf("%s: case needs a %0d-bit address, bench built with %0d", where,
@@ -414,6 +484,32 @@ task automatic run_command(case_line_t entry);
             check_read(where, 16'(number_at(entry, 2)), 32'(number_at(entry, 3)), mask, RESP_OKAY);
         end
 
+        "resetcut": begin
+            string mode;
+            string accepts;
+            mode  = entry.words[2];
+            start = cycle;
+            u_lite.start_cut(mode inside {"write", "aw", "both"}, mode inside {"write", "w", "both"},
+                             mode inside {"read", "both"}, 16'(number_at(entry, 3)), 32'h5A5A_5A5A);
+            accepts = "";
+            while (accepts == "" && cycle - start < 1000) begin
+                @(posedge clk);
+                accepts = u_lite.cut_accepts();
+            end
+            if (accepts == "") tb_error($sformatf("%s: no %s accepted for the reset to cut", where, mode));
+            $display("%s: reset cuts%s accepted at cycle %0d", where, accepts, cycle);
+
+            // The valids stay up until the first edge of the reset
+            rst_n <= 1'b0;
+            @(posedge clk);
+            u_lite.stop_cut();
+            repeat (int'(number_at(entry, 1)) - 1) @(posedge clk);
+            rst_n <= 1'b1;
+            u_lite.release_port();
+            check_read(where, 16'(number_at(entry, 4)), 32'(number_at(entry, 5)), 32'hFFFF_FFFF,
+                       RESP_OKAY);
+        end
+
         // Registers
         "wr": begin
             exp_resp = RESP_OKAY;
@@ -434,6 +530,17 @@ task automatic run_command(case_line_t entry);
             check_read(where, 16'(number_at(entry, 1)), 32'(number_at(entry, 2)), mask, exp_resp);
         end
         "rdlog": u_host.read_raw(16'(number_at(entry, 1)), data, resp);
+        "pair": begin
+            longint          lead;
+            bit [1:0]        read_resp;
+            longint unsigned write_accept;
+            longint unsigned read_accept;
+            lead = 0;
+            if (count == 4) void'(parse_signed(entry.words[4], lead));
+            u_lite.pair(16'(number_at(entry, 1)), 32'(number_at(entry, 2)), 16'(number_at(entry, 3)),
+                        int'(lead), resp, data, read_resp, write_accept, read_accept);
+            read_count++;
+        end
         "poll": poll_register(where, 16'(number_at(entry, 1)), 32'(number_at(entry, 2)),
                               32'(number_at(entry, 3)), number_at(entry, 4), found);
         "wait": begin
@@ -475,6 +582,26 @@ task automatic run_command(case_line_t entry);
                     break;
                 end
                 @(posedge clk);
+            end
+        end
+        // The traffic counters move at the edge, so they are read 1 ps after it
+        "trigger": begin
+            limit = number_at(entry, 2);
+            start = cycle;
+            found = 1'b0;
+            while (!found) begin
+                @(posedge clk);
+                #1;
+                case (entry.words[1])
+                    "readwait": found = read_beats_open > 0;
+                    "rburst":   found = read_burst_split;
+                    "wburst":   found = write_burst_split;
+                    default:    found = write_bursts_open > 0;
+                endcase
+                if (!found && cycle - start >= limit) begin
+                    tb_error($sformatf("%s: no %s in %0d cycles", where, entry.words[1], limit));
+                    break;
+                end
             end
         end
         "irq": begin
@@ -533,10 +660,26 @@ task automatic run_command(case_line_t entry);
             endcase
         end
         "axilat": begin
-            latency_min = int'(number_at(entry, 1));
-            latency_max = int'(number_at(entry, 2));
-            if (latency_max < latency_min) tb_error($sformatf("%s: latency range reversed", where));
+            int low;
+            int high;
+            low  = int'(number_at(entry, count - 1));
+            high = int'(number_at(entry, count));
+            if (high < low) tb_error($sformatf("%s: latency range reversed", where));
+            if (count == 2 || entry.words[1] == "rd") begin
+                u_memory.read_latency_min = low;
+                u_memory.read_latency_max = high;
+            end
+            if (count == 2 || entry.words[1] == "wr") begin
+                u_memory.write_latency_min = low;
+                u_memory.write_latency_max = high;
+            end
         end
+        "axirespid": begin
+            u_memory.bid_mode = id_mode(entry.words[1]);
+            u_memory.rid_mode = id_mode(entry.words[2]);
+        end
+        "litestrb": u_lite.set_strobe(field_mode(entry.words[1]));
+        "liteprot": u_lite.set_prot(field_mode(entry.words[1]));
         "axierrresp": error_resp = (entry.words[1] == "decerr") ? RESP_DECERR : RESP_SLVERR;
         "axierr": begin
             case (entry.words[1])
@@ -550,9 +693,10 @@ task automatic run_command(case_line_t entry);
                     write_error_high = number_at(entry, 3);
                 end
                 default: begin
-                    read_error_on   = 1'b1;
-                    read_error_low  = number_at(entry, 2);
-                    read_error_high = number_at(entry, 3);
+                    read_error_on             = 1'b1;
+                    read_error_low            = number_at(entry, 2);
+                    read_error_high           = number_at(entry, 3);
+                    u_memory.read_error_beats = entry.words[1] == "rdbeat";
                 end
             endcase
         end

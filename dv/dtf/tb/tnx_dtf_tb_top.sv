@@ -96,6 +96,26 @@ module tnx_dtf_tb_top
     logic                  axi_rlast;
     logic                  irq;
 
+    logic                  host_awvalid;
+    logic                  host_awready;
+    logic [15:0]           host_awaddr;
+    logic [2:0]            host_awprot;
+    logic                  host_wvalid;
+    logic                  host_wready;
+    logic [31:0]           host_wdata;
+    logic [3:0]            host_wstrb;
+    logic                  host_bvalid;
+    logic                  host_bready;
+    logic [1:0]            host_bresp;
+    logic                  host_arvalid;
+    logic                  host_arready;
+    logic [15:0]           host_araddr;
+    logic [2:0]            host_arprot;
+    logic                  host_rvalid;
+    logic                  host_rready;
+    logic [31:0]           host_rdata;
+    logic [1:0]            host_rresp;
+
     // ------------------------------------------------------------------------
     // Host
     // ------------------------------------------------------------------------
@@ -106,6 +126,50 @@ module tnx_dtf_tb_top
     ) u_host (
         .clk            (clk),
         .rst_n          (rst_n),
+        .m_axil_awvalid (host_awvalid),
+        .m_axil_awready (host_awready),
+        .m_axil_awaddr  (host_awaddr),
+        .m_axil_awprot  (host_awprot),
+        .m_axil_wvalid  (host_wvalid),
+        .m_axil_wready  (host_wready),
+        .m_axil_wdata   (host_wdata),
+        .m_axil_wstrb   (host_wstrb),
+        .m_axil_bvalid  (host_bvalid),
+        .m_axil_bready  (host_bready),
+        .m_axil_bresp   (host_bresp),
+        .m_axil_arvalid (host_arvalid),
+        .m_axil_arready (host_arready),
+        .m_axil_araddr  (host_araddr),
+        .m_axil_arprot  (host_arprot),
+        .m_axil_rvalid  (host_rvalid),
+        .m_axil_rready  (host_rready),
+        .m_axil_rdata   (host_rdata),
+        .m_axil_rresp   (host_rresp)
+    );
+
+    // Paired accesses and the fields that the engine ignores
+    tnx_dtf_tb_lite u_lite (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .s_axil_awvalid (host_awvalid),
+        .s_axil_awready (host_awready),
+        .s_axil_awaddr  (host_awaddr),
+        .s_axil_awprot  (host_awprot),
+        .s_axil_wvalid  (host_wvalid),
+        .s_axil_wready  (host_wready),
+        .s_axil_wdata   (host_wdata),
+        .s_axil_wstrb   (host_wstrb),
+        .s_axil_bvalid  (host_bvalid),
+        .s_axil_bready  (host_bready),
+        .s_axil_bresp   (host_bresp),
+        .s_axil_arvalid (host_arvalid),
+        .s_axil_arready (host_arready),
+        .s_axil_araddr  (host_araddr),
+        .s_axil_arprot  (host_arprot),
+        .s_axil_rvalid  (host_rvalid),
+        .s_axil_rready  (host_rready),
+        .s_axil_rdata   (host_rdata),
+        .s_axil_rresp   (host_rresp),
         .m_axil_awvalid (axil_awvalid),
         .m_axil_awready (axil_awready),
         .m_axil_awaddr  (axil_awaddr),
@@ -193,7 +257,7 @@ module tnx_dtf_tb_top
     // ------------------------------------------------------------------------
     // Memory
     // ------------------------------------------------------------------------
-    tnx_tb_axi_mem #(
+    tnx_dtf_tb_memory #(
         .INDEX  (0),
         .ADDR_W (AXI_ADDR_W)
     ) u_memory (
@@ -218,6 +282,7 @@ module tnx_dtf_tb_top
         .s_axi_arid    (axi_arid),
         .s_axi_araddr  (axi_araddr),
         .s_axi_arlen   (axi_arlen),
+        .s_axi_arsize  (axi_arsize),
         .s_axi_rvalid  (axi_rvalid),
         .s_axi_rready  (axi_rready),
         .s_axi_rid     (axi_rid),
@@ -238,15 +303,18 @@ module tnx_dtf_tb_top
         .s_axil_awvalid (axil_awvalid),
         .s_axil_awready (axil_awready),
         .s_axil_awaddr  (axil_awaddr[11:0]),
+        .s_axil_awprot  (axil_awprot),
         .s_axil_wvalid  (axil_wvalid),
         .s_axil_wready  (axil_wready),
         .s_axil_wdata   (axil_wdata),
+        .s_axil_wstrb   (axil_wstrb),
         .s_axil_bvalid  (axil_bvalid),
         .s_axil_bready  (axil_bready),
         .s_axil_bresp   (axil_bresp),
         .s_axil_arvalid (axil_arvalid),
         .s_axil_arready (axil_arready),
         .s_axil_araddr  (axil_araddr[11:0]),
+        .s_axil_arprot  (axil_arprot),
         .s_axil_rvalid  (axil_rvalid),
         .s_axil_rready  (axil_rready),
         .s_axil_rdata   (axil_rdata),
@@ -267,6 +335,7 @@ module tnx_dtf_tb_top
         .m_axi_wlast    (axi_wlast),
         .m_axi_bvalid   (axi_bvalid),
         .m_axi_bready   (axi_bready),
+        .m_axi_bid      (axi_bid),
         .m_axi_bresp    (axi_bresp),
         .m_axi_arvalid  (axi_arvalid),
         .m_axi_arready  (axi_arready),
@@ -279,10 +348,35 @@ module tnx_dtf_tb_top
         .m_axi_arprot   (axi_arprot),
         .m_axi_rvalid   (axi_rvalid),
         .m_axi_rready   (axi_rready),
+        .m_axi_rid      (axi_rid),
         .m_axi_rresp    (axi_rresp),
         .m_axi_rlast    (axi_rlast),
         .irq            (irq)
     );
+
+    // ------------------------------------------------------------------------
+    // Memory traffic for the trigger command
+    // ------------------------------------------------------------------------
+    int read_beats_open   = 0;
+    int write_bursts_open = 0;
+    bit read_burst_split  = 1'b0;
+    bit write_burst_split = 1'b0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            read_beats_open   = 0;
+            write_bursts_open = 0;
+            read_burst_split  = 1'b0;
+            write_burst_split = 1'b0;
+        end else begin
+            if (axi_arvalid && axi_arready) read_beats_open += int'(axi_arlen) + 1;
+            if (axi_rvalid && axi_rready) read_beats_open -= 1;
+            if (axi_wvalid && axi_wready && axi_wlast) write_bursts_open += 1;
+            if (axi_bvalid && axi_bready) write_bursts_open -= 1;
+            read_burst_split  = axi_rvalid && axi_rready && !axi_rlast;
+            write_burst_split = axi_wvalid && axi_wready && !axi_wlast;
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Command interpreter
@@ -323,8 +417,9 @@ module tnx_dtf_tb_top
     // Main sequence
     // ------------------------------------------------------------------------
     initial begin
-        record_tracking = 1'b0;
         settings_reset();
+        u_memory.seed_ids(1);
+        u_lite.seed_fields(1);
         open_logs();
         read_case();
 

@@ -24,15 +24,18 @@ module tnx_dtf_tb_trace
     input logic              s_axil_awvalid,
     input logic              s_axil_awready,
     input logic [11:0]       s_axil_awaddr,
+    input logic [2:0]        s_axil_awprot,
     input logic              s_axil_wvalid,
     input logic              s_axil_wready,
     input logic [31:0]       s_axil_wdata,
+    input logic [3:0]        s_axil_wstrb,
     input logic              s_axil_bvalid,
     input logic              s_axil_bready,
     input logic [1:0]        s_axil_bresp,
     input logic              s_axil_arvalid,
     input logic              s_axil_arready,
     input logic [11:0]       s_axil_araddr,
+    input logic [2:0]        s_axil_arprot,
     input logic              s_axil_rvalid,
     input logic              s_axil_rready,
     input logic [31:0]       s_axil_rdata,
@@ -55,6 +58,7 @@ module tnx_dtf_tb_trace
     input logic              m_axi_wlast,
     input logic              m_axi_bvalid,
     input logic              m_axi_bready,
+    input logic [3:0]        m_axi_bid,
     input logic [1:0]        m_axi_bresp,
     input logic              m_axi_arvalid,
     input logic              m_axi_arready,
@@ -67,6 +71,7 @@ module tnx_dtf_tb_trace
     input logic [2:0]        m_axi_arprot,
     input logic              m_axi_rvalid,
     input logic              m_axi_rready,
+    input logic [3:0]        m_axi_rid,
     input logic [1:0]        m_axi_rresp,
     input logic              m_axi_rlast,
 
@@ -77,8 +82,11 @@ module tnx_dtf_tb_trace
     longint unsigned w_cycle;
     longint unsigned ar_cycle;
     logic [11:0]     lite_awaddr;
+    logic [2:0]      lite_awprot;
     logic [31:0]     lite_wdata;
+    logic [3:0]      lite_wstrb;
     logic [11:0]     lite_araddr;
+    logic [2:0]      lite_arprot;
     longint unsigned aw_rise;
     longint unsigned ar_rise;
     bit              aw_pending = 1'b0;
@@ -107,23 +115,27 @@ module tnx_dtf_tb_trace
                 if (s_axil_awvalid && s_axil_awready) begin
                     aw_cycle    = cycle;
                     lite_awaddr = s_axil_awaddr;
+                    lite_awprot = s_axil_awprot;
                 end
                 if (s_axil_wvalid && s_axil_wready) begin
                     w_cycle    = cycle;
                     lite_wdata = s_axil_wdata;
+                    lite_wstrb = s_axil_wstrb;
                 end
                 if (s_axil_bvalid && s_axil_bready)
-                    $fdisplay(trace_fd, "LW %0d %03h %08h %0d %0d", cycle, lite_awaddr, lite_wdata,
-                              s_axil_bresp, (aw_cycle > w_cycle) ? aw_cycle : w_cycle);
+                    $fdisplay(trace_fd, "LW %0d %03h %08h %0d %0d %0h %0d", cycle, lite_awaddr,
+                              lite_wdata, s_axil_bresp, (aw_cycle > w_cycle) ? aw_cycle : w_cycle,
+                              lite_wstrb, lite_awprot);
 
                 // Register reads
                 if (s_axil_arvalid && s_axil_arready) begin
                     ar_cycle    = cycle;
                     lite_araddr = s_axil_araddr;
+                    lite_arprot = s_axil_arprot;
                 end
                 if (s_axil_rvalid && s_axil_rready)
-                    $fdisplay(trace_fd, "LR %0d %03h %08h %0d %0d", cycle, lite_araddr, s_axil_rdata,
-                              s_axil_rresp, ar_cycle);
+                    $fdisplay(trace_fd, "LR %0d %03h %08h %0d %0d %0d", cycle, lite_araddr,
+                              s_axil_rdata, s_axil_rresp, ar_cycle, lite_arprot);
 
                 // Memory reads
                 if (m_axi_arvalid && !ar_pending) begin
@@ -137,7 +149,7 @@ module tnx_dtf_tb_trace
                     ar_pending = 1'b0;
                 end
                 if (m_axi_rvalid && m_axi_rready)
-                    $fdisplay(trace_fd, "R %0d %0d %0d", cycle, m_axi_rresp, m_axi_rlast);
+                    $fdisplay(trace_fd, "R %0d %0d %0d %0d", cycle, m_axi_rresp, m_axi_rlast, m_axi_rid);
 
                 // Memory writes
                 if (m_axi_awvalid && !aw_pending) begin
@@ -154,7 +166,7 @@ module tnx_dtf_tb_trace
                     $fdisplay(trace_fd, "W %0d %032h %04h %0d", cycle, m_axi_wdata, m_axi_wstrb,
                               m_axi_wlast);
                 if (m_axi_bvalid && m_axi_bready)
-                    $fdisplay(trace_fd, "B %0d %0d", cycle, m_axi_bresp);
+                    $fdisplay(trace_fd, "B %0d %0d %0d", cycle, m_axi_bresp, m_axi_bid);
             end
         end
     end

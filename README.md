@@ -469,13 +469,22 @@ as a known issue and does not fail the run.
   the cycles around a job's end (`test-dtf-end_cycle_write`,
   `test-dtf-end_cycle_read`, `test-dtf-abort_end_cycle`) reach them by waits
   tuned to the RTL, and a change of job timing moves them off those cycles.
-  Its memory model answers in order with one latency range for reads and
-  writes, and an error fails a whole burst. The host model always drives
-  whole-word strobes and protection 0, and the memory model ID 0, so the
-  ignored AWPROT, ARPROT, WSTRB, BID and RID are not exercised. The host
-  model makes one register access at a time, so a read and a write accepted
-  in one cycle are not driven, and the cases that place an error response
-  in one exact cycle (`test-dtf-read_error_edge`,
-  `test-dtf-write_error_edge`) hold there only at their seed and latency.
+  Its memory model has separate latency ranges for reads and writes
+  (`test-dtf-mem_latency_split`) and can fail a single beat of a read burst
+  (`test-dtf-read_error_beat`). The bench drives random and zero WSTRB,
+  nonzero AWPROT and ARPROT on the register port and nonzero BID and RID,
+  and a job run that way gives the same entries and results as with the
+  defaults (`test-dtf-ignored_fields`). A bus switch presents register
+  writes and reads that are accepted in one cycle, 52 of them in
+  `test-dtf-lite_same_cycle`, and each read is judged by the register values
+  of its accept cycle. `test-dtf-reset_mid_traffic` resets with read beats
+  outstanding, a read burst split, a write burst split and write responses
+  outstanding, each followed by an access in the first cycle after it, and
+  `test-dtf-reset_cut_access` resets with register accesses accepted and
+  unanswered. Not driven are responses out of request order (the single ID
+  does not allow them) and more than one write and one read at a time on
+  the register port. The cases that place an error response in one exact
+  cycle (`test-dtf-read_error_edge`, `test-dtf-write_error_edge`) hold there
+  only at their seed and latency.
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
