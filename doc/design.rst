@@ -750,14 +750,14 @@ Unit               Function
                    (``tnx_dtf_regs_queue``), window step divide, results and
                    interrupt
 ``tnx_dtf_fetch``  AXI4 reads, strided gather with ring wrap, read errors
-``tnx_dtf_prep``   entries to samples, window sum (``tnx_dtf_window``),
-                   substitution and clip counts, chirp kernel pairs
-                   (``tnx_dtf_kernel``)
+``tnx_dtf_prep``   entry store and input level, entries to samples, window
+                   sum (``tnx_dtf_window``), substitution and clip counts,
+                   chirp kernel pairs (``tnx_dtf_kernel``)
 ``tnx_dtf_fft``    pass sequencer and job end (``tnx_dtf_seq``), butterfly
                    (``tnx_dtf_bfly``, ``tnx_dtf_cmul``), twiddles
                    (``tnx_dtf_twiddle``), buffers (``tnx_dtf_buffer``)
 ``tnx_dtf_post``   output chirp, magnitude and angle, log, normalization,
-                   loss, threshold, peak and entry packing
+                   input level and loss, threshold, peak and entry packing
 ``tnx_dtf_wr``     AXI4 writes, 256-byte bursts, responses, write errors
 ================== ==========================================================
 
@@ -771,9 +771,12 @@ The units are connected as shown below.
                                                                              v
    AXI4 AR/R  +---------------+ entries +---------------+ kernel, samples +---------------+
    <--------->| tnx_dtf_fetch |-------->| tnx_dtf_prep  |---------------->| tnx_dtf_fft   |
-              +---------------+         +---------------+                 | 3 buffers,    |
-                                                | window sum              | 12 macros     |
-                                                v                         +---------------+
+              +---------------+         | entry store,  |                 | 3 buffers,    |
+                                        | 1 macro       |                 | 12 macros     |
+                                        +---------------+                 +---------------+
+                                                | window sum,                     |
+                                                | level shift                     |
+                                                v                                 |
    AXI4 AW/W/B +---------------+ entries +---------------+     bins (BFP)         |
    <---------->| tnx_dtf_wr    |<--------| tnx_dtf_post  |<-----------------------+
                +---------------+         +---------------+
@@ -901,9 +904,10 @@ same cycle. The sample load and the output pass use one bank per cycle.
 Each bank holds its real and imaginary parts in two ``tnx_ram_sp`` of
 2,048 x 24 bits, in which a write takes the port. With ``TNX_SYNTH_MACROS``
 the wrapper maps each to one ``fakeram7_2048x39``, of which 24 bits are
-used. Three buffers of two banks and two components give the twelve macros
-of the block. Every FIFO of the block stays below 4,096 bits and is built
-from flip-flops.
+used. Three buffers of two banks and two components give twelve macros. The
+prep unit's entry store (section 7.5) is a ``tnx_ram_sp`` of 2,048 x 37
+bits and maps to a thirteenth ``fakeram7_2048x39``. Every FIFO of the block
+stays below 4,096 bits and is built from flip-flops.
 
 7.4 Butterfly and Block Floating Point
 --------------------------------------
@@ -968,21 +972,45 @@ post unit detects the zero result from the mantissas alone.
 7.5 Prep Arithmetic
 -------------------
 
-``tnx_dtf_prep`` accepts one entry per cycle. An entry with a masked flag is
-counted and gives a zero sample. Otherwise a magnitude code above 6,144 is
-counted and taken as 6,144.
+``tnx_dtf_prep`` accepts one entry per cycle and writes it to its entry
+store, a single-port RAM of 2,048 words, at address k. An entry with a
+masked flag is counted and stored with a substitution bit, and gives a zero
+sample. Otherwise a magnitude code above 6,144 is counted and stored as
+6,144. Each word holds the substitution bit, the phase code and the
+magnitude code (37 bits).
+
+The input level is the largest stored magnitude code among the entries that
+are not substituted, tracked as they are written. It is final in the first
+cycle after the last write, and the level shift, 6,144 less the level (0 to
+530,432, 21 bits), is registered in that cycle. From the next cycle the
+store is read back in order at one word per cycle, and every magnitude code
+is raised by the level shift before its conversion. The largest entry of
+the job therefore converts at full scale (+6 dB) whatever its code, and the
+error floor of the transform follows P instead of the fixed full scale. The
+shift is held until the next start, and the post unit subtracts it from the
+output code (section 7.6). Where every entry is substituted the level stays
+at -524,288, and every sample and bin is zero. Every write of a job comes
+before its first read, so the port never sees both in one cycle, and the
+bound checker asserts this.
+
+The store delays the first sample until all N entries have arrived. In the
+throughput case of section 7.8 that delay stays hidden under the kernel
+pass. The window position, the input chirp and the window sum follow the
+reads.
 
 The input chirp a k + b k^2 / 2 is held exactly as 2 A k + B k^2 in 1/2^33
 turn by a second-order accumulator, added to the entry phase and rounded to
-the 24-bit phase of ``tnx_sincos``. The exponent e = c_k log2(10) / 20480
-has 24 fraction bits and is formed as c_k x 11,146,541 / 2^36 from two
+the 24-bit phase of ``tnx_sincos``. With c the raised code, the exponent
+e = c log2(10) / 20480 has 24 fraction bits and is formed as
+c x 11,146,541 / 2^36 from two
 products, by 2,721 and by 1,325 / 2^12. Its fraction selects one of 256
 segments of a table of 2^f with a 21-bit base and a 13-bit slope, and 16
 more fraction bits interpolate. The result is the 18-bit mantissa with 1.0
 at 2^17, held at all ones where the top segment rounds up to 2^18. The
-integer part I is 0 or below, because the code is at most 6,144, and sets a
-right shift of 11 - I (at most 63). This keeps about 13 significant bits at
--60 dB (Tayberry-NEXT Design Review Results, section 5, DTF-2).
+integer part I is 0 or below, because the raised code is at most 6,144, and
+sets a right shift of 11 - I (at most 63). This keeps about 13 significant
+bits for an entry 66 dB below the largest entry of its job (Tayberry-NEXT
+Design Review Results, section 5, DTF-2).
 
 The window position is (k + 1) x floor(2^32 / (N + 1)) in units of 2^-32,
 folded to t = abs(2 x - 1). Hann and both Kaiser windows have tables of 512
@@ -1032,10 +1060,11 @@ known.
 The magnitude code is log2 abs(V_m) less (log2 W - 17), times
 20 log10(2) x 1024. That factor is held as 1,578,264 / 2^8 and applied as
 two products, by 770 x 2^11 and by 1,304. The code keeps six fraction bits
-and rounds half up. LOSS_START + m x LOSS_STEP is then added from an
-accumulator, and the sum saturates to +/-524,287. A bin with zero mantissas
-gives the zero result (-524,288, phase 0, zero flag) and never the threshold
-flag.
+and rounds half up. LOSS_START + m x LOSS_STEP comes from an accumulator,
+the prep unit's level shift (section 7.5) is subtracted from it, and the
+result is added to the code. The sum saturates to +/-524,287. A bin with
+zero mantissas gives the zero result (-524,288, phase 0, zero flag) and
+never the threshold flag.
 
 The output chirp g0 + g1 m + b m^2 / 2 is held exactly in 1/2^33 turn by a
 second-order accumulator that starts at g0 plus half an LSB of the phase
@@ -1108,8 +1137,9 @@ The latencies of the datapath are listed in the following table.
 Path                                     Cycles
 ======================================== =================
 kernel generator, start to first pair    11
-prep, entry accepted to sample offered   12
-window sum, last entry to valid          6
+prep, last entry accepted to first read  3
+prep, store read to sample offered       14
+window sum, last store read to valid     8
 butterfly, issue to write                12
 transform stage                          L/2 + 18
 post, bin accepted to entry offered      34
@@ -1160,9 +1190,15 @@ pins only. One run gave 164,909 cells and 61,804 um2, of which 40,247 um2 are
 the twelve ``fakeram7_2048x39`` macros, and no failing path. The worst setup
 slack before placement is +342.2 ps, from the sequencer's product select into
 the butterfly's twiddle multiplier. The run predates the change of the register
-block that acts on a write in the cycle it is accepted, and the block was
-not synthesized again after it. The units of that run are listed in the
-following table.
+block that acts on a write in the cycle it is accepted and the entry store
+of the prep unit (section 7.5), and the block was not synthesized again
+after them. The entry store adds a thirteenth macro and about 240
+flip-flops to the prep unit, 143 for the store, read and level registers
+and the read count and 96 for two more sample FIFO words. Its logic is a
+21-bit subtractor for the level shift, a 21-bit adder on the read path, a
+20-bit comparator for the level and a 12-bit read counter, and the post unit
+gains a 28-bit subtractor in its first stage. The units of that run are
+listed in the following table.
 
 ================= ======= ========= ======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)

@@ -123,6 +123,7 @@ module tnx_dtf #(
     wire [2*`TNX_DTF_COMPLEX_W-1:0] kernel_data;
     wire [     `TNX_DTF_WSUM_W-1:0] window_sum;
     wire                            window_sum_valid;
+    wire [    `TNX_DTF_LEVEL_W-1:0] level_shift;
     wire [    `TNX_DTF_COUNT_W-1:0] subst_count;
     wire [    `TNX_DTF_COUNT_W-1:0] clip_count;
 
@@ -267,7 +268,8 @@ module tnx_dtf #(
         .o_window_sum      (window_sum),
         .o_window_sum_valid(window_sum_valid),
         .o_subst_count     (subst_count),
-        .o_clip_count      (clip_count)
+        .o_clip_count      (clip_count),
+        .o_level_shift     (level_shift)
     );
 
     // ------------------------------------------------------------------------
@@ -317,6 +319,7 @@ module tnx_dtf #(
         .i_job_threshold   (job_threshold),
         .i_window_sum      (window_sum),
         .i_window_sum_valid(window_sum_valid),
+        .i_level_shift     (level_shift),
         .s_bin_valid       (bin_valid),
         .s_bin_ready       (bin_ready),
         .s_bin_data        (bin_data),

@@ -35,6 +35,8 @@
 `define TNX_DTF_MAG_ZERO     20'h80000
 `define TNX_DTF_MAG_MAX      20'sd524287
 `define TNX_DTF_MAG_MIN      -20'sd524287
+// Shift of the input codes, full scale less the job's largest code
+`define TNX_DTF_LEVEL_W      21
 
 // ----------------------------------------------------------------------------
 // Job fields

@@ -20,9 +20,10 @@ module tnx_dtf_post (
     input wire [ `TNX_DTF_STEP_W-1:0] i_job_loss_step,
     input wire [ `TNX_DTF_LOSS_W-1:0] i_job_threshold,
 
-    // Window sum from the prep unit
-    input wire [`TNX_DTF_WSUM_W-1:0] i_window_sum,
-    input wire                       i_window_sum_valid,
+    // Window sum and input level from the prep unit
+    input wire [ `TNX_DTF_WSUM_W-1:0] i_window_sum,
+    input wire                        i_window_sum_valid,
+    input wire [`TNX_DTF_LEVEL_W-1:0] i_level_shift,
 
     // Bins
     input  wire                  s_bin_valid,
@@ -50,6 +51,7 @@ module tnx_dtf_post (
     localparam MAG_W      = `TNX_DTF_MAG_W;
     localparam PHASE_W    = `TNX_DTF_PHASE_W;
     localparam LOSS_W     = `TNX_DTF_LOSS_W;
+    localparam LEVEL_W    = `TNX_DTF_LEVEL_W;
     localparam STEP_W     = `TNX_DTF_STEP_W;
     localparam WSUM_W     = `TNX_DTF_WSUM_W;
     localparam BFP_W      = `TNX_BFP_W;
@@ -304,8 +306,10 @@ module tnx_dtf_post (
     end
 
     // ------------------------------------------------------------------------
-    // Stage 1: log ratio and total phase
+    // Stage 1: log ratio, total phase, loss less input level
     // ------------------------------------------------------------------------
+    // The level shift of the prep unit is held from the end of the load, long
+    // before the first bin.
     // verilator lint_off UNUSEDSIGNAL
     wire       [  ACC_W-1:0] phase_total = chirp_reg + {log_angle, {(ACC_W - ANGLE_W) {1'b0}}};
     // verilator lint_on UNUSEDSIGNAL
@@ -317,7 +321,7 @@ module tnx_dtf_post (
     always @(posedge clk) begin
         diff_reg   <= {log_value[LOG_W-1], log_value} - {sum_log_reg[LOG_W-1], sum_log_reg};
         phase1_reg <= phase_total[ACC_W-1-:PHASE_W];
-        loss1_reg  <= loss_reg;
+        loss1_reg  <= loss_reg - {{(LACC_W - LEVEL_W) {1'b0}}, i_level_shift};
     end
 
     // ------------------------------------------------------------------------

@@ -38,11 +38,12 @@ module tnx_dtf_prep (
     input  wire                            m_kernel_ready,
     output wire [2*`TNX_DTF_COMPLEX_W-1:0] m_kernel_data,
 
-    // Window sum and counts
+    // Window sum, counts and input level
     output wire [ `TNX_DTF_WSUM_W-1:0] o_window_sum,
     output wire                        o_window_sum_valid,
     output wire [`TNX_DTF_COUNT_W-1:0] o_subst_count,
-    output wire [`TNX_DTF_COUNT_W-1:0] o_clip_count
+    output wire [`TNX_DTF_COUNT_W-1:0] o_clip_count,
+    output wire [`TNX_DTF_LEVEL_W-1:0] o_level_shift
 );
 
     // ------------------------------------------------------------------------
@@ -52,6 +53,10 @@ module tnx_dtf_prep (
     localparam COUNT_W    = `TNX_DTF_COUNT_W;
     localparam MAG_W      = `TNX_DTF_MAG_W;
     localparam PHASE_W    = `TNX_DTF_PHASE_W;
+    localparam LEVEL_W    = `TNX_DTF_LEVEL_W;
+    localparam STORE_D    = `TNX_DTF_MAX_COUNT;
+    localparam STORE_A_W  = $clog2(STORE_D);
+    localparam STORE_W    = 1 + PHASE_W + MAG_W;
     localparam ACC_W      = `TNX_DTF_CHIRP_W + 1;
     localparam POS_W      = `TNX_DTF_WSTEP_W;
     localparam WIN_W      = `TNX_DTF_WIN_W;
@@ -99,15 +104,17 @@ module tnx_dtf_prep (
     localparam ROUND_W    = NARROW_W - 1;
 
     localparam [MAG_W-1:0]           MAG_CLIP  = `TNX_DTF_MAG_CLIP;
+    localparam [MAG_W-1:0]           MAG_ZERO  = `TNX_DTF_MAG_ZERO;
+    localparam [LEVEL_W-1:0]         LEVEL_TOP = {1'b0, MAG_CLIP};
     localparam [MANT_W-1:0]          MANT_MAX  = {MANT_W{1'b1}};
     localparam [AMP_W-1:0]           AMP_MAX   = {AMP_W{1'b1}};
     localparam signed [ROUND_W-1:0]  COMP_MAX  = (1 <<< (COMP_W - 1)) - 1;
     localparam signed [ROUND_W-1:0]  COMP_MIN  = -COMP_MAX;
     localparam signed [NARROW_W-1:0] ROUND_ONE = 1;
 
-    // Entries in flight from the accept register to the FIFO input, and the
-    // FIFO depth that keeps one entry per cycle with that many outstanding
-    localparam PIPE_LAT   = 11;
+    // Entries in flight from the store read to the FIFO input, and the FIFO
+    // depth that keeps one entry per cycle with that many outstanding
+    localparam PIPE_LAT   = 13;
     localparam DEPTH      = PIPE_LAT + 3;
     localparam CREDIT_W   = $clog2(DEPTH + 1);
     localparam [CREDIT_W-1:0] CREDIT_MAX = DEPTH;
@@ -130,22 +137,13 @@ module tnx_dtf_prep (
     );
 
     // ------------------------------------------------------------------------
-    // Entry accept, counts and accumulators
+    // Entry accept and counts
     // ------------------------------------------------------------------------
-    // The input chirp a k + b k^2 / 2 is kept exactly as 2 A k + B k^2 in
-    // 1/2^33 turn. Its first difference starts at 2A + B and steps by 2B.
-    wire        [           ACC_W-1:0] b_wide = {i_job_b[`TNX_DTF_CHIRP_W-1], i_job_b};
-
     reg                                active_reg;
     reg         [         COUNT_W-1:0] entry_count_reg;
     reg         [         COUNT_W-1:0] subst_count_reg;
     reg         [         COUNT_W-1:0] clip_count_reg;
-    reg         [        CREDIT_W-1:0] credit_reg;
-    reg         [           ACC_W-1:0] chirp_reg;
-    reg         [           ACC_W-1:0] chirp_step_reg;
-    reg         [           POS_W-1:0] position_reg;
 
-    wire                               pop = m_sample_valid && m_sample_ready;
     wire                               accept = s_entry_valid && s_entry_ready;
 
     wire signed [           MAG_W-1:0] entry_mag = s_entry_data[`TNX_DTF_ENTRY_MAG];
@@ -153,7 +151,7 @@ module tnx_dtf_prep (
     wire                               entry_subst = |(entry_flags & i_job_mask);
     wire                               entry_clip = !entry_subst && (entry_mag > $signed(MAG_CLIP));
 
-    assign s_entry_ready = rst_n && active_reg && !i_job_start && (entry_count_reg != i_job_n) && (credit_reg != CREDIT_MAX);
+    assign s_entry_ready = rst_n && active_reg && !i_job_start && (entry_count_reg != i_job_n);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -161,31 +159,165 @@ module tnx_dtf_prep (
             entry_count_reg <= {COUNT_W{1'b0}};
             subst_count_reg <= {COUNT_W{1'b0}};
             clip_count_reg  <= {COUNT_W{1'b0}};
-            credit_reg      <= {CREDIT_W{1'b0}};
         end else if (i_job_start) begin
             active_reg      <= 1'b1;
             entry_count_reg <= {COUNT_W{1'b0}};
             subst_count_reg <= {COUNT_W{1'b0}};
             clip_count_reg  <= {COUNT_W{1'b0}};
-            credit_reg      <= {CREDIT_W{1'b0}};
+        end else if (accept) begin
+            entry_count_reg <= entry_count_reg + 1'b1;
+            if (entry_subst) begin
+                subst_count_reg <= subst_count_reg + 1'b1;
+            end
+            if (entry_clip) begin
+                clip_count_reg <= clip_count_reg + 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Entry store and input level
+    // ------------------------------------------------------------------------
+    // Entries are stored as codes, and are read back once the job's largest
+    // code is known. The read adds level_shift_reg to every code, which puts
+    // that largest code at full scale, so the error floor follows the input
+    // level. The post unit takes the shift off the output code again.
+    reg                        store_valid_reg;
+    reg        [STORE_A_W-1:0] store_addr_reg;
+    reg                        store_subst_reg;
+    reg signed [    MAG_W-1:0] store_mag_reg;
+    reg        [  PHASE_W-1:0] store_phase_reg;
+    reg signed [    MAG_W-1:0] level_reg;
+    reg        [  LEVEL_W-1:0] level_shift_reg;
+    reg                        stored_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            store_valid_reg <= 1'b0;
         end else begin
-            if (accept) begin
-                entry_count_reg <= entry_count_reg + 1'b1;
-                if (entry_subst) begin
-                    subst_count_reg <= subst_count_reg + 1'b1;
-                end
-                if (entry_clip) begin
-                    clip_count_reg <= clip_count_reg + 1'b1;
-                end
+            store_valid_reg <= accept;
+        end
+    end
+
+    always @(posedge clk) begin
+        store_addr_reg  <= entry_count_reg[STORE_A_W-1:0];
+        store_subst_reg <= entry_subst;
+        store_mag_reg   <= entry_clip ? $signed(MAG_CLIP) : entry_mag;
+        store_phase_reg <= s_entry_data[`TNX_DTF_ENTRY_PHASE];
+    end
+
+    // The level is final in the first cycle with every entry written, and
+    // the shift is taken from it in that cycle.
+    wire stored_now = active_reg && (entry_count_reg == i_job_n) && !store_valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            level_reg       <= MAG_ZERO;
+            level_shift_reg <= {LEVEL_W{1'b0}};
+            stored_reg      <= 1'b0;
+        end else if (!stored_reg) begin
+            if (store_valid_reg && !store_subst_reg && (store_mag_reg > level_reg)) begin
+                level_reg <= store_mag_reg;
+            end
+            level_shift_reg <= LEVEL_TOP - {level_reg[MAG_W-1], level_reg};
+            stored_reg      <= stored_now;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Store reads and credits
+    // ------------------------------------------------------------------------
+    reg  [ COUNT_W-1:0] read_count_reg;
+    reg  [CREDIT_W-1:0] credit_reg;
+
+    wire                pop = m_sample_valid && m_sample_ready;
+    wire                reads_left = (read_count_reg != i_job_n);
+    wire                credit_left = (credit_reg != CREDIT_MAX);
+    wire                issue = stored_reg && !i_job_start && reads_left && credit_left;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            read_count_reg <= {COUNT_W{1'b0}};
+            credit_reg     <= {CREDIT_W{1'b0}};
+        end else begin
+            if (issue) begin
+                read_count_reg <= read_count_reg + 1'b1;
             end
 
-            if (accept && !pop) begin
+            if (issue && !pop) begin
                 credit_reg <= credit_reg + 1'b1;
-            end else if (pop && !accept) begin
+            end else if (pop && !issue) begin
                 credit_reg <= credit_reg - 1'b1;
             end
         end
     end
+
+    // Writes fill the store before the first read, so the port is never
+    // asked for both.
+    wire [STORE_A_W-1:0] read_addr = read_count_reg[STORE_A_W-1:0];
+    wire                 store_en = store_valid_reg || issue;
+    wire [STORE_A_W-1:0] store_addr = store_valid_reg ? store_addr_reg : read_addr;
+    wire [  STORE_W-1:0] store_data = {store_subst_reg, store_phase_reg, store_mag_reg};
+    wire [  STORE_W-1:0] read_data;
+
+    tnx_ram_sp #(
+        .DEPTH(STORE_D),
+        .WIDTH(STORE_W)
+    ) u_store (
+        .clk    (clk),
+        .i_en   (store_en),
+        .i_we   (store_valid_reg),
+        .i_addr (store_addr),
+        .i_wdata(store_data),
+        .o_rdata(read_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Valid chain
+    // ------------------------------------------------------------------------
+    // Bit 0 is the store read, bit 1 its register and bit s + 2 the valid of
+    // stage s. A new job clears every stage.
+    reg [PIPE_LAT-1:0] valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            valid_reg <= {PIPE_LAT{1'b0}};
+        end else begin
+            valid_reg <= {valid_reg[PIPE_LAT-2:0], issue};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Read register
+    // ------------------------------------------------------------------------
+    reg                      read_subst_reg;
+    reg signed [  MAG_W-1:0] read_mag_reg;
+    reg        [PHASE_W-1:0] read_phase_reg;
+
+    always @(posedge clk) begin
+        read_subst_reg <= read_data[STORE_W-1];
+        read_phase_reg <= read_data[MAG_W+:PHASE_W];
+        read_mag_reg   <= read_data[MAG_W-1:0];
+    end
+
+    // Substitution flags follow the data
+    reg [PIPE_LAT-4:0] subst_reg;
+
+    always @(posedge clk) begin
+        subst_reg <= {subst_reg[PIPE_LAT-5:0], read_subst_reg};
+    end
+
+    // ------------------------------------------------------------------------
+    // Chirp and window position
+    // ------------------------------------------------------------------------
+    // The input chirp a k + b k^2 / 2 is kept exactly as 2 A k + B k^2 in
+    // 1/2^33 turn. Its first difference starts at 2A + B and steps by 2B.
+    wire [ACC_W-1:0] b_wide = {i_job_b[`TNX_DTF_CHIRP_W-1], i_job_b};
+    wire             read_valid = valid_reg[1];
+
+    reg  [ACC_W-1:0] chirp_reg;
+    reg  [ACC_W-1:0] chirp_step_reg;
+    reg  [POS_W-1:0] position_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -196,7 +328,7 @@ module tnx_dtf_prep (
             chirp_reg      <= {ACC_W{1'b0}};
             chirp_step_reg <= {i_job_a, 1'b0} + b_wide;
             position_reg   <= i_job_window_step;
-        end else if (accept) begin
+        end else if (read_valid) begin
             chirp_reg      <= chirp_reg + chirp_step_reg;
             chirp_step_reg <= chirp_step_reg + {b_wide[ACC_W-2:0], 1'b0};
             position_reg   <= position_reg + i_job_window_step;
@@ -204,37 +336,22 @@ module tnx_dtf_prep (
     end
 
     // ------------------------------------------------------------------------
-    // Valid chain
+    // Stage 0: code at the job's level
     // ------------------------------------------------------------------------
-    // Bit s is the valid of stage s; a new job clears every stage.
-    reg [PIPE_LAT-1:0] valid_reg;
+    // Every entry that is not substituted lands at or below full scale. A
+    // substituted one may wrap, and its sample is zero.
+    // verilator lint_off UNUSEDSIGNAL
+    wire       [LEVEL_W-1:0] read_code = {read_mag_reg[MAG_W-1], read_mag_reg} + level_shift_reg;
+    // verilator lint_on UNUSEDSIGNAL
 
-    always @(posedge clk) begin
-        if (!rst_n || i_job_start) begin
-            valid_reg <= {PIPE_LAT{1'b0}};
-        end else begin
-            valid_reg <= {valid_reg[PIPE_LAT-2:0], accept};
-        end
-    end
-
-    // Substitution flags follow the data
-    reg [PIPE_LAT-2:0] subst_reg;
-
-    always @(posedge clk) begin
-        subst_reg <= {subst_reg[PIPE_LAT-3:0], entry_subst};
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 0: accepted entry
-    // ------------------------------------------------------------------------
     reg signed [  MAG_W-1:0] in_mag_reg;
     reg        [PHASE_W-1:0] in_phase_reg;
     reg        [  ACC_W-1:0] in_chirp_reg;
     reg        [  POS_W-1:0] in_position_reg;
 
     always @(posedge clk) begin
-        in_mag_reg      <= entry_clip ? $signed(MAG_CLIP) : entry_mag;
-        in_phase_reg    <= s_entry_data[`TNX_DTF_ENTRY_PHASE];
+        in_mag_reg      <= read_code[MAG_W-1:0];
+        in_phase_reg    <= read_phase_reg;
         in_chirp_reg    <= chirp_reg;
         in_position_reg <= position_reg;
     end
@@ -445,7 +562,7 @@ module tnx_dtf_prep (
     reg [WORD_W-1:0] sample_reg;
 
     always @(posedge clk) begin
-        if (subst_reg[PIPE_LAT-2]) begin
+        if (subst_reg[PIPE_LAT-4]) begin
             sample_reg <= {WORD_W{1'b0}};
         end else begin
             sample_reg <= {saturate(im_round), saturate(re_round)};
@@ -459,7 +576,7 @@ module tnx_dtf_prep (
     reg  [COUNT_W-1:0] window_count_reg;
     reg                window_done_reg;
 
-    wire               window_add = valid_reg[4];
+    wire               window_add = valid_reg[6];
 
     always @(posedge clk) begin
         if (!rst_n || i_job_start) begin
@@ -504,5 +621,6 @@ module tnx_dtf_prep (
     assign o_window_sum_valid = window_done_reg;
     assign o_subst_count      = subst_count_reg;
     assign o_clip_count       = clip_count_reg;
+    assign o_level_shift      = level_shift_reg;
 
 endmodule

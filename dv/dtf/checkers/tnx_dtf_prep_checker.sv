@@ -7,9 +7,9 @@
 `include "tnx_dtf_defs.vh"
 
 module tnx_dtf_prep_checker #(
-    parameter DEPTH    = 14,
-    parameter CREDIT_W = 4,
-    parameter PIPE_LAT = 11
+    parameter DEPTH    = 16,
+    parameter CREDIT_W = 5,
+    parameter PIPE_LAT = 13
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -28,7 +28,14 @@ module tnx_dtf_prep_checker #(
     input wire                            o_window_sum_valid,
     input wire [    `TNX_DTF_COUNT_W-1:0] o_subst_count,
     input wire [    `TNX_DTF_COUNT_W-1:0] o_clip_count,
+    input wire [    `TNX_DTF_LEVEL_W-1:0] o_level_shift,
     input wire [    `TNX_DTF_COUNT_W-1:0] entry_count_reg,
+    input wire [    `TNX_DTF_COUNT_W-1:0] read_count_reg,
+    input wire                            store_valid_reg,
+    input wire                            stored_reg,
+    input wire                            issue,
+    input wire [      `TNX_DTF_MAG_W-1:0] in_mag_reg,
+    input wire [            PIPE_LAT-4:0] subst_reg,
     input wire [            CREDIT_W-1:0] credit_reg,
     input wire [            PIPE_LAT-1:0] valid_reg,
     input wire                            fifo_ready,
@@ -36,6 +43,7 @@ module tnx_dtf_prep_checker #(
 );
 
     localparam COMP_MIN = -(1 << (`TNX_DTF_COMP_W - 1));
+    localparam LEVEL_MAX = `TNX_DTF_MAG_CLIP + (1 << (`TNX_DTF_MAG_W - 1));
 
     default clocking cb @(posedge clk);
     endclocking
@@ -99,6 +107,29 @@ module tnx_dtf_prep_checker #(
 
     a_sum_complete :
     assert property (o_window_sum_valid |-> entry_count_reg == job_n_reg);
+
+    // ------------------------------------------------------------------------
+    // Entry store and input level
+    // ------------------------------------------------------------------------
+    a_store_port :
+    assert property (!(store_valid_reg && issue));
+
+    a_read_after_store :
+    assert property (issue |-> stored_reg && entry_count_reg == job_n_reg);
+
+    a_reads_bound :
+    assert property (read_count_reg <= job_n_reg);
+
+    a_level_held :
+    assert property (stored_reg |=> $stable(o_level_shift));
+
+    a_level_range :
+    assert property (o_level_shift <= LEVEL_MAX);
+
+    // Every code that is not substituted lands at or below full scale, so
+    // the largest one sits exactly there
+    a_code_full_scale :
+    assert property (valid_reg[2] && !subst_reg[0] |-> $signed(in_mag_reg) <= `TNX_DTF_MAG_CLIP);
 
     // The most negative code never appears, since samples are saturated
     // symmetrically

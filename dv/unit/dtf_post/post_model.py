@@ -22,6 +22,7 @@ MANT_MIN = -(1 << 23)
 MAG_HIGH = (1 << 19) - 1
 MAG_LOW = -MAG_HIGH
 MAG_ZERO = -(1 << 19)
+LEVEL_SHIFT_MAX = 6144 + (1 << 19)
 WIN_ONE = 1 << 17
 CODES_PER_DB = 1024.0
 
@@ -70,11 +71,14 @@ def make_job(rng, m, mode, restart=0):
         loss_start = int(rng.choice([0, MAG_HIGH, -MAG_HIGH - 1, int(rng.integers(-(1 << 19), 1 << 19))]))
         loss_step = int(rng.choice([0, (1 << 15) - 1, -(1 << 15), int(rng.integers(-(1 << 15), 1 << 15))]))
         threshold = int(rng.choice([MAG_ZERO, MAG_HIGH, 0, int(rng.integers(-(1 << 19), 1 << 19))]))
+        shift = int(rng.choice([0, LEVEL_SHIFT_MAX, int(rng.integers(0, LEVEL_SHIFT_MAX + 1))]))
     else:
         wsum = int(rng.integers(WIN_ONE // 2, 2048 * WIN_ONE + 1))
         loss_start = int(rng.integers(-20000, 20000))
         loss_step = int(rng.integers(-40, 40))
         threshold = int(rng.integers(-150000, 10000))
+        shift = int(rng.integers(0, 120 * 1024)) if rng.random() < 0.5 else 0
+        threshold -= shift
     bins = [random_bin(rng, mode) for _ in range(m)]
     if mode == "edge" and rng.random() < 0.3:
         bins = [(0, 0, b[2]) for b in bins]
@@ -82,7 +86,7 @@ def make_job(rng, m, mode, restart=0):
         "m": m, "b": int(rng.integers(0, 1 << 32)), "g0": int(rng.integers(0, 1 << 32)),
         "g1": int(rng.integers(0, 1 << 32)), "loss_start": loss_start, "loss_step": loss_step,
         "threshold": threshold, "wsum": wsum, "delay": int(rng.integers(0, 80)), "restart": restart,
-        "bins": bins,
+        "shift": shift, "bins": bins,
     }
 
 
@@ -131,8 +135,8 @@ def chain_jobs(prep_seed, prep_out):
         bins = [(int(round(v.real * scale)), int(round(v.imag * scale)), exponent) for v in values]
         jobs.append({
             "m": m, "b": prep["b"], "g0": prep["g0"], "g1": prep["g1"], "loss_start": 0, "loss_step": 0,
-            "threshold": -40 * 1024, "wsum": block["W"][0], "delay": 5, "restart": 0, "bins": bins,
-            "prep": prep,
+            "threshold": -40 * 1024, "wsum": block["W"][0], "delay": 5, "restart": 0,
+            "shift": block["W"][3], "bins": bins, "prep": prep,
         })
     return jobs
 
@@ -207,7 +211,7 @@ def write_stimulus(jobs, path):
             fields = [
                 job["m"], job["b"], job["g0"], job["g1"], job["loss_start"] & 0xFFFFF,
                 job["loss_step"] & 0xFFFF, job["threshold"] & 0xFFFFF, job["wsum"], job["delay"],
-                job["restart"],
+                job["restart"], job["shift"],
             ]
             handle.write(" ".join(f"{value:x}" for value in fields) + "\n")
             for re, im, exp in job["bins"]:
@@ -224,7 +228,7 @@ def reference(job):
     window = job["wsum"] / WIN_ONE
     b = signed(job["b"], 32)
     for m, (re, im, exp) in enumerate(job["bins"]):
-        loss = job["loss_start"] + m * job["loss_step"]
+        loss = job["loss_start"] + m * job["loss_step"] - job["shift"]
         if re == 0 and im == 0:
             rows.append((True, None, None, loss))
             continue

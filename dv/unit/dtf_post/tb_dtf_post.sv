@@ -30,6 +30,7 @@ module tb_dtf_post;
     reg  [`TNX_DTF_LOSS_W-1:0]   job_threshold;
     reg  [`TNX_DTF_WSUM_W-1:0]   window_sum;
     reg                          window_sum_valid;
+    reg  [`TNX_DTF_LEVEL_W-1:0]  level_shift;
 
     reg                          s_bin_valid;
     wire                         s_bin_ready;
@@ -55,6 +56,7 @@ module tb_dtf_post;
         .i_job_threshold   (job_threshold),
         .i_window_sum      (window_sum),
         .i_window_sum_valid(window_sum_valid),
+        .i_level_shift     (level_shift),
         .s_bin_valid       (s_bin_valid),
         .s_bin_ready       (s_bin_ready),
         .s_bin_data        (s_bin_data),
@@ -163,7 +165,7 @@ module tb_dtf_post;
     integer job;
     integer k;
     integer restart;
-    integer fields [0:9];
+    integer fields [0:10];
     integer wait_cycles;
 
     initial begin
@@ -201,8 +203,8 @@ module tb_dtf_post;
         end
         for (job = 0; job < jobs; job = job + 1) begin
             // M, b, g0, g1, loss start, loss step, threshold, window sum,
-            // window sum delay, restart
-            for (k = 0; k < 10; k = k + 1) begin
+            // window sum delay, restart, level shift
+            for (k = 0; k < 11; k = k + 1) begin
                 if ($fscanf(stim_fd, "%h", fields[k]) != 1) begin
                     $fatal(1, "bad job line");
                 end
@@ -220,6 +222,7 @@ module tb_dtf_post;
             job_loss_step  <= fields[5][15:0];
             job_threshold  <= fields[6][19:0];
             window_sum     <= fields[7][28:0];
+            level_shift    <= fields[10][20:0];
             restart         = fields[9];
 
             // A restart drops the job part-way and starts it again

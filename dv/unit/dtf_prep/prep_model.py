@@ -86,6 +86,12 @@ def reference(job):
     return samples * ONE, gains, w, kernel * ONE, w.sum(), subst, clip
 
 
+def level_shift(job):
+    """Shift that puts the job's largest code, clipped, at full scale."""
+    codes = [min(mag, MAG_CLIP) for mag, _, flags in map(entry_fields, job["entries"]) if not flags & job["mask"]]
+    return MAG_CLIP - max(codes, default=MAG_MIN)
+
+
 # ----------------------------------------------------------------------------
 # Stimulus
 # ----------------------------------------------------------------------------
@@ -236,6 +242,9 @@ def check(jobs, out_path, mode):
             errors.append(f"job {index}: no output")
             continue
         samples, gains, window, kernel, wsum, subst, clip = reference(job)
+        shift = level_shift(job)
+        samples = samples * 10.0 ** (shift / 20480.0)
+        gains = gains * 10.0 ** (shift / 20480.0)
         n = job["n"]
         got = np.array(block["S"])
         if len(got) != n or list(got[:, 0]) != list(range(n)):
@@ -272,7 +281,9 @@ def check(jobs, out_path, mode):
             if kernel_error.max() > ONE * KERNEL_BUDGET + WORD_LSB:
                 errors.append(f"job {index}: kernel error {kernel_error.max():.2f} LSB")
 
-        rtl_wsum, rtl_subst, rtl_clip = block["W"]
+        rtl_wsum, rtl_subst, rtl_clip, rtl_shift = block["W"]
+        if rtl_shift != shift:
+            errors.append(f"job {index}: level shift {rtl_shift}, expected {shift}")
         window_error = abs(rtl_wsum / WIN_ONE - wsum) / n
         worst_window = max(worst_window, window_error)
         if abs(rtl_wsum / WIN_ONE - wsum) > n * WINDOW_BUDGET:

@@ -42,6 +42,7 @@ module tb_dtf_prep;
     wire                             o_window_sum_valid;
     wire [`TNX_DTF_COUNT_W-1:0]      o_subst_count;
     wire [`TNX_DTF_COUNT_W-1:0]      o_clip_count;
+    wire [`TNX_DTF_LEVEL_W-1:0]      o_level_shift;
 
     tnx_dtf_prep dut (
         .clk               (clk),
@@ -67,7 +68,8 @@ module tb_dtf_prep;
         .o_window_sum      (o_window_sum),
         .o_window_sum_valid(o_window_sum_valid),
         .o_subst_count     (o_subst_count),
-        .o_clip_count      (o_clip_count)
+        .o_clip_count      (o_clip_count),
+        .o_level_shift     (o_level_shift)
     );
 
     // ------------------------------------------------------------------------
@@ -274,7 +276,8 @@ module tb_dtf_prep;
             while (!(sample_count == fields[0] && kernel_count == pairs && o_window_sum_valid)) begin
                 @(posedge clk);
             end
-            $fdisplay(out_fd, "W %0d %0d %0d", o_window_sum, o_subst_count, o_clip_count);
+            $fdisplay(out_fd, "W %0d %0d %0d %0d", o_window_sum, o_subst_count, o_clip_count,
+                      o_level_shift);
             $fdisplay(out_fd, "T %0d %0d", sample_last - sample_first, kernel_last - kernel_first);
             repeat ($urandom % 20) @(posedge clk);
         end

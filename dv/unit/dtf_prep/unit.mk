@@ -5,8 +5,9 @@
 
 DTF_PREP_BUILD   := $(BUILD)/dtf_prep
 DTF_PREP_SIM     := $(DTF_PREP_BUILD)/obj/Vtb_dtf_prep
-DTF_PREP_SOURCES := rtl/tnx_fifo.v rtl/tnx_sincos_rom.v rtl/tnx_sincos.v rtl/tnx_dtf_window_rom.v \
-                    rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_window.v rtl/tnx_dtf_kernel.v rtl/tnx_dtf_prep.v \
+DTF_PREP_SOURCES := rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_sincos_rom.v rtl/tnx_sincos.v \
+                    rtl/tnx_dtf_window_rom.v rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_window.v rtl/tnx_dtf_kernel.v \
+                    rtl/tnx_dtf_prep.v \
                     dv/checkers/tnx_fifo_checker.sv dv/dtf/checkers/tnx_dtf_prep_checker.sv \
                     dv/unit/dtf_prep/tb_dtf_prep.sv
 DTF_PREP_MODEL   := dv/unit/dtf_prep/prep_model.py
