@@ -355,9 +355,10 @@ The control cases are also written by hand and run by ``make test-<case>``
 on one instance, except ctl_four_inst, which runs on the four-instance build.
 Besides the record checker, each compares its own register
 reads with values written into the case from the Interface Specification.
-The control cases listed in the following table check the rules of halts,
-aborts, interrupts, reset, ring room, the ramp length, the submit checks, the
-table loads, the selection order and the sweep arithmetic.
+The control cases listed in the following table check the register map and
+the rules of halts, aborts, interrupts, reset, ring room, the ramp length,
+the submit checks, the table loads, the selection order, the sweep start and
+the sweep arithmetic.
 
 ======================== ========================================================
 Case                     Checks
@@ -519,6 +520,18 @@ ctl_random_mix1          six contexts of fixed random weights, five NEXT sweeps
                          complete
 ctl_random_mix2          the same with eight contexts of RL, NEXT and list sweeps
                          and backpressure of 10 to 50 %
+ctl_regs_access          the register map with nothing running. ID and the reset
+                         values of every global register and of contexts 0 and 7,
+                         write-only registers reading 0 with OKAY, read and write
+                         of every field with reserved bits reading 0,
+                         write-1-to-clear on empty status bits, RING_SIZE and
+                         RING_TAIL out of range refused, a ring write that resets
+                         the tail, RAMP out of range refused, writes to read-only
+                         registers refused with SLVERR, clearable context
+                         registers that accept any write, an abort of an idle
+                         context, unmapped addresses, and calibration and limit
+                         commands that are refused. No interrupt is raised by any
+                         of it
 ctl_regs_busy            RAMP, LATENCY, GUARD_MIN and GUARD_BINS writes refused
                          and kept while points of D 16,384 are in flight, CTRL
                          accepted at any time, ring base and size writes refused
@@ -568,6 +581,12 @@ ctl_select_weights       four contexts that each run three sweeps of different
                          so each stays backlogged across its sweep boundaries.
                          The case has no fairness directive, so the shares are
                          not measured
+ctl_start_bound          the sweep start bound of section 14 on one instance.
+                         Contexts 1 to 7 submit while a calibration reciprocal
+                         holds the shared divider and loads run between the
+                         starts, then context 0 submits. After 1,200 cycles the
+                         STATUS reads of every context must show no sweep still
+                         queued, and every context is then aborted
 ctl_sweep_down           descending linear sweeps of context 1 (7 points from 700
                          to 100 MHz, and 6 points from exactly 800 MHz to a
                          tuning word of 0x1001) and 4 points with equal start and
@@ -591,6 +610,23 @@ ctl_tables               limit and calibration loads with memory answering after
                          read error leaves line 4 invalid. A bank 1 load, a swap
                          and a bank 0 load into a read error follow, with
                          CAL_STATUS and IRQ_STATUS read
+ctl_tail_answer          63 one-point sweeps to a ring of 16 records, each
+                         followed by a RING_TAIL write onto the slot past the
+                         head, stepped one cycle at a time across the response of
+                         the record at the head in three passes, so that some
+                         writes land in the cycle in which the head moves onto
+                         that slot and the ring reads back empty (section 11.2)
+ctl_worst_halt           eight short corrected and limited points of context 6,
+                         whose ring lies in a record write error window with
+                         memory answering after 60 to 80 cycles. Every record
+                         receives SLVERR, and WORST_MARGIN must still take the
+                         margins of the points whose records failed (section
+                         17.1)
+soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
+                         memory latency of 70 to 80 cycles. Once STATUS shows the
+                         context idle and no point in flight, the record has its
+                         OKAY, and a ring base write of the idle context and a
+                         RAMP write must both be accepted
 ======================== ========================================================
 
 ctl_back_to_back and ctl_halt_credits log in the DAC trace the gap between a
@@ -1330,11 +1366,18 @@ cov_defer_saturate  a context with three deferrals that returns to the
                     away and give back its ring room
 =================== ==========================================================
 
+cov_deficit_clamp and cov_defer_saturate run on the four-instance build, and
+the other coverage cases on one instance. Of the engine's 107 top-level
+cases, 19 run on the four-instance build: ctl_four_inst, the two coverage
+cases above, the three fair_defer cases of section 12 and the 13 quad cases
+of section 4.
+
 9.4 Results
 -----------
 
-The last ``make coverage`` run, in the CI runs of section 15, ran and merged
-all 70 cases. Its figures are given in the following table.
+``make coverage`` merges the 107 top-level cases of ``dv/tests/cases``. The
+last run, in the CI runs of section 15, ran and merged the 70 cases that the
+folder then held. Its figures are given in the following table.
 
 ============ ======== ===========================
 Measure      Target   Result
@@ -1377,8 +1420,9 @@ it follows the tail as written.
 ===================
 
 Deliberate one-line faults check that the tests detect a wrong line of RTL.
-Sixty were drawn at random, and six more were picked by hand on logic added
-after the second draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
+The engine has 78 rows. Sixty were drawn at random, one of which has left the
+table, and 19 more (m61 to m66 and m97 to m109) were picked by hand on logic
+added after the second draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
 the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank
 lines, declarations without logic, loop headers, port connections and
 generated tables are left out. A line counts as control logic (state machines,
@@ -1605,19 +1649,65 @@ m54    ``test-dds-random``      ``test-dds-ramp``
 ====== ======================== ========================
 
 m30 and m65 still run against top-level cases, because no case of the
-context bench kills them. Both were run against all eleven context cases
-and survived each one. The bench never reads CAL_ADDR_LO back, and it never
+context bench kills them. Both were run against the eleven context cases
+that the bench then had and survived each one. The twelfth,
+``test-ctx-race``, was added later and has not been run against them. The bench never reads CAL_ADDR_LO back, and it never
 writes a global setting or reads STATUS while a context has a point in
 flight and ``i_busy`` is low.
 
-The outcome of the 65 rows in ``make mutants`` on the RTL with the split
-register block is given in the following table. No row is waived and none
-survived.
+Rows m97 to m109 were picked by hand on the record writer's credit fix for
+a tail write at head + 1, the scheduler's guard edge and tie order, the
+split context register block and the wider window of the demodulator. Three
+of them use operators outside the draw list: relational-off-by-one (``<``
+and ``<=`` exchanged), add-term (a term ORed in) and drop-reset (a reset
+assignment removed). They are listed in the following table, in which every
+test is a unit-bench test.
+
+====== ========================== ==================================== ===========================
+Mutant File                       Change                               Test
+====== ========================== ==================================== ===========================
+m97    ``tnx_dma_credit.v``       first slot of the tail span kept     ``test-dma_tail_answer``
+                                  when the head steps in the compare
+                                  cycle
+m98    ``tnx_dma_credit.v``       span hit with ``<`` in place of      ``test-dma_shrink``
+                                  ``<=``, so a tail at head + 1 plus
+                                  the points in flight is not seen
+m99    ``tnx_dma_credit.v``       next block of the span not masked    ``test-dma_shrink``
+                                  to the ring size
+m100   ``tnx_dma_credit.v``       head step taken from the delayed     ``test-dma_tail_answer``
+                                  response, one cycle late
+m101   ``tnx_dma_writer.v``       pipeline credit also returned at     ``test-dma_random``
+                                  the last W beat
+m102   ``tnx_sched_info.v``       ``o_ready`` from ``i_head_valid``,   ``test-sched-guard-edge``
+                                  so a head is ready in the cycle of
+                                  a guard settings write
+m103   ``tnx_sched_tone_cmp.v``   tones conflict also at a distance    ``test-sched-settings``
+                                  equal to the guard
+m104   ``tnx_sched_claim.v``      negation of ``lower_index`` added,   ``test-sched-same-freq``
+                                  so the higher instance index wins
+                                  a tie
+m105   ``tnx_ctx_regmap.v``       register decode from offset bits     ``test-ctx-regs``
+                                  [5:3] in place of [4:2]
+m106   ``tnx_ctx_regmap.v``       RING_TAIL reads return the ring      ``test-ctx-regs``
+                                  head
+m107   ``tnx_ctx_regmap.v``       reset of ``rd_stage_reg`` removed    ``test-ctx-reset``
+m108   ``tnx_ctx_regs.v``         LATENCY, GUARD_MIN and GUARD_BINS    ``test-ctx-guard``
+                                  writes not refused in the cycle of
+                                  a take
+m109   ``tnx_demod_lane.v``       window arch term taken one bit       ``test-demod-exact``
+                                  higher from its product
+====== ========================== ==================================== ===========================
+
+The outcome of the 78 rows is given in the following table, from the result
+column of ``dv/mutants/mutants.tsv``. The 65 rows up to m66 have this outcome
+in ``make mutants`` on the RTL with the split register block. The CI runs of
+section 15 predate rows m97 to m109, which the table records as killed by
+their tests. No row is waived and none survived.
 
 ================ ====== ==================================================
 Result           Rows   Mutants
 ================ ====== ==================================================
-killed           60     every row not listed below
+killed           73     every row not listed below
 equivalent       5      m05, m08, m34, m52, m56
 ================ ====== ==================================================
 
@@ -2403,6 +2493,14 @@ on the other six cores after 1,427 s. Both printed 212 passed and 1 failed in
 equivalent, 1 waived and 0 survived. Twelve of the distance-to-fault mutants
 were moved to unit benches after these runs, which only shortens the run.
 
+These runs predate later cases and rows. ``make test`` now holds 274 tests:
+82 unit-bench targets (57 of the engine, the model self-test included, and
+25 of the distance-to-fault engine) and 192 top-level cases (107 of the
+engine, of which 19 run on the four-instance build, and 85 of the
+distance-to-fault engine). ``make formal`` holds 28 entries, and
+``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and 30 of the
+distance-to-fault engine.
+
 15.1 Shared Runs and Builds
 ---------------------------
 
@@ -2501,7 +2599,10 @@ the noise of the 18-bit twiddles after the first run failed for L of 1,024
 and above. The worst value seen is 91.7 dB.
 
 The measured figures are listed in the following table. Its accuracy limits
-are referred to P, the sum of w_k abs(G_k).
+are referred to P, the sum of w_k abs(G_k). A floor is the worst complex error
+relative to P in the bins outside the band within 40 dB of P, which the
+checker prints as ``outside_band`` in its ``figure`` line. The worst over all
+bins, printed as ``error``, also takes the bins of the band.
 
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Quantity                     | Limit          | Measured                 | Make target                    |
@@ -2555,15 +2656,188 @@ are referred to P, the sum of w_k abs(G_k).
 16.2 Cases
 ----------
 
-Most of the block's cases are written by its generator and described in
-Tayberry-NEXT Testbench, section 10.7. The cases listed in the following
-table are written by hand for the transfer bounds, the accesses in the end
-cycle of a job, the address widths, the submit codes, error responses beside
-a request that is ready to leave, aborts after an error, stalls on every
-channel, the count, offset and loss limits and low input levels. Each is run
-by ``make test-dtf-<case>`` and judged by the bench's checker (Tayberry-NEXT
-Testbench, section 10.5), and the sections named are those of the Interface
-Specification.
+The block has 85 top-level cases. Each is run by ``make test-dtf-<case>``
+and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
+and the sections named in the tables below are those of the Interface
+Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
+6 and Kaiser beta 13 windows, and reflection positions are given in bins of
+the output spacing.
+
+The 65 cases listed in the following table are written by
+``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
+
+======================= ==========================================================
+Case                    Checks
+======================= ==========================================================
+reg_access              reset values of every readable register, the bits that
+                        each staging field keeps, with the low address bits
+                        ignored, SLVERR for writes to read-only registers and for
+                        accesses to unmapped addresses, the three bits of
+                        IRQ_ENABLE, an IRQ_STATUS clear, and an abort and an empty
+                        CTRL write with no job, which change nothing (section
+                        14.5)
+submit_errors           staged fields that fail each check of codes 2 to 10, and
+                        pairs of failing checks that give the lower code, each
+                        refused while JOB_COUNT and STATUS stay 0. A ring of 2^16
+                        entries with start 65,535 and a stride of 4,096 are then
+                        accepted and run, and a refused submit after it leaves
+                        JOB_COUNT at 1 (section 14.6.1)
+single_on_bin           N 201, M 128, one reflection of 0.5 on bin 40, rectangular
+                        window, output dumped
+single_between          the same at 40.37 bins with the Hann window
+double_on_bins          N 300, M 200, reflections of 0.4 and 0.1 on bins 30 and
+                        150, Kaiser beta 6
+double_between          N 300, M 200, reflections of 0.4 and 0.05 at 30.5 and
+                        97.25 bins, Kaiser beta 13
+open_end                N 401, M 256, an end of 0.7 at bin 180 behind a fault of
+                        0.02 at 60.6 bins, Hann window, LOSS_START -512 and
+                        LOSS_STEP 12
+short_end               N 401, M 256, a short end of -0.8 at 200.25 bins and a
+                        fault of 0.03 at bin 20, Kaiser beta 6, CHIRP_A offset by
+                        16 bins
+close_pair              N 128, M 96, two reflections of 0.5 one bin apart at the
+                        bin spacing of N, rectangular window
+random_window0          random coefficients from -40 to +6 dB with random phases,
+                        chirp and phase words and ignored entry bits, N 150, M
+                        200, window code 0
+random_window1          the same with N 333, M 129, window code 1
+random_window2          the same with N 517, M 300, window code 2
+random_window3          the same with N 260, M 511, window code 3
+half_bin_window0        N 401, M 512, one reflection of 0.5 at 300.5 bins, so bins
+                        300 and 301 are equal in the reference and the peak bin
+                        must lie within 0.05 dB of the reference maximum, window
+                        code 0
+half_bin_window1        the same with window code 1
+half_bin_window2        the same with window code 2
+half_bin_window3        the same with window code 3
+zoom_open_end           N 1,601, M 2,048, Kaiser beta 13, an open end of 0.3 at
+                        bin 3,000, outside the span, and faults of 0.001 and
+                        0.0003 at bins 700 and 1,500.3 inside it
+level_20db              N 1,601, M 2,048, Kaiser beta 6, one reflection at -20 dB
+                        on bin 700, threshold 10 dB below it
+level_40db              the same at -40 dB
+level_60db              the same at -60 dB
+level_40_80db           N 1,601, M 2,048, Kaiser beta 6, reflections at -40 dB on
+                        bin 300 and -80 dB on bin 900
+throughput              N 1,601, M 2,048, Hann window, reads answered after 64
+                        cycles and no backpressure (section 14.9)
+length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
+                        and 1, 2 and 63, and 40 and 25, so L is 64 or 128 with N +
+                        M - 1 at and above 64, random words and coefficients,
+                        outputs dumped one entry past M
+max_size                N 2,048, M 2,047, L 4,096, random coefficients, Kaiser
+                        beta 13
+length_boundaries       six jobs whose N + M - 1 is 2,048, 2,049, 2,048, 2,049,
+                        1,024 and 2,048, among them N 2,048 with M 1 and N 2 with
+                        M 2,048
+chirp_edges             six jobs of N 150 and M 140 with CHIRP_A and CHIRP_B at 0,
+                        2^31 and all ones and mixed, and at 2^31 - 1 with 1
+full_scale              N 2,048 at the +6 dB full scale: every entry in phase, so
+                        all add up in bin 0, alternating signs with CHIRP_B at one
+                        half turn, entries at 1.5 times full scale that are
+                        clipped, and alternating entries with small phase offsets
+                        at the band edge under Kaiser beta 13
+ring_wrap               four rings of 2, 16, 64 and 256 entries that wrap at the
+                        ring end, cross a 4 KB page and start in the upper half of
+                        a 16-byte line (section 14.7.1)
+strides                 N 70, M 50 at strides 16, 24, 64, 4,096 and 8, three of
+                        the inputs starting in the upper half of a 16-byte line
+address_high            an input above 4 GB that wraps at 2^40 to address 0, an
+                        output at 0x7F_0000_0000, and a stride-40 input with an
+                        output above 2^39
+address_width_33        on the 33-bit build, IN_ADDR_HI 0xFE and OUT_ADDR_HI 0x81
+                        read back while only the low 33 bits reach the bus, output
+                        dumped (section 14.5.2)
+subst_clip              N 200, M 150 with random flags on 30 % of the entries,
+                        flag mask 0x85 and then 0, entries at exactly +6 dB and
+                        one code above it, and ignored bits set
+all_subst               every entry substituted, so every bin is a zero result,
+                        RESULT_PEAK 0, RESULT_PEAK_MAG 0x80000, RESULT_FIRST none
+                        and RESULT_SUBST 60
+loss_threshold          N 256, M 300, Hann window, three jobs with loss ramps of
+                        -3,000 by -40, 524,000 by 300 and -524,000 by -300, the
+                        last two saturating high and low against thresholds at the
+                        top and bottom codes
+queue_second            a job submitted while another runs waits and then starts,
+                        staging writes during the run change neither job, and
+                        RESULT_WRITTEN reads 64 at the end
+queue_full              with reads answered after 20 to 60 cycles, a third submit
+                        while one job runs and one waits is refused with code 1,
+                        and a submit after the first job has ended is accepted
+queue_end_race          with a job running and one waiting, 300 back-to-back
+                        submits of a third job across the end of the first,
+                        refused as full until one is accepted, and JOB_COUNT 3 at
+                        the end (section 14.8)
+abort_pass1             an abort in pass 1 with a job waiting, reads answered
+                        after 200 to 300 cycles. The running job ends aborted, the
+                        waiting job is discarded, IRQ_STATUS shows the aborted
+                        bit, and the next submit runs as job 2 (section 14.6.3)
+abort_pass2             the same in pass 2
+abort_pass3             the same in pass 3
+abort_pass4             the same in pass 4, with M 1,800 and W backpressure of 60
+                        %
+abort_pass5             the same in pass 5, with responses held back 1,500 cycles
+abort_error_race        16 aborts placed 96 to 156 cycles after the submit in
+                        steps of 4, with a read error on the first input line
+                        answered after 100 cycles. Each job ends aborted or with a
+                        read error
+abort_then_submit       a submit right after an abort, with responses held back
+                        2,000 cycles, waits behind the aborted job, and a second
+                        submit is refused with code 1 while the aborted job ends
+abort_read_stream       40 aborts of a stride-24 job of N 2,000 while its
+                        single-beat reads stream out, 12 at steps of 7 cycles and
+                        28 at random times with read latency and AR and R
+                        backpressure
+abort_submit_same_write a CTRL write that sets submit and abort while a job runs,
+                        refused with code 2, and the running job ends aborted
+read_error              a read error on the line of entry 333 ends job 0 with code
+                        3 and RESULT_WRITTEN 0, sets the error bit and ``irq``,
+                        and the waiting job then runs (section 14.7.1)
+read_error_single       a read error on the last entry of a stride-24 job, read in
+                        single beats
+decode_errors           DECERR on an input read, which ends the job with code 3,
+                        and on write burst 1, which ends the next with code 4
+write_error             a write error on burst 9 of M 700 under B backpressure,
+                        which stops new bursts and ends the job with code 4 and
+                        the written entries counted, then a job that runs normally
+                        (section 14.7.2)
+write_error_last        a write error on the last burst, an odd one of M 95, with
+                        RESULT_WRITTEN 64
+reset_idle              resets alone with a read or a write in the first cycle
+                        after each, the reset values read back, and a submit in
+                        the first cycle after a reset that runs the reset staging
+                        values (N 2, M 1, address 0) (section 14.2)
+reset_mid_job           a reset in pass 3 with a job waiting and a reset with
+                        write bursts outstanding, each followed by an access in
+                        the first cycle, and then a full job
+reset_every_pass        a one-cycle reset in each of the five passes, with a read
+                        in the first cycle after it, and then a full job
+interrupts              the done bit only for a job with JOB_CTRL[8] set, ``irq``
+                        following IRQ_ENABLE, the aborted bit beside the done bit,
+                        clears of one bit at a time, and ``irq`` rising at the end
+                        of a job with its done bit enabled (section 14.6.4)
+peak_below_band         N 100, M 64, Kaiser beta 13, one reflection at bin 110,
+                        outside the span, so every bin lies far below P
+random_jobs_61          five random jobs of N 2 to 700 and M 1 to 700, two queued
+                        at a time, with random windows, strides, rings, flag
+                        masks, loss ramps, thresholds, chirp and phase words,
+                        random coefficients or two reflections, random read and
+                        write latency and backpressure on all five channels
+random_jobs_62          the same on seed 62
+random_jobs_63          the same on seed 63
+random_jobs_64          the same on seed 64
+random_jobs_65          the same with three jobs of N and M from 1,000 to 2,048
+random_jobs_66          the same on seed 66
+random_aborts_81        eight random jobs, one at a time, each aborted at a random
+                        time within its run, so each ends done or aborted
+random_aborts_82        the same on seed 82
+======================= ==========================================================
+
+The 20 cases listed in the following table are written by hand for the
+transfer bounds, the accesses in the end cycle of a job, the address widths,
+the submit codes, error responses beside a request that is ready to leave,
+aborts after an error, stalls on every channel, the count, offset and loss
+limits and low input levels.
 
 ==================== ==========================================================
 Case                 Checks
@@ -2724,7 +2998,8 @@ reported in a row of their own and not counted. One run measured 99.68 % of
 lines (308 of 309) and 99.74 % of branches (383 of 384), with 27 of 27 cover
 points over 65 runs, and the same figures over 72 runs once the block's
 cases ran once for both ``make test`` and ``make coverage``, as the engine's
-do (section 15.1).
+do (section 15.1). The block now has 85 top-level cases, which ``make
+coverage`` merges in the same way.
 
 16.5 Mutants
 ------------

@@ -131,9 +131,9 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, missed (see known issues), 4 cycles otherwise at R = 16 and 1 cycle from R = 32 up, from a probe on the DAC trace. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_back_to_back`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over 70 cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over 65 cases, with its generated tables excluded. | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over the 107 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over the 85 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
-| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 65 rows, 60 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
+| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -462,13 +462,22 @@ as a known issue and does not fail the run.
   the cycles around a job's end (`test-dtf-end_cycle_write`,
   `test-dtf-end_cycle_read`, `test-dtf-abort_end_cycle`) reach them by waits
   tuned to the RTL, and a change of job timing moves them off those cycles.
-  Its memory model answers in order with one latency range for reads and
-  writes, and an error fails a whole burst. The host model always drives
-  whole-word strobes and protection 0, and the memory model ID 0, so the
-  ignored AWPROT, ARPROT, WSTRB, BID and RID are not exercised. The host
-  model makes one register access at a time, so a read and a write accepted
-  in one cycle are not driven, and the cases that place an error response
-  in one exact cycle (`test-dtf-read_error_edge`,
-  `test-dtf-write_error_edge`) hold there only at their seed and latency.
+  Its memory model has separate latency ranges for reads and writes
+  (`test-dtf-mem_latency_split`) and can fail a single beat of a read burst
+  (`test-dtf-read_error_beat`). The bench drives random and zero WSTRB,
+  nonzero AWPROT and ARPROT on the register port and nonzero BID and RID,
+  and a job run that way gives the same entries and results as with the
+  defaults (`test-dtf-ignored_fields`). A bus switch presents register
+  writes and reads that are accepted in one cycle, 52 of them in
+  `test-dtf-lite_same_cycle`, and each read is judged by the register values
+  of its accept cycle. `test-dtf-reset_mid_traffic` resets with read beats
+  outstanding, a read burst split, a write burst split and write responses
+  outstanding, each followed by an access in the first cycle after it, and
+  `test-dtf-reset_cut_access` resets with register accesses accepted and
+  unanswered. Not driven are responses out of request order (the single ID
+  does not allow them) and more than one write and one read at a time on
+  the register port. The cases that place an error response in one exact
+  cycle (`test-dtf-read_error_edge`, `test-dtf-write_error_edge`) hold there
+  only at their seed and latency.
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
