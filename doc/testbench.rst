@@ -59,6 +59,14 @@ after the response is due. A write of ``resetwr`` and a read of ``resetrd``
 are presented without skew in the first cycle in which ``rst_n`` is high.
 Every read is logged in ``regs.log``.
 
+``rdwr`` drives AW, W and AR into one cycle without skew and raises BREADY
+and RREADY in the cycle after each address is taken. The write is accepted
+in the later of its AW and W transfers. A read taken in or before that cycle
+must return the old value, a read taken in or after the first cycle of the
+write response the new value, and one taken in between either value. The
+bench prints the cycles of every such access and fails the case when no read
+was taken in the cycle in which its write was accepted.
+
 3.2 Memory Model
 ----------------
 
@@ -66,11 +74,30 @@ Memory is an associative array of 16-byte lines, zero where never written.
 Each port accepts up to eight write and eight read requests and answers in
 request order with the request's ID. The response latency is drawn uniformly
 from the ``axilat`` range and counts from the last W beat of a write or from
-the AR transfer of a read, and no response overtakes an earlier one. A write
-burst that touches a write error window receives SLVERR and does not change
-memory, and every beat of a read burst that touches a read error window
-carries SLVERR. An OKAY write updates memory, under WSTRB, when its B
-response is taken, and every write burst is logged at that cycle.
+the AR transfer of a read, and no response overtakes an earlier one. An OKAY
+write updates memory, under WSTRB, when its B response is taken, and every
+write burst is logged at that cycle.
+
+With ``axireorder burst`` each read draws its latency alone, and in every
+cycle in which a new read burst can start, one is drawn at random among the
+oldest due burst of each ID, so bursts of different IDs overtake one another
+while every ID keeps its order. With ``axireorder beat`` the draw is made for
+every beat, so beats of different IDs interleave. The engine issues every
+write with AWID 0, so write responses are always returned in order.
+
+A write burst that touches the write error window receives the error
+response and does not change memory. Every beat of a read burst that touches
+the read error window carries the error response, or with ``axierr rdbeat``
+only the beats whose line lies in the window. ``axierrcount`` fails the Nth
+write burst, or the Nth read with ARID 1 (a list read), that the current
+instance's port takes after the command, counted whatever its address. The
+error response is SLVERR, or DECERR after ``axierrresp decerr``. Every read
+beat answered with an error is logged in ``errors.log``.
+
+The bench fails the case when a counted error has not been reached at its
+end, when ``axireorder burst`` or ``beat`` was given but no read burst
+overtook an older one, and when ``axireorder beat`` was given but no beat
+went out while another burst was open. It prints both counts.
 
 Backpressure is set per channel in percent. For AW, W and AR it is the share
 of cycles in which the ready is low. For B and R it is the share of cycles in
@@ -171,6 +198,8 @@ Command                                         Action
 ``wr ADDR DATA [okay|slverr]``                  write, response compared (okay)
 ``rd ADDR EXP [MASK] [okay|slverr]``            read, (data & MASK) and response compared
 ``rdlog ADDR``                                  read, logged only
+``rdwr WADDR WDATA RADDR OLD NEW [MASK]``       write and read in one cycle (section 3.1), both
+                                                OKAY
 ``poll ADDR EXP MASK TIMEOUT``                  read until (data & MASK) = EXP with OKAY
 ``wait CYCLES``                                 idle cycles
 ``mem ADDR DATA128``                            preload a 16-byte line, WDATA order
@@ -180,7 +209,12 @@ Command                                         Action
 ``ovr STREAM CYCLES``                           forced overrange, background
 ``axibp aw|w|b|ar|r PERCENT``                   backpressure of one channel
 ``axilat MIN MAX``                              response latency range in cycles
-``axierr wr|rd LO HI``, ``axierr off``          SLVERR for bursts touching [LO, HI)
+``axierr wr|rd LO HI``, ``axierr off``          error for bursts touching [LO, HI), off also
+                                                ends the counts
+``axierr rdbeat LO HI``                         error for read beats inside [LO, HI)
+``axierrcount wr|rd N``                         error for the Nth write burst or list read
+``axierrresp slverr|decerr``                    response of later errors (slverr)
+``axireorder keep|burst|beat``                  read order across IDs (keep)
 ``awstall CYCLES``                              AWREADY low, background
 ``waitrec INST CTX N TIMEOUT``                  wait for N OKAY records in the ring
 ``waitirq INST TIMEOUT``                        wait for ``irq`` high
@@ -189,9 +223,11 @@ Command                                         Action
 =============================================== ==============================================
 
 Values in parentheses are the defaults. A new ``axierr`` window replaces the
-earlier one of its kind. ``waitrec`` counts the OKAY records seen since the
-ring was last written or reset. ``poll``, ``waitrec`` and ``waitirq`` fail
-when TIMEOUT cycles pass. The whole file is parsed before
+earlier one of its kind, and ``rdbeat`` is of the read kind. A new
+``axierrcount`` replaces the earlier count of its kind on the current
+instance, and a count runs on across resets. ``waitrec`` counts the OKAY
+records seen since the ring was last written or reset. ``poll``, ``waitrec``
+and ``waitirq`` fail when TIMEOUT cycles pass. The whole file is parsed before
 the first cycle, and an unknown command, a wrong number of arguments or an
 unparsable value fails the case at once. A case ends 1,000 cycles after its
 last command.
@@ -202,7 +238,7 @@ last command.
 Every case writes its logs into the folder given by ``+out``. The files and
 their line formats are listed in the following table. Addresses and data are
 hexadecimal without prefix, cycles and samples decimal, and responses are the
-2-bit code in decimal (0 OKAY, 2 SLVERR).
+2-bit code in decimal (0 OKAY, 2 SLVERR, 3 DECERR).
 
 ================ ================================================================
 File             Line
@@ -218,6 +254,8 @@ File             Line
                  while the sideband trace is on, for every instance whose
                  claim or active tone outputs changed in the cycle, and for
                  every instance in the cycle the trace is turned on
+``errors.log``   ``R <inst> <cycle> <id> <addr> <resp>`` per read beat answered
+                 with an error, at its transfer, with the address of the beat
 ``sim.log``      simulator output, closing with the verdict
 ``check.log``    output of the record checker, where it exists
 ================ ================================================================

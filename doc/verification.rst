@@ -146,6 +146,16 @@ records that each bank fits, followed by the failures of the bank that fits
 the most. The NumPy comparison of section 2.3 and the calibration flow checks
 use the bound bank.
 
+A counted error (Tayberry-NEXT Testbench, section 3.2) lands on whichever
+burst or list read comes Nth, so the model lets every group of the instance
+be cut by it, and the checker keeps that cut only for a context that has a
+failed record in the epoch. The others must complete. A list sweep submitted
+under a counted read error ends before the first of its entries whose line
+``errors.log`` shows answered with an error, with code 13, and it must
+complete when no logged error beat lies in its list and no error window
+overlaps it. DECERR and SLVERR have the same outcome in the Interface
+Specification, so the model does not tell them apart.
+
 The records after a failed one are those that the writer took before the
 error response (Interface Specification, section 10.3). The specification
 gives no bound on how long after the error response their write addresses
@@ -383,6 +393,13 @@ ctl_reset_values         a reset of 8 cycles with changed settings, a loaded
                          their reset values, nothing runs afterwards, a
                          limited submit naming the line is refused with code
                          11, and new loads complete
+ctl_host_overlap         register writes and reads presented in one cycle
+                         (``rdwr``): IRQ_ENABLE, GUARD_MIN, CAL_ADDR_LO,
+                         RING_TAIL and CTRL each written and read, then the
+                         error code of a halted context cleared through STATUS
+                         and POINTS_DONE cleared, each read in the same cycle.
+                         A read taken with its write returns the old value
+                         (Interface Specification, sections 7.3 and 12)
 ctl_irq_rules            a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
                          when the bit is enabled, write-1-to-clear of one bit at
                          a time, no bit for submits rejected with codes 2 and 7
@@ -467,6 +484,46 @@ ctl_eight_abort          eight contexts of fixed random weights, each with a
                          the enable is toggled while claims are up, and all eight
                          are aborted back to back and refilled. One sweep per
                          context on rewritten rings must then end. DAC trace on
+ctl_err_busy_others      DECERR on slot 5 of context 3 while contexts 0 to 2
+                         each write 30 records under W and B backpressure and
+                         memory latency of 20 to 80 cycles. Context 3 halts at
+                         slot 5 with code 14 and its error bit, and the others
+                         write every record with no error code or bit. Then
+                         the 40th record burst counted from the command
+                         answers SLVERR while all four run 20 points, and the
+                         three contexts it misses must complete
+ctl_err_last_beat        an error window on the last beat of the record in
+                         slot 2, which halts the context at slot 2, DECERR on
+                         the last beat of a 4-point calibration table, which
+                         leaves bank 1 invalid with IRQ_STATUS[17], and SLVERR
+                         on the last beat of limit line 5, which leaves the line
+                         invalid with IRQ_STATUS[19] and LIM_STATUS[17] and
+                         refuses a submit naming it with code 11. Both loads
+                         then succeed, and line 5 limits a sweep
+ctl_err_list_decerr      DECERR on the line of entries 4 and 5 of an 8-entry
+                         list (four records, code 13), then DECERR on the third
+                         and SLVERR on the first list read counted from the
+                         command, each ending a list sweep of another context
+                         with code 13 and its error bit, with the linear sweep
+                         queued behind each running. The list then runs whole
+ctl_err_outstanding      responses 300 to 400 cycles late, so that DECERR on the
+                         sixth record burst counted from the command reaches
+                         the writer with later records taken. The head stays
+                         at slot 5 and those records are written. A list of
+                         seven entries whose last line, holding entry 6
+                         alone, answers SLVERR while a calibration load runs
+                         and reads are reordered ends after six records with
+                         code 13, and an error on the record of the last point
+                         of a sweep with interrupt sets the error bit without
+                         the done bit
+ctl_err_record_decerr    DECERR on slot 3 of a 12-point sweep, which halts the
+                         context with RING_HEAD and POINTS_DONE at 3, code 14
+                         and error bit 8 while context 1 writes all 12 records,
+                         and refuses a submit with code 14. After ring
+                         restarts, DECERR on the fifth record burst counted from
+                         the command halts at slot 4 and SLVERR on the first at
+                         slot 0, and a last restart runs three points with the
+                         done bit
 ctl_four_inst            the four-instance build. Each instance reads its ID and
                          its index in STATUS, sets GUARD_MIN and runs two
                          contexts of 12 and 10 points that overlap those of the
@@ -520,6 +577,25 @@ ctl_random_mix1          six contexts of fixed random weights, five NEXT sweeps
                          complete
 ctl_random_mix2          the same with eight contexts of RL, NEXT and list sweeps
                          and backpressure of 10 to 50 %
+ctl_read_reorder         read bursts of IDs 1 to 3 returned out of order across
+                         IDs (``axireorder burst``) while a limit load, a
+                         calibration load and list sweeps on two contexts run
+                         at once, with memory latency of 0 to 300 cycles, then
+                         beats of different IDs interleaved
+                         (``axireorder beat``) under a second pair of loads.
+                         Both banks and both lines load valid, and corrected
+                         sweeps limited by each line run on each bank. The
+                         bench fails the case if nothing was reordered or
+                         interleaved
+ctl_read_reorder_errors  beats of IDs 1 to 3 interleaved while a calibration
+                         load meets DECERR on one beat in the middle of its
+                         table and the fifth list read counted from the
+                         command answers DECERR, with list sweeps of contexts 0
+                         and 1 and a limit load running. The bank stays invalid
+                         with the load error bit, the line loads, the list
+                         sweep that the error hits ends at the entry of its
+                         line, the other runs whole, and a good load then
+                         corrects a limited list sweep
 ctl_regs_access          the register map with nothing running. ID and the reset
                          values of every global register and of contexts 0 and 7,
                          write-only registers reading 0 with OKAY, read and write
@@ -928,6 +1004,12 @@ covers one neighbour. Three neighbours ramping in one capture can add their
 splatter. A calibration swap while a sweep is queued may bind the sweep to
 either bank, because the start of a sweep is not tied to a cycle, and the
 checker accepts one bank of the start window for all records of the sweep.
+
+Every write of the engine carries AWID 0 (Interface Specification, section
+10.3), so write responses are never reordered across IDs, and no case
+reorders them. A logged list read error is given to the latest list sweep of
+its instance submitted before it whose list holds the line, so the counted
+read error cases give every list its own address.
 
 8 Calibration, Limit and Abort-Burst Cases
 ==========================================

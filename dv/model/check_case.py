@@ -33,6 +33,7 @@ PIPELINE_CREDITS  = 8
 HEADER_RESERVED   = 0x8CF8
 CLEAR_GUARD       = 8
 MAX_LISTED        = 40
+LIST_READ_ID      = 1
 
 
 # =============================================================================
@@ -119,6 +120,20 @@ def parse_records(path):
                 record.decode()
             records.append((len(resets), record))
     return records, resets
+
+
+def parse_errors(path):
+    """Read beats that the memory model answered with an error response."""
+    beats = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if words[0] != "R" or len(words) != 6 or parse_response(words[5]):
+                raise CheckFailure(f"errors.log line {number} unparsed")
+            beats.append((int(words[1], 0), int(words[2], 0), int(words[3], 0), int(words[4], 16)))
+    return beats
 
 
 def parse_regs(path):
@@ -244,6 +259,7 @@ class Checker:
             self.fail("case enables the adc trace but adc.log is missing")
 
         self.map_timeline()
+        self.resolve_counted_errors()
         self.forced_streams = {tm.parse_number(c.args[0]) for c in self.model.ovr_commands}
         for record_epoch, record in self.records:
             if record.beats != 4:
@@ -304,8 +320,8 @@ class Checker:
         position = 0
         self.read_command = {}
         for command in commands:
-            if command.op in ("rd", "rdlog", "resetrd", "poll"):
-                addr_arg = command.args[1] if command.op == "resetrd" else command.args[0]
+            if command.op in ("rd", "rdlog", "resetrd", "poll", "rdwr"):
+                addr_arg = command.args[{"resetrd": 1, "rdwr": 2}.get(command.op, 0)]
                 addr = tm.parse_number(addr_arg)
                 while True:
                     if position >= len(self.reads):
@@ -330,6 +346,63 @@ class Checker:
             raise CheckFailure("regs.log holds reads the case did not issue")
         events.sort()
         self.events = events
+
+    def resolve_counted_errors(self):
+        """A counted error fails whichever burst or list read comes Nth, so
+        the logs tell where it landed. A context keeps the cut of a counted
+        record write error only if one of its records failed. A list sweep
+        under a counted read error ends at the first entry of the first line
+        of its list that a logged error beat holds. Without one it must
+        complete, unless an error window overlaps its list."""
+        failed = {(self.record_epoch(e), r.inst, r.ctx) for e, r in self.records if not r.okay and r.beats == 4}
+        for epoch in self.model.epochs:
+            for state in epoch.instances:
+                for context in state.contexts:
+                    if (epoch.index, state.inst, context.ctx) in failed:
+                        continue
+                    for group in context.groups:
+                        while tm.COUNTED_WRITE_CUT in group.cut_reasons:
+                            group.cut_reasons.remove(tm.COUNTED_WRITE_CUT)
+
+        counted = [(epoch, state, sweep) for epoch in self.model.epochs for state in epoch.instances
+                   for context in state.contexts for sweep in context.sweeps if sweep.counted_read_error]
+        if not counted:
+            return
+        path = os.path.join(self.out_dir, "errors.log")
+        if not os.path.exists(path):
+            raise CheckFailure(f"missing {path}, needed for a counted list read error")
+        hits = {}
+        for inst, cycle, ident, address in parse_errors(path):
+            if ident != LIST_READ_ID:
+                continue
+            epoch_index = self.record_epoch(sum(1 for reset_cycle, _ in self.resets if reset_cycle <= cycle))
+            owners = [sweep for epoch, state, sweep in counted
+                      if epoch.index == epoch_index and state.inst == inst
+                      and self.bracket(sweep.command)[0] <= cycle
+                      and any((sweep.descriptor.list_address + 8 * i) & ~15 == address
+                              for i in range(sweep.descriptor.points))]
+            if owners:
+                hits.setdefault(id(owners[-1]), set()).add(address)
+        for epoch, state, sweep in counted:
+            lines = hits.get(id(sweep), set())
+            address = sweep.descriptor.list_address
+            stop = next((i for i in range(len(sweep.points)) if (address + 8 * i) & ~15 in lines), None)
+            span = (address & ~15, (address + 8 * sweep.descriptor.points + 15) & ~15)
+            sweep.cut_possible = any(tm.ranges_overlap(*span, low, high) for low, high in self.model.read_errors)
+            if stop is not None:
+                sweep.error = tm.ERR_LIST_READ
+                del sweep.points[stop:]
+                for point in sweep.points[-1:]:
+                    point.last_uncertain = True
+                self.notes.append(f"counted read error: list sweep of line {self.model.commands[sweep.command].line} "
+                                  f"ends before entry {stop}")
+            else:
+                self.notes.append(f"counted read error: list sweep of line {self.model.commands[sweep.command].line} "
+                                  f"met no error and must complete")
+            for group in state.contexts[sweep.ctx].groups:
+                if any(s is sweep for s in group.sweeps) and not any(s.cut_possible for s in group.sweeps):
+                    while "list read error" in group.cut_reasons:
+                        group.cut_reasons.remove("list read error")
 
     def bracket(self, command_index):
         """Cycles of the last logged event before and the first after a command."""

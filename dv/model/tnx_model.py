@@ -451,6 +451,7 @@ class Sweep:
     points: list = field(default_factory=list)
     error: int = 0
     cut_possible: bool = False
+    counted_read_error: bool = False
     note: str = ""
     guard: int = 0
     plant: object = None
@@ -814,6 +815,7 @@ class InstanceState:
         self.contexts = [ContextState(c, epoch) for c in range(CONTEXTS)]
         self.settings = [Settings(-1)]
         self.ring_counter = ring_counter
+        self.counted_write_error = False
         for context in self.contexts:
             context.ring.ident = next(ring_counter)
 
@@ -827,6 +829,12 @@ class Epoch:
     index: int
     command: int
     instances: list = field(default_factory=list)
+
+
+# A counted error lands on whichever burst or list read comes Nth, so the
+# model lets every context of the instance fail, and the checker keeps the
+# cut only where the logs show the error
+COUNTED_WRITE_CUT = "counted record write error"
 
 
 class ModelError(Exception):
@@ -848,6 +856,8 @@ class CaseModel:
         self.epochs = []
         self.write_errors = []
         self.read_errors = []
+        self.counted_writes = set()
+        self.counted_reads = set()
         self.traces = {"dac": False, "adc": False}
         self.ovr_commands = []
         self.axi_stress = False
@@ -859,6 +869,8 @@ class CaseModel:
     def new_epoch(self, command_index):
         epoch = Epoch(len(self.epochs), command_index)
         epoch.instances = [InstanceState(i, epoch.index, self._rings) for i in range(self.instances)]
+        for state in epoch.instances:
+            state.counted_write_error = state.inst in self.counted_writes
         self.epochs.append(epoch)
         return epoch
 
@@ -899,6 +911,10 @@ class CaseModel:
                 response = args[2].lower() if len(args) > 2 else "okay"
                 self.register_write(epoch, inst, command, parse_number(args[0]),
                                     parse_number(args[1]), response, active_read_errors)
+            elif op == "rdwr":
+                # The write of an overlapped access must be answered OKAY
+                self.register_write(epoch, inst, command, parse_number(args[0]),
+                                    parse_number(args[1]), "okay", active_read_errors)
             elif op == "mem":
                 self.memory.write(parse_number(args[0]), int(args[1], 16), 16)
             elif op == "mem64":
@@ -913,12 +929,23 @@ class CaseModel:
                 self.plant.noise = float(args[0])
             elif op == "ovr":
                 self.ovr_commands.append(command)
-            elif op == "axibp" or op == "axilat" or op == "awstall":
+            elif op in ("axibp", "axilat", "awstall", "axireorder"):
                 self.axi_stress = True
+            elif op == "axierrresp":
+                # SLVERR and DECERR are both error responses with one outcome
+                pass
+            elif op == "axierrcount":
+                if args[0].lower() == "wr":
+                    self.counted_writes.add(inst)
+                    epoch.instances[inst].counted_write_error = True
+                else:
+                    self.counted_reads.add(inst)
             elif op == "axierr":
                 if args[0].lower() == "off":
                     active_write_errors.clear()
                     active_read_errors.clear()
+                    self.counted_writes.clear()
+                    self.counted_reads.clear()
                 else:
                     # A window replaces the earlier one of its kind, as in the memory model
                     span = (parse_number(args[1]), parse_number(args[2]))
@@ -1181,6 +1208,7 @@ class CaseModel:
             # every submit (code 14) until it is written again
             ring = context.ring
             halted = any(ranges_overlap(ring.base, ring.base + 64 * ring.size, a, b) for a, b in self.write_errors)
+            halted |= state.counted_write_error
             if code == 0 and context.accepted_since_abort < QUEUE_DEPTH and not loading and not halted:
                 self.error(command, "submit expected to fail but passes every check and the queue cannot be full")
             return
@@ -1246,6 +1274,9 @@ class CaseModel:
                 words.append(fcw)
             if self.read_errors and not sweep.error:
                 sweep.cut_possible = True
+            if state.inst in self.counted_reads and not sweep.error:
+                sweep.counted_read_error = True
+                sweep.cut_possible = True
         else:
             words = linear_points(d)
         for i, fcw in enumerate(words):
@@ -1278,6 +1309,8 @@ class CaseModel:
                         group.cut_reasons.append("ring full")
                     if ring_may_error:
                         group.cut_reasons.append("record write error")
+                    if state.counted_write_error:
+                        group.cut_reasons.append(COUNTED_WRITE_CUT)
                     if any(s.cut_possible for s in group.sweeps):
                         group.cut_reasons.append("list read error")
                     if reset_command is not None:

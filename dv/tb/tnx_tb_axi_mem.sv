@@ -73,6 +73,8 @@ module tnx_tb_axi_mem
     typedef struct {
         request_t        request;
         bit [1:0]        resp;
+        bit [255:0]      failed;
+        int              sent;
         longint unsigned due;
     } rjob_t;
 
@@ -81,7 +83,7 @@ module tnx_tb_axi_mem
     wburst_t         w_open;
     wresp_t          b_queue [$];
     rjob_t           r_queue [$];
-    int              r_beat;
+    int              r_sending;
     longint unsigned b_last_due;
     longint unsigned r_last_due;
     bit              show_requests;
@@ -110,6 +112,27 @@ module tnx_tb_axi_mem
         return due;
     endfunction
 
+    // Burst whose beat goes out next, or -1. With reordering on, the oldest
+    // due burst of each ID is a candidate, so one ID keeps its order.
+    function automatic int read_pick();
+        int candidates [$];
+        bit seen [16];
+
+        if (r_queue.size() == 0) return -1;
+        if (read_order != ORDER_BEAT)
+            foreach (r_queue[n])
+                if (r_queue[n].sent > 0) return n;
+        if (read_order == ORDER_KEEP) return (r_queue[0].due <= cycle) ? 0 : -1;
+
+        foreach (seen[k]) seen[k] = 1'b0;
+        foreach (r_queue[n]) begin
+            if (!seen[r_queue[n].request.id] && r_queue[n].due <= cycle) candidates.push_back(n);
+            seen[r_queue[n].request.id] = 1'b1;
+        end
+        if (candidates.size() == 0) return -1;
+        return candidates[rng_range(port_rng[INDEX], 0, candidates.size() - 1)];
+    endfunction
+
     // ------------------------------------------------------------------------
     // Port process
     // ------------------------------------------------------------------------
@@ -129,7 +152,7 @@ module tnx_tb_axi_mem
             w_open.strobe.delete();
             b_queue.delete();
             r_queue.delete();
-            r_beat     = 0;
+            r_sending  = 0;
             b_last_due = 0;
             r_last_due = 0;
             s_axi_awready <= 1'b0;
@@ -170,6 +193,10 @@ module tnx_tb_axi_mem
                 if (write_error_on && window_hit(response.request.address, response.request.beats,
                                                  write_error_low, write_error_high))
                     response.resp = error_resp;
+                if (write_error_count[INDEX] > 0) begin
+                    write_error_count[INDEX]--;
+                    if (write_error_count[INDEX] == 0) response.resp = error_resp;
+                end
                 response.due = due_cycle(b_last_due);
                 b_queue.push_back(response);
             end
@@ -203,35 +230,62 @@ module tnx_tb_axi_mem
                 job.request.id      = s_axi_arid;
                 job.request.address = 64'(s_axi_araddr);
                 job.request.beats   = int'(s_axi_arlen) + 1;
-                job.resp            = RESP_OKAY;
+                job.resp            = error_resp;
+                job.failed          = '0;
+                job.sent            = 0;
                 if (read_error_on && window_hit(job.request.address, job.request.beats,
                                                 read_error_low, read_error_high))
-                    job.resp = error_resp;
-                job.due = due_cycle(r_last_due);
+                    for (int b = 0; b < job.request.beats; b++)
+                        job.failed[b] = !read_error_beats
+                                        || window_hit(job.request.address + 64'(b) * 16, 1,
+                                                      read_error_low, read_error_high);
+                if (job.request.id == LIST_ID && read_error_count[INDEX] > 0) begin
+                    read_error_count[INDEX]--;
+                    if (read_error_count[INDEX] == 0) job.failed = '1;
+                end
+
+                // Reordered reads draw their latency alone
+                if (read_order == ORDER_KEEP) begin
+                    job.due = due_cycle(r_last_due);
+                end else begin
+                    job.due    = cycle + 64'(rng_range(port_rng[INDEX], latency_min, latency_max));
+                    r_last_due = job.due;
+                end
                 r_queue.push_back(job);
                 if (show_requests)
                     $display("AR %0d %0d id %0d addr %0h beats %0d resp %0d", INDEX, cycle,
-                             job.request.id, job.request.address, job.request.beats, job.resp);
+                             job.request.id, job.request.address, job.request.beats,
+                             job.failed != '0 ? job.resp : RESP_OKAY);
             end
 
             // Read data
             r_free = !s_axi_rvalid;
             if (s_axi_rvalid && s_axi_rready) begin
-                r_beat++;
-                if (r_beat == r_queue[0].request.beats) begin
-                    void'(r_queue.pop_front());
-                    r_beat = 0;
-                end
+                job = r_queue[r_sending];
+                if (s_axi_rresp != RESP_OKAY && errors_fd != 0)
+                    $fdisplay(errors_fd, "R %0d %0d %0d %0h %0d", INDEX, cycle, job.request.id,
+                              job.request.address + 64'(job.sent) * 16, s_axi_rresp);
+                r_queue[r_sending].sent++;
+                if (r_queue[r_sending].sent == job.request.beats) r_queue.delete(r_sending);
                 r_free = 1'b1;
             end
             if (r_free) begin
-                if (r_queue.size() > 0 && r_queue[0].due <= cycle
-                    && !rng_percent(port_rng[INDEX], backpressure[CHAN_R])) begin
+                int pick;
+                bit open_elsewhere;
+                pick           = read_pick();
+                open_elsewhere = 1'b0;
+                if (pick >= 0 && !rng_percent(port_rng[INDEX], backpressure[CHAN_R])) begin
+                    job = r_queue[pick];
+                    if (job.sent == 0 && pick > 0) read_overtakes++;
+                    foreach (r_queue[n])
+                        if (n != pick && r_queue[n].sent > 0) open_elsewhere = 1'b1;
+                    if (open_elsewhere) read_interleaves++;
+                    r_sending    = pick;
                     s_axi_rvalid <= 1'b1;
-                    s_axi_rid    <= r_queue[0].request.id;
-                    s_axi_rresp  <= r_queue[0].resp;
-                    s_axi_rlast  <= (r_beat == r_queue[0].request.beats - 1);
-                    s_axi_rdata  <= memory_read((r_queue[0].request.address >> 4) + 64'(r_beat));
+                    s_axi_rid    <= job.request.id;
+                    s_axi_rresp  <= job.failed[job.sent] ? job.resp : RESP_OKAY;
+                    s_axi_rlast  <= (job.sent == job.request.beats - 1);
+                    s_axi_rdata  <= memory_read((job.request.address >> 4) + 64'(job.sent));
                 end else begin
                     s_axi_rvalid <= 1'b0;
                     s_axi_rlast  <= 1'b0;

@@ -170,6 +170,77 @@ module tnx_tb_axil_master
         read_raw(address, data_out, resp_out);
     endtask
 
+    // ------------------------------------------------------------------------
+    // Write and read presented together
+    // ------------------------------------------------------------------------
+    // AW, W and AR are driven into the same cycle without skew, and each
+    // handshake cycle is returned, with the cycle in which BVALID rose.
+    task automatic overlap_raw(input bit [15:0] write_address, input bit [31:0] write_data,
+                               input bit [15:0] read_address, output bit [1:0] write_resp,
+                               output bit [31:0] read_data, output bit [1:0] read_resp,
+                               output longint unsigned write_taken,
+                               output longint unsigned read_taken,
+                               output longint unsigned response_rise);
+        bit aw_done;
+        bit w_done;
+        bit b_done;
+        bit ar_done;
+        bit r_done;
+
+        aw_done       = 1'b0;
+        w_done        = 1'b0;
+        b_done        = 1'b0;
+        ar_done       = 1'b0;
+        r_done        = 1'b0;
+        write_taken   = 0;
+        response_rise = 0;
+        m_axil_awvalid <= 1'b1;
+        m_axil_awaddr  <= write_address;
+        m_axil_wvalid  <= 1'b1;
+        m_axil_wdata   <= write_data;
+        m_axil_wstrb   <= 4'hF;
+        m_axil_arvalid <= 1'b1;
+        m_axil_araddr  <= read_address;
+        while (!b_done || !r_done) begin
+            @(posedge clk);
+
+            if (aw_done && w_done && m_axil_bvalid && response_rise == 0) response_rise = cycle;
+            if (aw_done && w_done && m_axil_bvalid && m_axil_bready) begin
+                write_resp = m_axil_bresp;
+                b_done     = 1'b1;
+                m_axil_bready <= 1'b0;
+            end
+            if (ar_done && m_axil_rvalid && m_axil_rready) begin
+                read_data = m_axil_rdata;
+                read_resp = m_axil_rresp;
+                r_done    = 1'b1;
+                m_axil_rready <= 1'b0;
+            end
+            if (m_axil_awvalid && m_axil_awready) begin
+                aw_done = 1'b1;
+                write_taken = (cycle > write_taken) ? cycle : write_taken;
+                m_axil_awvalid <= 1'b0;
+            end
+            if (m_axil_wvalid && m_axil_wready) begin
+                w_done = 1'b1;
+                write_taken = (cycle > write_taken) ? cycle : write_taken;
+                m_axil_wvalid <= 1'b0;
+            end
+            if (m_axil_arvalid && m_axil_arready) begin
+                ar_done    = 1'b1;
+                read_taken = cycle;
+                m_axil_arvalid <= 1'b0;
+            end
+            if (aw_done && w_done && !b_done) m_axil_bready <= 1'b1;
+            if (ar_done && !r_done) m_axil_rready <= 1'b1;
+        end
+
+        read_count++;
+        if (regs_fd != 0)
+            $fdisplay(regs_fd, "R %0d %0d %04h %08h %0d", INDEX, cycle, read_address, read_data,
+                      read_resp);
+    endtask
+
     function automatic string resp_name(bit [1:0] resp);
         case (resp)
             RESP_OKAY:   return "OKAY";

@@ -52,6 +52,8 @@ bit [31:0]  shadow_lim_lo  [MAX_INST];
 bit [31:0]  shadow_lim_hi  [MAX_INST];
 bit [31:0]  shadow_irq_enable [MAX_INST];
 longint unsigned irq_due [MAX_INST];
+int         overlap_commands = 0;
+int         overlap_same_cycle = 0;
 
 function automatic void reset_shadows();
     for (int i = 0; i < MAX_INST; i++) begin
@@ -165,7 +167,8 @@ function automatic void open_logs();
     void'($value$plusargs("out=%s", out_dir));
     records_fd = $fopen({out_dir, "/records.log"}, "w");
     regs_fd    = $fopen({out_dir, "/regs.log"}, "w");
-    if (records_fd == 0 || regs_fd == 0)
+    errors_fd  = $fopen({out_dir, "/errors.log"}, "w");
+    if (records_fd == 0 || regs_fd == 0 || errors_fd == 0)
         tb_error($sformatf("cannot open logs in %s", out_dir));
 endfunction
 
@@ -226,8 +229,12 @@ function automatic bit check_syntax(case_line_t entry);
             good = count >= 2 && count <= 4;
         "poll", "waitrec":
             good = count == 4;
-        "mem", "mem64", "ovr", "axibp", "axilat", "waitirq", "trace":
+        "rdwr":
+            good = count == 5 || count == 6;
+        "mem", "mem64", "ovr", "axibp", "axilat", "waitirq", "trace", "axierrcount":
             good = count == 2;
+        "axierrresp", "axireorder":
+            good = count == 1;
         "fir":
             good = count >= 4 && count <= 3 + TAP_MAX;
         "axierr":
@@ -255,7 +262,10 @@ function automatic bit check_syntax(case_line_t entry);
         if (name == "mem64" && n == 2) word_good = parse_wide_hex(word, 16, wide);
         if ((name == "fir" && n >= 4) || name == "noise") word_good = parse_real(word, tap);
         if (name == "axibp" && n == 1) word_good = word inside {"aw", "w", "b", "ar", "r"};
-        if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "off"};
+        if (name == "axierr" && n == 1) word_good = word inside {"wr", "rd", "rdbeat", "off"};
+        if (name == "axierrcount" && n == 1) word_good = word inside {"wr", "rd"};
+        if (name == "axierrresp") word_good = word inside {"slverr", "decerr"};
+        if (name == "axireorder") word_good = word inside {"keep", "burst", "beat"};
         if (name == "trace" && n == 1) word_good = word inside {"dac", "adc", "sideband"};
         if (name == "trace" && n == 2) word_good = word inside {"on", "off"};
         if (!word_good) begin
@@ -315,6 +325,27 @@ function automatic void note_read_start(int inst, bit [15:0] address, bit [31:0]
     read_window_add(inst, LIST_ID, low & ~64'hF,
                     (low + entries * LIST_ENTRY_BYTES + 64'hF) & ~64'hF);
 endfunction
+
+task automatic host_overlap(int inst, bit [15:0] write_address, bit [31:0] write_data,
+                            bit [15:0] read_address, output bit [1:0] write_resp,
+                            output bit [31:0] read_data, output bit [1:0] read_resp,
+                            output longint unsigned write_taken,
+                            output longint unsigned read_taken,
+                            output longint unsigned response_rise);
+    note_read_start(inst, write_address, write_data);
+    case (inst)
+        0: slot[0].u_host.overlap_raw(write_address, write_data, read_address, write_resp,
+                                      read_data, read_resp, write_taken, read_taken, response_rise);
+        1: slot[1].u_host.overlap_raw(write_address, write_data, read_address, write_resp,
+                                      read_data, read_resp, write_taken, read_taken, response_rise);
+        2: slot[2].u_host.overlap_raw(write_address, write_data, read_address, write_resp,
+                                      read_data, read_resp, write_taken, read_taken, response_rise);
+        default: slot[3].u_host.overlap_raw(write_address, write_data, read_address, write_resp,
+                                            read_data, read_resp, write_taken, read_taken,
+                                            response_rise);
+    endcase
+    if (write_resp == RESP_OKAY) note_register_write(inst, write_address, write_data);
+endtask
 
 task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
                          output bit [1:0] resp);
@@ -487,6 +518,43 @@ task automatic run_command(case_line_t entry);
                                    resp_text(exp_resp)));
         end
         "rdlog": host_read(current_inst, 16'(number_at(entry, 1)), data, resp);
+
+        // A read taken no later than the write is accepted returns the old
+        // value, and one taken once the write response is up the new value.
+        // In between either is allowed.
+        "rdwr": begin
+            bit [1:0]        read_resp;
+            bit [31:0]       old_value;
+            bit [31:0]       new_value;
+            longint unsigned write_taken;
+            longint unsigned read_taken;
+            longint unsigned response_rise;
+            bit              old_seen;
+            bit              new_seen;
+            address   = 16'(number_at(entry, 1));
+            old_value = 32'(number_at(entry, 4));
+            new_value = 32'(number_at(entry, 5));
+            mask      = (count == 6) ? 32'(number_at(entry, 6)) : 32'hFFFF_FFFF;
+            host_overlap(current_inst, address, 32'(number_at(entry, 2)),
+                         16'(number_at(entry, 3)), resp, data, read_resp, write_taken, read_taken,
+                         response_rise);
+            overlap_commands++;
+            if (read_taken == write_taken) overlap_same_cycle++;
+            $display("rdwr %s: write taken %0d, read taken %0d, write response up %0d, read %08h",
+                     where, write_taken, read_taken, response_rise, data);
+            old_seen = (data & mask) == (old_value & mask);
+            new_seen = (data & mask) == (new_value & mask);
+            if (resp != RESP_OKAY || read_resp != RESP_OKAY)
+                tb_error($sformatf("%s: overlapped write answered %s and read %s, expected okay",
+                                   where, resp_text(resp), resp_text(read_resp)));
+            else if (read_taken <= write_taken ? !old_seen
+                     : read_taken >= response_rise ? !new_seen : !(old_seen || new_seen))
+                tb_error({$sformatf("%s: read %04h taken in cycle %0d gave %08h, ", where,
+                                    16'(number_at(entry, 3)), read_taken, data),
+                          $sformatf("write %04h taken in %0d, response up in %0d, ", address,
+                                    write_taken, response_rise),
+                          $sformatf("old %08h new %08h mask %08h", old_value, new_value, mask)});
+        end
         "poll": begin
             address  = 16'(number_at(entry, 1));
             expected = 32'(number_at(entry, 2));
@@ -585,6 +653,10 @@ task automatic run_command(case_line_t entry);
                 "off": begin
                     write_error_on = 1'b0;
                     read_error_on  = 1'b0;
+                    for (int i = 0; i < MAX_INST; i++) begin
+                        write_error_count[i] = 0;
+                        read_error_count[i]  = 0;
+                    end
                 end
                 "wr": begin
                     write_error_on   = 1'b1;
@@ -592,11 +664,29 @@ task automatic run_command(case_line_t entry);
                     write_error_high = number_at(entry, 3);
                 end
                 default: begin
-                    read_error_on   = 1'b1;
-                    read_error_low  = number_at(entry, 2);
-                    read_error_high = number_at(entry, 3);
+                    read_error_on    = 1'b1;
+                    read_error_beats = entry.words[1] == "rdbeat";
+                    read_error_low   = number_at(entry, 2);
+                    read_error_high  = number_at(entry, 3);
                 end
             endcase
+        end
+        "axierrcount": begin
+            if (number_at(entry, 2) == 0)
+                tb_error($sformatf("%s: axierrcount needs a count of at least 1", where));
+            else if (entry.words[1] == "wr")
+                write_error_count[current_inst] = int'(number_at(entry, 2));
+            else
+                read_error_count[current_inst] = int'(number_at(entry, 2));
+        end
+        "axierrresp": error_resp = (entry.words[1] == "decerr") ? RESP_DECERR : RESP_SLVERR;
+        "axireorder": begin
+            case (entry.words[1])
+                "keep":  read_order = ORDER_KEEP;
+                "burst": read_order = ORDER_BURST;
+                default: read_order = ORDER_BEAT;
+            endcase
+            if (read_order > read_order_peak) read_order_peak = read_order;
         end
         "awstall": begin
             awstall_from  = cycle + 2;

@@ -134,8 +134,23 @@ package tnx_tb_pkg;
     longint unsigned read_error_high   = 0;
     longint unsigned awstall_from      = 0;
     longint unsigned awstall_until     = 0;
+    bit              read_error_beats  = 1'b0;
+    int              write_error_count [MAX_INST] = '{default: 0};
+    int              read_error_count  [MAX_INST] = '{default: 0};
     rng_t            port_rng [MAX_INST];
     rng_t            host_rng [MAX_INST];
+
+    // Read responses of different IDs may overtake whole bursts, or
+    // interleave beat by beat
+    localparam int   ORDER_KEEP        = 0;
+    localparam int   ORDER_BURST       = 1;
+    localparam int   ORDER_BEAT        = 2;
+
+    int              read_order        = ORDER_KEEP;
+    int              read_order_peak   = ORDER_KEEP;
+    longint unsigned read_overtakes    = 0;
+    longint unsigned read_interleaves  = 0;
+    int              errors_fd         = 0;
 
     function automatic bit window_hit(longint unsigned address, int beats,
                                       longint unsigned low, longint unsigned high);

@@ -386,6 +386,7 @@ module tnx_tb_top
     // Verdict
     // ------------------------------------------------------------------------
     function automatic void finish_run();
+        controls_used();
         $display("cycles %0d, write bursts %0d, register reads %0d, errors %0d",
                  cycle, burst_count, read_count, error_count);
         if (records_fd != 0) $fclose(records_fd);
@@ -393,6 +394,7 @@ module tnx_tb_top
         if (dac_fd != 0) $fclose(dac_fd);
         if (adc_fd != 0) $fclose(adc_fd);
         if (sideband_fd != 0) $fclose(sideband_fd);
+        if (errors_fd != 0) $fclose(errors_fd);
         if (error_count == 0) begin
             $display("PASS");
             $fflush();
@@ -402,6 +404,36 @@ module tnx_tb_top
             $fflush();
             exit(1);
         end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Controls that never acted
+    // ------------------------------------------------------------------------
+    // A counted error still to come, reordering that reordered nothing or
+    // overlapped accesses that never met in one cycle mean that the case
+    // did not test what it names.
+    function automatic void controls_used();
+        for (int i = 0; i < NINST; i++) begin
+            if (write_error_count[i] > 0)
+                tb_error($sformatf("inst %0d: counted write error still %0d bursts away at the end",
+                                   i, write_error_count[i]));
+            if (read_error_count[i] > 0)
+                tb_error($sformatf("inst %0d: counted list read error still %0d reads away at the end",
+                                   i, read_error_count[i]));
+        end
+        if (overlap_commands > 0) begin
+            $display("overlapped accesses %0d, read and write taken in one cycle %0d",
+                     overlap_commands, overlap_same_cycle);
+            if (overlap_same_cycle == 0)
+                tb_error("no overlapped read was taken in the cycle its write was accepted");
+        end
+        if (read_order_peak != ORDER_KEEP)
+            $display("read bursts overtaking an older one %0d, interleaved beats %0d",
+                     read_overtakes, read_interleaves);
+        if (read_order_peak >= ORDER_BURST && read_overtakes == 0)
+            tb_error("read reordering was on, but no read burst overtook an older one");
+        if (read_order_peak == ORDER_BEAT && read_interleaves == 0)
+            tb_error("read interleaving was on, but no beat went out inside another burst");
     endfunction
 
     // ------------------------------------------------------------------------

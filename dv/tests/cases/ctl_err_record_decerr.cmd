@@ -1,0 +1,94 @@
+# DECERR on a record write, chosen by address and then by count, halts the
+# context as SLVERR does, while context 1 writes every record. A counted
+# SLVERR on the first record of a restarted ring halts it at slot 0
+seed 211
+timeout 800000
+
+wr 0x1020 0x00100000
+wr 0x1028 6
+wr 0x1120 0x00110000
+wr 0x1128 6
+wr 0x0024 0x0000FFFF
+wr 0x0004 1
+
+# Slot 3 of context 0 answers DECERR
+axierrresp decerr
+axierr wr 0x001000C0 0x00100100
+
+# Context 0: 12 points with interrupt, context 1: 12 points
+wr 0x1000 0x01002100
+wr 0x1004 0x000C0000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+wr 0x1100 0x01000100
+wr 0x1104 0x000C0000
+wr 0x1108 0x55555555
+wr 0x110C 0x00001555
+wr 0x1110 0x8E38E38E
+wr 0x1114 0x000038E3
+wr 0x1118 256
+wr 0x111C 64
+
+# Context 0 halts at slot 3 with code 14, context 1 completes
+waitirq 0 100000
+waitrec 0 1 12 200000
+poll 0x1038 0x00000E10 0x0000FF1F 20000
+rd 0x102C 3
+rd 0x1040 3
+rd 0x0020 0x00000100 0x0000FFFF
+rd 0x1140 12
+rd 0x112C 12
+rd 0x1138 0x00000000
+
+# The halted ring refuses a submit with code 14 and queues nothing
+wr 0x1038 0
+wr 0x101C 64 slverr
+rd 0x1038 0x00000E10 0x0000FF1F
+wait 2000
+rd 0x102C 3
+rd 0x1040 3
+
+# Restart the ring: the fifth record burst answers DECERR
+axierr off
+wr 0x0020 0x0000FFFF
+wr 0x1020 0x00140000
+wr 0x1038 0
+rd 0x1038 0x00000000
+axierrcount wr 5
+wr 0x1004 0x00080000
+wr 0x101C 64
+poll 0x1038 0x00000E10 0x0000FF1F 100000
+wait 2000
+rd 0x102C 4
+rd 0x1040 7
+rd 0x0020 0x00000100 0x0000FFFF
+
+# Restart again: the first record burst answers SLVERR
+axierrresp slverr
+wr 0x0020 0x0000FFFF
+wr 0x1028 7
+wr 0x1038 0
+axierrcount wr 1
+wr 0x1004 0x00040000
+wr 0x101C 64
+poll 0x1038 0x00000E10 0x0000FF1F 100000
+wait 2000
+rd 0x102C 0
+rd 0x1040 7
+rd 0x0020 0x00000100 0x0000FFFF
+
+# Errors off: the ring restarts and a sweep of three points ends normally
+wr 0x0020 0x0000FFFF
+wr 0x1028 6
+wr 0x1038 0
+wr 0x1004 0x00030000
+wr 0x101C 64
+waitrec 0 0 3 100000
+poll 0x1038 0x00000000 0x0000FF1F 20000
+rd 0x102C 3
+rd 0x1040 10
+rd 0x0020 0x00000001 0x0000FFFF

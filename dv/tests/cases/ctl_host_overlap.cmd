@@ -1,0 +1,43 @@
+# A register write and a read presented to the host port in one cycle. A
+# read taken no later than the write is accepted returns the old value, and
+# one taken once the write response is up the new one. The pairs are a
+# plain setting, a global setting, the ring tail, a table address, the
+# enable, the error code of a halted context and a counter clear
+seed 241
+timeout 400000
+
+wr 0x1020 0x00100000
+wr 0x1028 6
+
+# Same register written and read
+rdwr 0x0024 0x000F00FF 0x0024 0x00000000 0x000F00FF
+rd 0x0024 0x000F00FF
+rdwr 0x0024 0x0000FFFF 0x0024 0x000F00FF 0x0000FFFF
+rdwr 0x0014 0x12345678 0x0014 0x00000000 0x12345678
+rd 0x0014 0x12345678
+rdwr 0x0014 0x00000000 0x0014 0x12345678 0x00000000
+rdwr 0x0040 0x00500000 0x0040 0x00000000 0x00500000
+rdwr 0x1030 5 0x1030 0 5
+rd 0x1030 5
+rdwr 0x0004 1 0x0004 0 1
+
+# Slot 1 of context 0 answers SLVERR, so the context halts with code 14
+axierr wr 0x00100040 0x00100080
+wr 0x1000 0x01000100
+wr 0x1004 0x00030000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+poll 0x1038 0x00000E10 0x0000FF1F 50000
+wait 2000
+rd 0x1040 1
+
+# Error code cleared and read, then POINTS_DONE cleared and read
+rdwr 0x1038 0 0x1038 0x00000E10 0x00000010 0x0000FF1F
+rd 0x1038 0x00000010 0x0000FF1F
+rdwr 0x1040 0 0x1040 1 0
+rd 0x1040 0
+axierr off

@@ -406,19 +406,29 @@ as a known issue and does not fail the run.
   still be cut.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
-  cannot drive or see them. Its memory model never answers DECERR on record
-  writes or list reads and never reorders responses across IDs, its host
-  model never overlaps a read with a write and cannot accept either response
-  of a write, so a global-setting write in the exact cycle of a selection
-  or a counter clear meeting an event is not judged at the top (the context
-  unit's bench races both). No top-level check covers the four-cycle gap
-  between points (section 4.1, see the R = 16 issue), zero samples between
-  points, the ramp down of a cut point, the fall of `irq` after a clear,
-  counter wrap at 2^32 or list reads going first (the record writer's bench
-  checks the last). The deferred flag of a record is checked only where a
-  case asks for it, and the exact selection order only in the scheduler
-  bench. A stale list answer crossing the new reads of the same context was
-  not reached.
+  cannot drive or see them. Its memory model answers SLVERR or DECERR on a
+  chosen record write or list read, by address or by count, and on single
+  beats of a load burst, and it returns read bursts of different IDs out of
+  order or with their beats interleaved (`test-ctl_err_record_decerr`,
+  `test-ctl_err_list_decerr`, `test-ctl_err_last_beat`,
+  `test-ctl_err_busy_others`, `test-ctl_err_outstanding`,
+  `test-ctl_read_reorder`, `test-ctl_read_reorder_errors`). How much is
+  reordered depends on the seed and the latency: `test-ctl_read_reorder`
+  has 9 bursts overtaking an older one and 36 interleaved beats, and
+  `test-ctl_read_reorder_errors` 4 and 1, so no error beat is placed inside
+  another burst on purpose. Write responses are never reordered across
+  IDs, because every write of the engine carries AWID 0. Its host model can
+  present a read and a write in one cycle (`test-ctl_host_overlap`), but it
+  cannot accept either response of a write, so a global-setting write in
+  the exact cycle of a selection or a counter clear meeting an event is not
+  judged at the top (the context unit's bench races both). No top-level
+  check covers the four-cycle gap between points (section 4.1, see the R =
+  16 issue), zero samples between points, the ramp down of a cut point, the
+  fall of `irq` after a clear, counter wrap at 2^32 or list reads going
+  first (the record writer's bench checks the last). The deferred flag of a
+  record is checked only where a case asks for it, and the exact selection
+  order only in the scheduler bench. A stale list answer crossing the new
+  reads of the same context was not reached.
 - The record checker decides which channels of a sweep carry more of another
   instance than of their own pair from the last plant of the case, not from
   the plant of that sweep. The three cases that change paths between sweeps
