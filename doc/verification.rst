@@ -118,6 +118,10 @@ halt                  after the first record of a ring configuration that
                       that ring, numbered on from it without a gap, and none
                       answered after the submit of a later sweep of the
                       context
+halted bit            STATUS[4] of every STATUS read set once a record of the
+                      ring configuration in force received an error response
+                      32 cycles before the read, and clear while no record of
+                      it has failed by the read
 header                tuning word, point index, kind and standard exact, last
                       flag on the last point, header deferred and aborted
                       flags equal to every channel's
@@ -362,9 +366,10 @@ paths of pair 0 before each sweep, and the model keeps the plant as it
 stands at each submit.
 
 The control cases are also written by hand and run by ``make test-<case>``
-on one instance, except ctl_four_inst, which runs on the four-instance build.
-Besides the record checker, each compares its own register
-reads with values written into the case from the Interface Specification.
+on one instance, except ctl_four_inst and ctl_err_four_inst, which run on
+the four-instance build. Besides the record checker, each compares its own
+register reads with values written into the case from the Interface
+Specification.
 The control cases listed in the following table check the register map and
 the rules of halts, aborts, interrupts, reset, ring room, the ramp length,
 the submit checks, the table loads, the selection order, the sweep start and
@@ -506,6 +511,19 @@ ctl_err_list_decerr      DECERR on the line of entries 4 and 5 of an 8-entry
                          command, each ending a list sweep of another context
                          with code 13 and its error bit, with the linear sweep
                          queued behind each running. The list then runs whole
+ctl_err_four_inst        the sweeps of ctl_four_inst on the four-instance build,
+                         with DECERR on slot 4 of context 0 of instance 3 and on
+                         the seventh record burst of instance 1 counted from
+                         the command. Those two contexts halt, and every other
+                         context of every instance writes all its records with
+                         no error code or bit
+ctl_err_list_full_ring   DECERR on the line of entries 18 and 19 of a 20-entry
+                         list while a ring of 16 stops the sweep after 15
+                         records. The sweep keeps running with no error code or
+                         bit however early the line was read, plays entries 15
+                         to 17 after a tail write and ends with code 13. The
+                         second time the stopped sweep is aborted, which ends
+                         it with no error code or bit
 ctl_err_outstanding      responses 300 to 400 cycles late, so that DECERR on the
                          sixth record burst counted from the command reaches
                          the writer with later records taken. The head stays

@@ -34,6 +34,7 @@ HEADER_RESERVED   = 0x8CF8
 CLEAR_GUARD       = 8
 MAX_LISTED        = 40
 LIST_READ_ID      = 1
+STATUS_HALTED     = 0x10
 
 
 # =============================================================================
@@ -293,6 +294,7 @@ class Checker:
         if self.room_checked:
             self.notes.append(f"ring room: {self.room_checked} records checked against the tails written")
         self.check_counters()
+        self.check_halt_status()
         self.check_interrupts()
         self.check_start_bound()
         for number, words in self.model.directives:
@@ -1162,6 +1164,36 @@ class Checker:
                 allowed = {h % ring.size for h in range(low, high + 1)}
                 if data & 0xFFFF not in allowed:
                     self.fail(f"{name}: RING_HEAD {data}, expected one of {sorted(allowed)}")
+
+    # -------------------------------------------------------------------------
+    # Halted bit read by the case
+    # -------------------------------------------------------------------------
+    def check_halt_status(self):
+        """STATUS[4] of every STATUS read. It must be set once a record of the
+        ring in force has been answered with an error READ_SLACK cycles before
+        the read, and clear while no record of that ring has failed by the
+        read. A ring write clears it, so only the ring in force counts."""
+        checked = 0
+        for position, (inst, cycle, addr, data, okay) in enumerate(self.reads):
+            ctx, offset = tm.decode_context_address(addr)
+            if ctx is None or offset != tm.CR_STATUS or not okay:
+                continue
+            command_index = self.read_command[position]
+            epoch = self.epoch_of_command(command_index)
+            ring = self.ring_at(epoch.instances[inst].contexts[ctx], command_index)
+            failed = [r.cycle for r in self.records_of(epoch.index, inst, ctx)
+                      if not r.okay and r.point.sweep.ring is ring]
+            first = min(failed) if failed else None
+            halted = bool(data & STATUS_HALTED)
+            name = (f"inst {inst} read of 0x{addr:04x} at cycle {cycle} "
+                    f"(line {self.model.commands[command_index].line})")
+            checked += 1
+            if first is not None and first <= cycle - READ_SLACK and not halted:
+                self.fail(f"{name}: halted bit clear, but a record of the ring failed in cycle {first}")
+            elif (first is None or first > cycle) and halted:
+                self.fail(f"{name}: halted bit set, but no record of the ring in force has failed")
+        if checked:
+            self.notes.append(f"halt status: {checked} STATUS reads checked against the record responses")
 
     # -------------------------------------------------------------------------
     # Interrupt status read by the case

@@ -412,6 +412,7 @@ as a known issue and does not fail the run.
   order or with their beats interleaved (`test-ctl_err_record_decerr`,
   `test-ctl_err_list_decerr`, `test-ctl_err_last_beat`,
   `test-ctl_err_busy_others`, `test-ctl_err_outstanding`,
+  `test-ctl_err_list_full_ring`, `test-ctl_err_four_inst`,
   `test-ctl_read_reorder`, `test-ctl_read_reorder_errors`). How much is
   reordered depends on the seed and the latency: `test-ctl_read_reorder`
   has 9 bursts overtaking an older one and 36 interleaved beats, and
