@@ -511,6 +511,12 @@ ctl_err_list_decerr      DECERR on the line of entries 4 and 5 of an 8-entry
                          command, each ending a list sweep of another context
                          with code 13 and its error bit, with the linear sweep
                          queued behind each running. The list then runs whole
+ctl_err_deep_outstanding every response 1,500 cycles late, so that four record
+                         bursts are outstanding and the record buffer is full
+                         when DECERR answers the third record burst counted
+                         from the command. The head stays at slot 2, the
+                         records behind the failed one meet the halt rule of
+                         section 2.1, and a ring write restarts the context
 ctl_err_four_inst        the sweeps of ctl_four_inst on the four-instance build,
                          with DECERR on slot 4 of context 0 of instance 3 and on
                          the seventh record burst of instance 1 counted from

@@ -412,14 +412,19 @@ as a known issue and does not fail the run.
   order or with their beats interleaved (`test-ctl_err_record_decerr`,
   `test-ctl_err_list_decerr`, `test-ctl_err_last_beat`,
   `test-ctl_err_busy_others`, `test-ctl_err_outstanding`,
-  `test-ctl_err_list_full_ring`, `test-ctl_err_four_inst`,
-  `test-ctl_read_reorder`, `test-ctl_read_reorder_errors`). How much is
-  reordered depends on the seed and the latency: `test-ctl_read_reorder`
-  has 9 bursts overtaking an older one and 36 interleaved beats, and
-  `test-ctl_read_reorder_errors` 4 and 1, so no error beat is placed inside
-  another burst on purpose. Write responses are never reordered across
-  IDs, because every write of the engine carries AWID 0. Its host model can
-  present a read and a write in one cycle (`test-ctl_host_overlap`), but it
+  `test-ctl_err_deep_outstanding`, `test-ctl_err_list_full_ring`,
+  `test-ctl_err_four_inst`, `test-ctl_read_reorder`,
+  `test-ctl_read_reorder_errors`). How much is reordered depends on the
+  seed and the latency: `test-ctl_read_reorder` has 9 bursts overtaking an
+  older one and 36 interleaved beats, and `test-ctl_read_reorder_errors` 4
+  and 1, so no error beat is placed inside another burst on purpose. Write
+  responses are never reordered across IDs, because every write of the
+  engine carries AWID 0. A counted record write error may hit any context
+  of its instance, so the checker lets every context be cut by it and then
+  requires completion only of those without a failed record. Its host model
+  can present a read and a write in one cycle (`test-ctl_host_overlap`), and
+  in all nine such accesses the port took both in the same cycle, so the
+  rule for a read taken after the write is not reached. The host model
   cannot accept either response of a write, so a global-setting write in
   the exact cycle of a selection or a counter clear meeting an event is not
   judged at the top (the context unit's bench races both). No top-level
