@@ -681,7 +681,9 @@ The case commands are listed in the following table. Numbers, defaults,
 ``seed``, ``timeout``, ``reset``, ``wr``, ``rd``, ``rdlog``, ``poll``,
 ``wait``, ``mem``, ``mem64``, ``axibp``, ``axilat MIN MAX`` and ``axierr``
 behave as in section 4, and the commands of the plant and of several
-instances do not exist here.
+instances do not exist here. Neither do the engine bench's ``axierr rdbeat``,
+``axierrcount``, ``axireorder`` and ``rdwr``, so this memory model answers in
+order.
 
 ============================================ ==================================================
 Command                                      Action
