@@ -21,7 +21,8 @@ The components are listed in the following table.
 File                        Content
 =========================== ==================================================
 ``tnx_tb_pkg.sv``           shared state, random source, memory, ring tracking
-``tnx_tb_top.sv``           clock, reset, instance slots, watchdog, verdict
+``tnx_tb_top.sv``           clock, reset, instance slots, watchdog, verdict,
+                            interrupt trace
 ``tnx_tb_commands.svh``     case file parser and command execution
 ``tnx_tb_axil_master.sv``   AXI4-Lite host model with access tasks
 ``tnx_tb_axil_monitor.sv``  AXI4-Lite slave response monitor
@@ -256,6 +257,9 @@ File             Line
                  every instance in the cycle the trace is turned on
 ``errors.log``   ``R <inst> <cycle> <id> <addr> <resp>`` per read beat answered
                  with an error, at its transfer, with the address of the beat
+``irq.log``      ``<cycle> <inst> <level>`` for every instance in cycle 0 and
+                 in every cycle in which its ``irq`` changed, for the whole
+                 case
 ``sim.log``      simulator output, closing with the verdict
 ``check.log``    output of the record checker, where it exists
 ================ ================================================================

@@ -141,6 +141,12 @@ counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
 sweep start           a STATUS read taken more than 1,147 cycles after the
                       response of a submit to an idle context no longer
                       counts that descriptor as queued (section 14)
+point timeline        with the DAC trace, the start rules of Interface
+                      Specification, section 4.1, zero samples between
+                      points and the ramp down of every cut point (section
+                      2.5)
+interrupt output      ``irq`` low around every IRQ_STATUS read that shows no
+                      bit set in IRQ_ENABLE (section 2.6)
 ===================== ========================================================
 
 The records of a sweep are compared with the prediction of every bank of its
@@ -306,6 +312,77 @@ words would cause without the ADC. The plant paths are applied to the DAC
 trace of every instance, unrounded, and the channel is demodulated once with
 the own pair alone and once with all pairs.
 
+2.5 Point Timeline
+------------------
+
+The checks of this section run in ``dv/model/timeline_checks.py`` on every
+case with the DAC trace, per instance and reset, over the points located as
+in section 2.3 in order of their first sample. The end of a point is the
+cycle of its last sample, S + D + R - 1, or for a cut point the last sample
+of its fitted ramp down. The rules are listed in the following table.
+
+====================== =======================================================
+Rule                   Check
+====================== =======================================================
+start gap              every point starts at least 64 cycles after the
+                       previous one and after the end of the previous one
+quiet samples          every sample between the end of a point and the first
+                       sample of the next is zero
+cut ramp down          a cut at full gain follows the ramp-down profile of
+                       Interface Specification, section 4.2, over R samples
+                       from the cut to within 2 LSB. A cut in the ramp up
+                       must never rise, must stay within its gain at the cut
+                       and within the ramp-down profile from the cut, and
+                       must be zero R samples after the cut. The cut lies no
+                       later than the end of the dwell
+next start             on one instance, the next point starts within four
+                       cycles of the end of the previous one when another
+                       point was surely ready through the whole previous
+                       point
+====================== =======================================================
+
+The specification does not give the shape of a ramp down that starts in the
+ramp up, so the cut ramp rule accepts any gain that ramps down from where
+it stands and is silent R samples after the cut. Every cut from R samples
+before the first sample that leaves the uncut waveform up to that sample is
+tried, and the latest one that fits is taken, because an earlier cut would
+make the quiet-sample rule stricter.
+
+A point is taken as surely ready when it is the next point of a linear sweep
+whose previous point started no later than the previous point of the gap, on
+a ring whose tail was never written and whose records up to that point fit
+in size - 1 slots. List sweeps are left out, because their reads may hold a
+point back. The next-start rule is also left out where the enable may have
+been low (from a reset to the first point after the first write that sets
+it, and between the reads around a write that clears it and those around the
+next write that sets it), within 32 cycles after the reads around an abort
+of any context, because an abort may withdraw a point that was already
+claimed, and where eight points started by the end had not had their
+records answered by the previous start, so no pipeline credit may have been
+free. On four instances a claim may lose, and the rule is not checked.
+After a record write halt, a dropped record leaves a played point without a
+record, so nonzero samples between two located points are taken as such a
+point and reported, not failed. The next-start rule then counts only the
+gaps before the first of them and keeps one more credit free. The measured gaps are printed per R and lane of the last sample.
+
+2.6 Interrupt Output
+--------------------
+
+The bench writes ``irq.log`` with the level of ``irq`` in every case, and
+``dv/model/irq_checks.py`` compares it with the IRQ_STATUS reads. A read
+whose data has no bit set in IRQ_ENABLE, as written by the accepted writes
+since the last reset, was taken after the logged event before it and at
+least one cycle before its data was accepted. ``irq`` must then be low in
+some cycle from the cycle after that event to the cycle after the data,
+which allows one register stage on the output. When no record was answered
+from 32 cycles before that span to its end, and neither an enabled error bit
+with a list sweep nor an enabled load bit with a load was written since the
+reset, no event can set a bit, and ``irq`` must be low in the cycle of the
+data and the cycle after. A read after a clear of IRQ_STATUS or an
+IRQ_ENABLE write therefore checks the fall of ``irq``. The bench checks the
+other direction: ``irq`` high in the cycle after a read with an enabled bit
+set. A case with such a read and no ``irq.log`` fails.
+
 3 Top-Level Cases
 =================
 
@@ -372,8 +449,8 @@ register reads with values written into the case from the Interface
 Specification.
 The control cases listed in the following table check the register map and
 the rules of halts, aborts, interrupts, reset, ring room, the ramp length,
-the submit checks, the table loads, the selection order, the sweep start and
-the sweep arithmetic.
+the submit checks, the table loads, the selection order, the sweep start,
+the sweep arithmetic and the point timeline.
 
 ======================== ========================================================
 Case                     Checks
@@ -411,6 +488,11 @@ ctl_irq_rules            a done bit set while IRQ_ENABLE is 0 and ``irq`` rising
                          or for a sweep aborted in its third point, the done
                          bit of a sweep whose last point an abort cut in its
                          dwell, and the done bit of a sweep that ends normally
+ctl_irq_fall             ``irq`` raised by a done bit, a calibration load done
+                         bit and a record write error bit, and its fall after
+                         a write-1-to-clear of each and after an IRQ_ENABLE
+                         write of 0, with IRQ_STATUS read before and after
+                         every write and 40 cycles later (section 2.6)
 ctl_addr_lowbits         register accesses with address bits [1:0] set, DESC7
                          kept after a submit rejected with code 4, CAL_CTRL and
                          LIM_CTRL writes without an action bit (OKAY, no load),
@@ -428,6 +510,29 @@ ctl_back_to_back         six-point sweeps of one context back to back at R 16,
                          from D 256 and S 64 to D 4099 and S 1025 with lengths
                          that end inside a cycle, then at R 1024, with the DAC
                          trace, so every point is matched against its words
+ctl_gap_r16_even         sweeps of one context back to back at R 16 with S + D
+                         of 320, 4,196 and 1,088, so the last sample of every
+                         point is in lane 3, against the next-start rule of
+                         section 2.5
+ctl_gap_r16_odd          the same with S + D of 321, 322, 323 and 5,123, so the
+                         last sample is in lanes 0 to 2
+ctl_gap_ramps            two sweeps of four points back to back at each R from
+                         32 to 1,024, with S + D a multiple of 4 and not, then
+                         two contexts of six points each taking turns at R 64
+ctl_gap_sweep_start      60 back-to-back points of context 0 at R 16 with S + D
+                         of 321, while 28 one-point sweeps are submitted to
+                         contexts 1 to 7 by DESC7 writes 5 to 45 cycles apart,
+                         so sweep starts fall at every phase of its points
+ctl_gap_sweep_start_even the same with S + D of 320, so the last sample of
+                         every point is in lane 3
+ctl_cut_ramp             two-point sweeps whose second point is aborted in its
+                         ramp up, settle or dwell at R 1,024, in its settle or
+                         dwell at R 64 and in its dwell at R 16, against the
+                         cut ramp rule of section 2.5
+ctl_ramp_rampdown        a RAMP write from R 512 to R 1,024 accepted once the
+                         record of a point is answered and STATUS[0] is low,
+                         while the point's ramp down still plays. The point
+                         must keep R 512
 ctl_list_first           a list sweep whose first entry is above 800 MHz (code
                          12) and one whose first line answers SLVERR (code 13),
                          each with interrupt and a linear sweep queued behind.
@@ -729,11 +834,14 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
                          RAMP write must both be accepted
 ======================== ========================================================
 
-ctl_back_to_back and ctl_halt_credits log in the DAC trace the gap between a
-point's last sample and the next start, but no check compares that gap with
-the four cycles of Interface Specification, section 4.1. A lost pipeline
-credit in ctl_halt_credits therefore fails the case only if it stops a sweep
-from ending.
+The next-start rule of section 2.5 checks the gap between a point's last
+sample and the next start in every one-instance case with the DAC trace.
+ctl_gap_r16_even, ctl_back_to_back and every other case with back-to-back
+points at R 16 and S + D a multiple of 4 fail it by one cycle, and
+ctl_gap_sweep_start_even by up to 13 cycles where a sweep starts on another
+context near the end of a point (README, known issues). In ctl_halt_credits only the gaps of context 0 before the first
+dropped record count, so a credit lost after a halt still fails the case
+only if it stops a sweep from ending.
 
 4 Four-Instance Cases
 =====================
@@ -1009,6 +1117,10 @@ no sideband, so quad_dr8_continuous played by it puts two conflicting tones on
 the DAC at once, which must be reported. The isolation check is exercised with
 a -60 dB channel moved by 0.06 dB and the deferral ceiling with a DEFERRALS
 read of 5 where no point was deferred.
+
+The stand-in writes ``irq.log`` with its own interrupt level at every
+IRQ_STATUS read, so the interrupt check of section 2.6 runs on the clean
+runs. No fault is planted for the checks of sections 2.5 and 2.6.
 
 7 Limits
 ========

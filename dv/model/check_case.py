@@ -15,7 +15,9 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cal_checks  # noqa: E402
 import fair_checks  # noqa: E402
+import irq_checks  # noqa: E402
 import quad_checks  # noqa: E402
+import timeline_checks  # noqa: E402
 import tnx_model as tm  # noqa: E402
 
 DAC_TOLERANCE     = 2.0
@@ -275,6 +277,7 @@ class Checker:
                     self.check_context(epoch, state, ctx, [r for r in inst_records if r.ctx == ctx])
                 self.resolve_settings(epoch, state, inst_records)
                 self.check_traces(epoch, state, inst_records)
+                timeline_checks.check_point_gaps(self, epoch, state, inst_records)
                 self.check_halt_gaps(epoch, state, inst_records)
                 predictor = tm.PointPredictor(self.model.plant, state.inst)
                 for record in inst_records:
@@ -296,6 +299,8 @@ class Checker:
         self.check_counters()
         self.check_halt_status()
         self.check_interrupts()
+        irq_checks.check_irq_falls(self)
+        timeline_checks.report(self)
         self.check_start_bound()
         for number, words in self.model.directives:
             self.directive(number, words)

@@ -66,6 +66,7 @@ class Synth:
         self.trace_windows = {"dac": [], "adc": []}
         self.trace_open = {}
         self.plants = [(0, tm.Plant())]
+        self.irq_levels = []
         self.dither = self.make_dither()
 
     @staticmethod
@@ -86,6 +87,7 @@ class Synth:
         self.rr = [0] * n
         self.epoch_played = []
         self.irq_clears = [[] for _ in range(n)]
+        self.irq_enable = [0] * n
         self.list_errors = []
 
     def eligible(self, inst, ctx, t):
@@ -247,6 +249,8 @@ class Synth:
         self.advance(self.time)
         value = self.register(inst, addr, expected)
         self.reads.append((inst, self.time, addr, value))
+        if addr & ~3 == tm.REG_IRQ_STATUS:
+            self.irq_levels.append((self.time, inst, int(bool(value & self.irq_enable[inst]))))
         return value
 
     # -------------------------------------------------------------------------
@@ -347,6 +351,8 @@ class Synth:
             self.enable[inst] = data & 1
         if addr & ~3 == tm.REG_IRQ_STATUS:
             self.irq_clears[inst].append((self.time, data))
+        if addr & ~3 == tm.REG_IRQ_ENABLE:
+            self.irq_enable[inst] = data
 
     def wait_records(self, command, inst, ctx, count, timeout):
         limit = self.time + timeout
@@ -509,6 +515,13 @@ class Synth:
             for inst, cycle, addr, value in self.reads:
                 handle.write(f"R {inst} {cycle} {addr:04x} {value:08x} okay\n")
         self.write_traces()
+
+        # Interrupt level as the model sees it at every IRQ_STATUS read
+        with open(os.path.join(self.out_dir, "irq.log"), "w") as handle:
+            for inst in range(self.model.instances):
+                handle.write(f"0 {inst} 0\n")
+            for cycle, inst, level in sorted(self.irq_levels):
+                handle.write(f"{cycle} {inst} {level}\n")
 
     def write_traces(self):
         for name in ("dac.log", "adc.log"):

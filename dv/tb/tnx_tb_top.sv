@@ -378,6 +378,25 @@ module tnx_tb_top
     end
 
     // ------------------------------------------------------------------------
+    // Interrupt trace
+    // ------------------------------------------------------------------------
+    // One line per instance and cycle in which irq changed, and one for
+    // every instance in the first cycle, for the whole case.
+    int                  irq_fd = 0;
+    logic [MAX_INST-1:0] irq_last;
+    bit                  irq_fresh = 1'b1;
+
+    always @(posedge clk) begin
+        if (irq_fd != 0) begin
+            for (int i = 0; i < NINST; i++)
+                if (irq_fresh || irq_bus[i] !== irq_last[i])
+                    $fdisplay(irq_fd, "%0d %0d %0d", cycle, i, irq_bus[i]);
+            irq_last  = irq_bus;
+            irq_fresh = 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Command interpreter
     // ------------------------------------------------------------------------
     `include "tnx_tb_commands.svh"
@@ -395,6 +414,7 @@ module tnx_tb_top
         if (adc_fd != 0) $fclose(adc_fd);
         if (sideband_fd != 0) $fclose(sideband_fd);
         if (errors_fd != 0) $fclose(errors_fd);
+        if (irq_fd != 0) $fclose(irq_fd);
         if (error_count == 0) begin
             $display("PASS");
             $fflush();
@@ -492,6 +512,8 @@ module tnx_tb_top
         rings_reset_all();
         reset_shadows();
         open_logs();
+        irq_fd = $fopen({out_dir, "/irq.log"}, "w");
+        if (irq_fd == 0) tb_error($sformatf("cannot open irq.log in %s", out_dir));
         read_case();
 
         repeat (RESET_CYCLES) @(posedge clk);

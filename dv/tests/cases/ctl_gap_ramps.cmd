@@ -1,0 +1,123 @@
+# ctl_gap_ramps: next point start at R 32 to 1024
+# Back-to-back points of one context at every longer ramp, with S + D a
+# multiple of 4 and not, then two contexts of equal weight taking turns at
+# R 64. Each next start must come within four cycles of the last ramp-down
+# sample (Interface Specification, section 4.1). DAC trace on. Each RAMP
+# write waits until the last ramp down has left the DAC, because a write
+# while it plays changes it (ctl_ramp_rampdown).
+seed 613
+timeout 900000
+
+wr 0x1020 0x00100000
+wr 0x1028 8
+wr 0x1120 0x00110000
+wr 0x1128 8
+trace dac on
+wr 0x0004 1
+
+wr 0x1000 0x01000100
+wr 0x1008 0x1C71C71C
+wr 0x100C 0x000001C7
+wr 0x1010 0x8E38E38E
+wr 0x1014 0x000038E3
+
+# R 32: S + D of 320 and 322
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 5
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 64
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 65
+waitrec 0 0 8 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 64: S + D of 320 and 322
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 6
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 64
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 65
+waitrec 0 0 16 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 128: S + D of 384 and 386
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 7
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 128
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 129
+waitrec 0 0 24 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 256: S + D of 512 and 514
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 8
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 256
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 257
+waitrec 0 0 32 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 512: S + D of 768 and 770
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 9
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 512
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 513
+waitrec 0 0 40 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 1024: S + D of 1280 and 1282
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 10
+wr 0x1004 0x00041000
+wr 0x1018 256
+wr 0x101C 1024
+wr 0x1004 0x00042000
+wr 0x1018 257
+wr 0x101C 1025
+waitrec 0 0 48 300000
+poll 0x1038 0x00000000 0x0000000F 20000
+
+# R 64: two contexts taking turns
+poll 0x0008 0x00000000 0x00000001 20000
+wait 300
+wr 0x000C 6
+wr 0x0004 0
+wr 0x1004 0x00060000
+wr 0x1018 300
+wr 0x101C 64
+wr 0x1100 0x01000100
+wr 0x1104 0x00068000
+wr 0x1108 0x38E38E38
+wr 0x110C 0x0000038E
+wr 0x1110 0x71C71C71
+wr 0x1114 0x0000471C
+wr 0x1118 513
+wr 0x111C 66
+wr 0x0004 1
+rdlog 0x0004
+waitrec 0 0 54 300000
+waitrec 0 1 6 300000
+poll 0x0008 0x00000000 0x00000001 20000
+trace dac off

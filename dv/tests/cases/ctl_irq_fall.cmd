@@ -1,0 +1,87 @@
+# ctl_irq_fall: interrupt output after a clear
+# The done bit of a sweep raises irq. A write-1-to-clear of the bit, an
+# IRQ_ENABLE write of 0, and clears of a calibration load done bit and a
+# record write error bit must each let irq fall, and it must stay low while
+# no event sets a bit (Interface Specification, section 7.2). The reads start
+# 100 cycles after the last record, so that no record response is near them.
+seed 615
+timeout 600000
+
+wr 0x1020 0x00100000
+wr 0x1028 6
+wr 0x1120 0x00110000
+wr 0x1128 6
+wr 0x0004 1
+wr 0x0024 0x00000001
+
+# Done bit of context 0, cleared by writing 1
+wr 0x1000 0x01002100
+wr 0x1004 0x00020000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+waitrec 0 0 2 100000
+waitirq 0 2000
+wait 100
+rd 0x0020 0x00000001
+wr 0x0020 0x00000001
+rd 0x0020 0x00000000
+wait 40
+rd 0x0020 0x00000000
+
+# Done bit again, masked by an IRQ_ENABLE write of 0, then enabled again
+wr 0x101C 64
+waitrec 0 0 4 100000
+waitirq 0 2000
+wait 100
+rd 0x0020 0x00000001
+wr 0x0024 0x00000000
+rd 0x0020 0x00000001
+wait 40
+rd 0x0020 0x00000001
+wr 0x0024 0x00000001
+waitirq 0 20
+rd 0x0020 0x00000001
+wr 0x0020 0x000FFFFF
+rd 0x0020 0x00000000
+
+# Calibration load done bit
+wr 0x0024 0x00010000
+wr 0x0040 0x00200000
+wr 0x0044 0x00000000
+wr 0x0048 0x00000000
+wr 0x004C 0x00000000
+wr 0x0050 0x00000000
+wr 0x0054 0x00000100
+wr 0x0058 4
+wr 0x005C 1
+waitirq 0 5000
+rd 0x0020 0x00010000
+wr 0x0020 0x00010000
+rd 0x0020 0x00000000
+wait 40
+rd 0x0020 0x00000000
+
+# Error bit of context 1 from a record write error on its first slot
+wr 0x0024 0x00000200
+axierr wr 0x00110000 0x00110040
+wr 0x1100 0x01000100
+wr 0x1104 0x00010000
+wr 0x1108 0xE38E38E3
+wr 0x110C 0x00000E38
+wr 0x1110 0xC71C71C7
+wr 0x1114 0x00001C71
+wr 0x1118 256
+wr 0x111C 64
+waitirq 0 100000
+wait 100
+rd 0x0020 0x00000200
+wr 0x0020 0x00000200
+rd 0x0020 0x00000000
+wait 40
+rd 0x0020 0x00000000
+rd 0x1138 0x00000E10 0x0000FF1F
+axierr off

@@ -130,7 +130,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, missed (see known issues), 4 cycles otherwise at R = 16 and 1 cycle from R = 32 up, from a probe on the DAC trace. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_back_to_back`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, and up to 17 cycles there when sweeps start on other contexts, missed (see known issues). 4 cycles otherwise at R = 16, also beside such sweep starts, and 1 cycle from R = 32 up. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_sweep_start`, `test-ctl_gap_ramps`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over the 107 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over the 85 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
@@ -289,7 +289,7 @@ Description, sections 7.10 and 7.11.
 
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
-except for the isolation case listed under known issues. `make synth`, `make
+except for the cases listed under known issues. `make synth`, `make
 gate-reset` and `make gate-case` passed outside CI on the RTL before the
 window and credit changes of section Known issues, and were not run again.
 `make pnr` has passed for the scheduler, the dB unit, the synthesizer, and
@@ -390,20 +390,50 @@ as a known issue and does not fail the run.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- With R = 16 and S + D a multiple of 4, the next point starts five cycles
-  after the cycle of the previous point's last sample, one more than the
-  four of the Tayberry-NEXT Engine Interface Specification, section 4.1. The
-  synthesizer announces the end of a point when its ramp down starts, and
-  from that announcement to the next start takes 8 cycles at SB_LAT = 2
-  (claim, evaluation after SB_LAT, issue and the synthesizer's two cycles of
-  phase preparation), while a 16-sample ramp down lasts four cycles. A
-  register in `tnx_dds_ctrl` that announces the end in the last dwell cycle,
-  once the point can no longer be cut, meets four cycles in a trial on a
-  copy, but changes the synthesizer after its layout and was not made. No
-  case checks the gap, and the scheduler bench's synthesizer model starts a
-  point two cycles too early, so `test-sched-fairness` reports 3 cycles. At
-  SB_LAT = 3 four cycles cannot be met without announcing a point that may
-  still be cut.
+- ``test-ctl_gap_r16_even`` fails. With R = 16 and S + D a multiple of 4, the
+  next point starts five cycles after the cycle of the previous point's last
+  sample, one more than the four of the Tayberry-NEXT Engine Interface
+  Specification, section 4.1. The synthesizer announces the end of a point
+  when its ramp down starts, and from that announcement to the next start
+  takes 8 cycles at SB_LAT = 2 (claim, evaluation after SB_LAT, issue and the
+  synthesizer's two cycles of phase preparation), while a 16-sample ramp down
+  lasts four cycles. A register in `tnx_dds_ctrl` that announces the end in
+  the last dwell cycle, once the point can no longer be cut, meets four cycles
+  in a trial on a copy, but changes the synthesizer after its layout and was
+  not made. At SB_LAT = 3 four cycles cannot be met without announcing a point
+  that may still be cut. The record checker checks the gap on one instance
+  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5), so every such
+  case with points of these lengths back to back fails on it:
+  ``test-ctl_back_to_back``, ``test-ctl_abort_full_ring``,
+  ``test-ctl_eight_abort``, ``test-sig_abort_burst``,
+  ``test-sig_abort_dwell``, ``test-sig_demod_70dbfs``,
+  ``test-sig_demod_70dbfs_incident``, ``test-sig_dr1_aborts``,
+  ``test-sig_dr4_aborts``, ``test-sig_lat_edges`` and
+  ``test-sig_odd_lengths``. Their other checks still run and print, but a new
+  failure in them does not fail `make test` while they are listed here. At
+  these lengths a sweep that starts on another context near the end of a point
+  delays the next start further, to up to 17 cycles in
+  ``test-ctl_gap_sweep_start_even``, 16 in `test-ctl_eight_abort` and 6 in
+  `test-sig_dr1_aborts`, while the same sweep starts beside points whose last
+  sample is in lane 0 leave four cycles (`test-ctl_gap_sweep_start`).
+  `make soak` was not run with the new checks, and its seeds that draw R = 16
+  with such lengths and the DAC trace will fail on the same rule. The scheduler
+  bench's synthesizer model starts a point two cycles too early, so
+  `test-sched-fairness` reports 3 cycles.
+- ``test-ctl_ramp_rampdown`` fails. A point's record is answered before its
+  ramp down has left the DAC, so STATUS[0] falls and a RAMP write is
+  accepted while that ramp down still plays, and the write changes the
+  playing point. In the case, a point of R = 512 (S 512, D 256) starts in
+  cycle 158, its record is answered in cycle 440 and STATUS reads 0 in cycle
+  446. The RAMP write of R = 1,024 that follows moves the point's DAC words
+  off its R = 512 ramp down from cycle 458 (sample 1,200 of the point reads
+  -61 against -238.8), and the synthesizer checker's `a_duration_bound`
+  fails in cycle 469, because the point outlasts its ceil((S + D + R) / 4)
+  cycles. The specification reads R when a point is selected and ensures
+  that no point is played with S below R (Tayberry-NEXT Engine Interface
+  Specification, sections 4.1 and 7.2). The other cases that change R wait
+  300 cycles after STATUS[0] falls, and the random soak waits 2,000 cycles
+  before any setting is written.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
@@ -427,14 +457,25 @@ as a known issue and does not fail the run.
   rule for a read taken after the write is not reached. The host model
   cannot accept either response of a write, so a global-setting write in
   the exact cycle of a selection or a counter clear meeting an event is not
-  judged at the top (the context unit's bench races both). No top-level
-  check covers the four-cycle gap between points (section 4.1, see the R =
-  16 issue), zero samples between points, the ramp down of a cut point, the
-  fall of `irq` after a clear, counter wrap at 2^32 or list reads going
-  first (the record writer's bench checks the last). The deferred flag of a
-  record is checked only where a case asks for it, and the exact selection
-  order only in the scheduler bench. A stale list answer crossing the new
-  reads of the same context was not reached.
+  judged at the top (the context unit's bench races both). The record checker checks on the DAC trace the
+  start rules of the Tayberry-NEXT Engine Interface Specification, section
+  4.1, zero samples between points and the ramp down of every cut point, and
+  on the interrupt trace the fall of `irq` after a clear (Tayberry-NEXT
+  Signal-Path Verification Plan, sections 2.5 and 2.6). The four-cycle gap is
+  checked only on one instance, where a claim cannot lose, and only where
+  another point was surely ready, so it is left out around aborts, enable
+  writes, list sweeps, tail writes and pipeline credits that may all be held.
+  The specification does not give the shape of a ramp down that starts in the
+  ramp up, so there the check takes any gain that falls from the level at the
+  cut and is silent R samples later. `irq` is judged only around IRQ_STATUS
+  reads, so a glitch between reads is not seen. List reads going first is not
+  checked at the top, because the cycle in which a list read becomes due is
+  not seen at the ports (the record writer's bench checks it). Counter wrap at
+  2^32 is checked nowhere. A counter counts at most one event per point and a
+  write clears it to 0, so a wrap needs 2^32 points, which no simulation
+  reaches. The deferred flag of a record is checked only where a case asks for
+  it, and the exact selection order only in the scheduler bench. A stale list
+  answer crossing the new reads of the same context was not reached.
 - The record checker decides which channels of a sweep carry more of another
   instance than of their own pair from the last plant of the case, not from
   the plant of that sweep. The three cases that change paths between sweeps
