@@ -222,3 +222,92 @@ DTF-5 r = 0.5 at 300.5 bins. With a symmetric medium   The peak is the lowest bi
 The plan also checked that N + M - 1 is at most 4,096. With N and M at most
 2,048 the sum is at most 4,095, so the check could never fire and was
 removed.
+
+6 Input Level Change Review
+===========================
+
+The change that holds the input entries as codes in an entry store and
+converts them with the input level of their job (Tayberry-NEXT Engine Design
+Description, section 7.5) was reviewed in the same way. One reviewer who had
+no part in it was given the requirements, the plan of the block, its
+specification (Tayberry-NEXT Engine Interface Specification, section 14) and
+the design description of the change. The cases were worked through the
+stated widths by hand, and the accuracy cases also through a double-precision
+model of the sample path (level, 18-bit mantissa, 18-bit window value and
+amplitude, 18-bit cosine and sine, 24-bit sample with 1.0 at 2^22) followed
+by an exact transform. The model leaves out the interpolation error of the
+window table and the error of the transform itself, and its floors are the
+worst complex errors over the M bins, referred to P.
+
+These cases held. N = 2 and N = 2,048 fit the store, because the specification
+allows at most 2,048 entries, and a 37-bit word holds the substitution bit,
+the phase code and the 20-bit magnitude code. At N = 2 the store adds five
+cycles to a load that ends within the kernel pass of L = 64. A job with every
+entry substituted keeps the level at -524,288 and gives zero results, and
+clipped entries set the level to 6,144 and the shift to 0. With the largest
+shift of 530,432 (every kept entry at the most negative code) and the loss
+terms at their limits, the sum before saturation stays within 69.2 million and
+fits the 28 bits of the post unit's subtractor. A read error or an abort while
+the store is written ends the job before the read-back starts, so nothing is
+converted or written, and the counts are those of the entries stored. An
+abort, a read error or a reset during the read-back is followed by a start,
+which discards the state of the earlier job in every unit. Two queued jobs
+never meet on the single port, because the first job's read-back ends in its
+pass 1, the second starts only after the first has ended, and its first entry
+arrives at least two cycles after its start. In the throughput case,
+single-beat reads of 1,601 entries take about 6,500 cycles and the read-back
+1,618 more, within a kernel pass of 24,792 cycles, and
+``make test-dtf-throughput`` gives 76,554 cycles on the changed RTL against
+100,000. With N = 2,048 and M = 1 (L = 2,048) the reads and the read-back take
+about 10,400 cycles against a kernel pass of 11,462.
+``make test-dtf-level_20db`` and ``make test-dtf-input_level_floor`` also
+passed on the changed RTL.
+
+The faults are listed in the following table. They are open and go back to
+the design.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+IL-1  N = 2,048, M = 2,048, Hann window,      high     Open. The level is taken from the    none yet
+      CHIRP_B 2^21, every entry substituted            largest windowed magnitude (the code
+      except entry 0, which has code 0. The            plus the window in 1/1024 dB), and
+      level raises entry 0 to full scale, but          the window is applied with relative
+      its window value of 2.35e-6 is 0.31 of           precision, for example in the log
+      the 2^-17 step of the window and the             domain before the conversion. In the
+      amplitude, so it becomes 0 or 2^-17.             model this keeps entry 0 or entry 10
+      Every bin is then a zero result or               kept alone, with either window,
+      about 10 dB high, where each should              within 0.4 of the allowed error
+      equal P within 0.05 dB. With Kaiser
+      beta 13 the floor is 26.8 dB below P
+      and the bins are 0.39 dB off
+IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, which in the  none yet
+      entry substituted, entry 0 at 0 dB and           model gives a floor of 112 dB in
+      the other 2,047 at -80 dB with random            both cases
+      phases. The level is set by entry 0,
+      whose window value is small, so the
+      other samples lie 74 dB or more below
+      the full scale of the 24-bit sample
+      word, and its rounding sets the floor.
+      The floor is 80.9 dB below P, and 71.8
+      dB with the others at -90 dB, against
+      85 dB
+IL-3  The plan budgets twelve 2,048 x 39      low      Open. The plan's budget is raised to ``make synth-dtf``, not run
+      macros. The entry store makes thirteen,          thirteen macros and the block is     since the change
+      about 43,600 um2 of macros against               synthesized again, unless the codes
+      40,247, and about 65,160 um2 for the             can share buffer C, which holds
+      block against 61,804, at the 3,354 um2           nothing before the load
+      a macro of the last synthesis run
+      (Tayberry-NEXT Engine Design
+      Description, section 7.10)
+IL-4  The conversion as written, with raised  low      Open. The text gives the shift that  ``test-dtf-level_20db``,
+      code 6,144, the rectangular window and           the RTL applies and the value at     ``test-dtf-input_level_floor``
+      phase 0. The mantissa is 261,521, its            which it is held. The RTL does not
+      product with the cosine has 1.0 at               follow the text, because the largest
+      2^34, and a right shift of 11 - I = 11           entry of every job converts at +6 dB
+      gives 16.7 million, which saturates at           and the level benches hold 0.05 dB
+      2^23 - 1, while the sample stream needs
+      1.995 x 2^22 = 8.37 million. For a
+      raised code of -524,288, I is -86 and
+      11 - I is 97, not at most 63 as stated
+===== ======================================= ======== ==================================== ================================
