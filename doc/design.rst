@@ -984,9 +984,10 @@ are not substituted, tracked as they are written. It is final in the first
 cycle after the last write, and the level shift, 6,144 less the level (0 to
 530,432, 21 bits), is registered in that cycle. From the next cycle the
 store is read back in order at one word per cycle, and every magnitude code
-is raised by the level shift before its conversion. The largest entry of
-the job therefore converts at full scale (+6 dB) whatever its code, and the
-error floor of the transform follows P instead of the fixed full scale. The
+is raised by the level shift before its conversion. The largest code of
+the job therefore converts at full scale (+6 dB) before the window is
+applied, and the error floor of the transform follows P instead of the fixed
+full scale while that entry's window value is not small (section 7.11). The
 shift is held until the next start, and the post unit subtracts it from the
 output code (section 7.6). Where every entry is substituted the level stays
 at -524,288, and every sample and bin is zero. Every write of a job comes
@@ -1007,10 +1008,10 @@ products, by 2,721 and by 1,325 / 2^12. Its fraction selects one of 256
 segments of a table of 2^f with a 21-bit base and a 13-bit slope, and 16
 more fraction bits interpolate. The result is the 18-bit mantissa with 1.0
 at 2^17, held at all ones where the top segment rounds up to 2^18. The
-integer part I is 0 or below, because the raised code is at most 6,144, and
-sets a right shift of 11 - I (at most 63). This keeps about 13 significant
-bits for an entry 66 dB below the largest entry of its job (Tayberry-NEXT
-Design Review Results, section 5, DTF-2).
+integer part I is 0 or below, because the raised code is at most 6,144. It
+sets a right shift of 11 - I in a 6-bit field, which is held at 63 for I of
+-53 or less (raised codes below about -320,600). I reaches -86 at a raised
+code of -524,288.
 
 The window position is (k + 1) x floor(2^32 / (N + 1)) in units of 2^-32,
 folded to t = abs(2 x - 1). Hann and both Kaiser windows have tables of 512
@@ -1021,8 +1022,17 @@ sum (29 bits) adds every window value, substituted entries included.
 
 The amplitude is the mantissa times the window value, rounded to 18 bits and
 held below 2^18. Its products with the 18-bit cosine and sine have 1.0 at
-2^34. They are shifted right by 11 - I, rounded half up on the last bit and
-saturated to +/-(2^23 - 1).
+2^34 and stay below 2^35 in magnitude. They are shifted right by 11 - I,
+which leaves one bit below the LSB of the sample, and that bit is rounded
+half up, so the total shift is 12 - I and the sample carries 1.0 at 2^22.
+The result is saturated to +/-(2^23 - 1), which a product below 2^35 cannot
+reach. At a raised code of 6,144 with the rectangular window and phase 0
+the mantissa is 261,521 and the sample 8,368,608 (1.995 x 2^22). From a
+shift of 35 (I of -24 or less, raised codes below about -141,800) the
+shifted product is 0 or -1 and rounds to a zero sample, so the hold at 63
+changes no sample. The conversion keeps about 13 significant bits for an
+entry 66 dB below the largest code of its job (Tayberry-NEXT Design Review
+Results, section 5, DTF-2).
 
 ``tnx_dtf_kernel`` follows b n^2 / 2 as B n^2 in 1/2^33 turn with four
 second-order accumulators, one for each direction of each word (the low
@@ -1192,8 +1202,11 @@ slack before placement is +342.2 ps, from the sequencer's product select into
 the butterfly's twiddle multiplier. The run predates the change of the register
 block that acts on a write in the cycle it is accepted and the entry store
 of the prep unit (section 7.5), and the block was not synthesized again
-after them. The entry store adds a thirteenth macro and about 240
-flip-flops to the prep unit, 143 for the store, read and level registers
+after them. The entry store adds a thirteenth macro, one above the twelve
+of Distance-to-Fault Engine Architecture, section 6. At the 3,354 um2 a
+macro of that run, that is about 43,600 um2 of macros and about 65,160 um2
+for the block. It also adds about 240 flip-flops
+to the prep unit, 143 for the store, read and level registers
 and the read count and 96 for two more sample FIFO words. Its logic is a
 21-bit subtractor for the level shift, a 21-bit adder on the read path, a
 20-bit comparator for the level and a 12-bit read counter, and the post unit
@@ -1239,6 +1252,16 @@ The following limits are known and were left in the design.
   band within 40 dB of P stay at -110.1, -109.1 and -97.5 dB. The limit is
   85 dB below P (Interface Specification, section 14.4.3). Random
   coefficients reach -106.1 dB in ``make test-dtf-fft-random``.
+- Input level at the window edge. The level follows the largest code, not
+  the largest windowed sample, and the window value has an absolute step of
+  2^-17. Where the largest entry sits near the edge of a tapered window, the
+  samples of the job lie far below the full scale of the sample word, and
+  where it is kept alone its sample can round to zero. ``make
+  test-dtf-il_edge_alone`` gives zero results in every bin with the Hann
+  window and a floor 26.7 dB below P with Kaiser beta 13, and ``make
+  test-dtf-il_edge_high`` a floor 82.4 dB below P with the other entries
+  at -80 dB and 72.3 dB with them at -90 dB, against 85 dB
+  (Tayberry-NEXT Design Review Results, section 6, IL-1 and IL-2).
 - Window margin. The Kaiser beta 13 table meets its limit of 2^-17 by 0.3 %
   (``make test-dtf-prep-tables``), so any change to it or to its
   interpolation must be measured again.

@@ -263,17 +263,18 @@ about 10,400 cycles against a kernel pass of 11,462.
 ``make test-dtf-level_20db`` and ``make test-dtf-input_level_floor`` also
 passed on the changed RTL.
 
-The faults are listed in the following table. They are open and go back to
-the design.
+The faults are listed in the following table. IL-1 and IL-2 are open, and
+their cases are listed as known issues. IL-3 is accepted and IL-4 is fixed
+in the text of the design description.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
-IL-1  N = 2,048, M = 2,048, Hann window,      high     Open. The level is taken from the    none yet
-      CHIRP_B 2^21, every entry substituted            largest windowed magnitude (the code
-      except entry 0, which has code 0. The            plus the window in 1/1024 dB), and
-      level raises entry 0 to full scale, but          the window is applied with relative
-      its window value of 2.35e-6 is 0.31 of           precision, for example in the log
+IL-1  N = 2,048, M = 2,048, Hann window,      high     Open. The level is taken from the    ``test-dtf-il_edge_alone``,
+      CHIRP_B 2^21, every entry substituted            largest windowed magnitude (the code fails (a known issue). Hann
+      except entry 0, which has code 0. The            plus the window in 1/1024 dB), and   gives zero results in every bin,
+      level raises entry 0 to full scale, but          the window is applied with relative  Kaiser beta 13 a floor 26.7 dB
+      its window value of 2.35e-6 is 0.31 of           precision, for example in the log    below P and 0.394 dB
       the 2^-17 step of the window and the             domain before the conversion. In the
       amplitude, so it becomes 0 or 2^-17.             model this keeps entry 0 or entry 10
       Every bin is then a zero result or               kept alone, with either window,
@@ -281,10 +282,10 @@ IL-1  N = 2,048, M = 2,048, Hann window,      high     Open. The level is taken 
       equal P within 0.05 dB. With Kaiser
       beta 13 the floor is 26.8 dB below P
       and the bins are 0.39 dB off
-IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, which in the  none yet
-      entry substituted, entry 0 at 0 dB and           model gives a floor of 112 dB in
-      the other 2,047 at -80 dB with random            both cases
-      phases. The level is set by entry 0,
+IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, which in the  ``test-dtf-il_edge_high``, fails
+      entry substituted, entry 0 at 0 dB and           model gives a floor of 112 dB in     (a known issue). The floor is
+      the other 2,047 at -80 dB with random            both cases                           82.4 dB below P at -80 dB and
+      phases. The level is set by entry 0,                                                  72.3 dB at -90 dB
       whose window value is small, so the
       other samples lie 74 dB or more below
       the full scale of the 24-bit sample
@@ -292,21 +293,27 @@ IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, wh
       The floor is 80.9 dB below P, and 71.8
       dB with the others at -90 dB, against
       85 dB
-IL-3  The plan budgets twelve 2,048 x 39      low      Open. The plan's budget is raised to ``make synth-dtf``, not run
-      macros. The entry store makes thirteen,          thirteen macros and the block is     since the change
-      about 43,600 um2 of macros against               synthesized again, unless the codes
-      40,247, and about 65,160 um2 for the             can share buffer C, which holds
-      block against 61,804, at the 3,354 um2           nothing before the load
-      a macro of the last synthesis run
-      (Tayberry-NEXT Engine Design
-      Description, section 7.10)
-IL-4  The conversion as written, with raised  low      Open. The text gives the shift that  ``test-dtf-level_20db``,
-      code 6,144, the rectangular window and           the RTL applies and the value at     ``test-dtf-input_level_floor``
-      phase 0. The mantissa is 261,521, its            which it is held. The RTL does not
-      product with the cosine has 1.0 at               follow the text, because the largest
-      2^34, and a right shift of 11 - I = 11           entry of every job converts at +6 dB
-      gives 16.7 million, which saturates at           and the level benches hold 0.05 dB
-      2^23 - 1, while the sample stream needs
+IL-3  The plan budgets twelve 2,048 x 39      low      Accepted. The plan's twelve macros   ``make synth-dtf``, not run
+      macros. The entry store makes thirteen,          are a guide figure, and the budget   since the change
+      about 43,600 um2 of macros against               is exceeded by one macro (about
+      40,247, and about 65,160 um2 for the             3,354 um2). The codes must be held
+      block against 61,804, at the 3,354 um2           until the level is known. Buffer C
+      a macro of the last synthesis run                is not used for them, because the
+      (Tayberry-NEXT Engine Design                     load writes each sample to C's
+      Description, section 7.10)                       single-port banks a few cycles after
+                                                       its code would be read from them, so
+                                                       the two would collide and stall the
+                                                       load. The design description gives
+                                                       thirteen macros and says that the
+                                                       block was not synthesized since the
+                                                       change
+IL-4  The conversion as written, with raised  low      Fixed in the text. It now gives the  ``test-dtf-level_20db``,
+      code 6,144, the rectangular window and           right shift of 11 - I and the        ``test-dtf-input_level_floor``
+      phase 0. The mantissa is 261,521, its            rounding of the bit below the
+      product with the cosine has 1.0 at               sample's LSB, for a total shift of
+      2^34, and a right shift of 11 - I = 11           12 - I, the hold at 63 for I of -53
+      gives 16.7 million, which saturates at           or less, and the zero sample from a
+      2^23 - 1, while the sample stream needs          shift of 35 up
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated

@@ -434,6 +434,35 @@ def case_edges():
     case.save()
 
 
+def case_input_level_edges():
+    n, m = 2048, 2048
+    b = bin_word(2048)
+    limit = 3 * job_cycles(n, m)
+
+    # Window edge entry kept alone, every other entry substituted
+    case = Case("il_edge_alone", "Entry 0 kept alone at code 0, Hann and Kaiser beta 13",
+                seed=2048, timeout=2 * limit + 20000)
+    gains = random_gains(case.rng, n, -20.0, 0.0)
+    gains[0] = 1.0 + 0j
+    flags = [0] + [0x01] * (n - 1)
+    for index, window in enumerate((1, 3)):
+        values = fields(n, m, window, b=b, in_addr=IN_BASE + index * 0x10000,
+                        out_addr=OUT_BASE + index * OUT_STEP, mask=0x01, threshold=-200 * 1024)
+        run_job(case, values, gains, flags=flags, limit=limit)
+    case.save()
+
+    # Window edge entry far above the rest
+    case = Case("il_edge_high", "Entry 0 at 0 dB, the others at -80 and -90 dB, Hann",
+                seed=2049, timeout=2 * limit + 20000)
+    for index, level in enumerate((80, 90)):
+        gains = 10.0 ** (-level / 20.0) * np.exp(2j * np.pi * case.rng.uniform(0, 1, n))
+        gains[0] = 1.0 + 0j
+        values = fields(n, m, 1, b=b, in_addr=IN_BASE + index * 0x10000,
+                        out_addr=OUT_BASE + index * OUT_STEP, threshold=-(level + 30) * 1024)
+        run_job(case, values, gains, limit=limit)
+    case.save()
+
+
 def case_input_layout():
     # Ring wrap across the ring end and a 4 KB page
     case = Case("ring_wrap", "Rings that wrap, cross 4 KB and start on an upper half", seed=9,
@@ -1373,6 +1402,7 @@ def main():
     case_accuracy_review()
     case_limits()
     case_edges()
+    case_input_level_edges()
     case_input_layout()
     case_queue()
     case_peak_below_band()

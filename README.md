@@ -255,7 +255,9 @@ registers through `sw/tnx_dtf_regs.h`. Its features are listed below.
   (beta 6 and 13) windows, and exact chirp phases.
 - An input level per job. The entries are held as codes in an entry store
   until the largest is known, and are converted with it at full scale, so
-  the error floor follows P at any input level.
+  the error floor follows P at any input level while the largest entry does
+  not sit at a small window value. Where it does, the floor does not follow
+  P (section Known issues).
 - Transform lengths L from 64 to 4,096 on one radix-2 butterfly per cycle,
   with three buffers on twelve `fakeram7_2048x39` macros and block floating
   point that no stage can overflow. The entry store takes a thirteenth.
@@ -276,13 +278,17 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
 | Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1 dB at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
+| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Hann: every bin a zero result. Kaiser beta 13: 26.7 dB, and 0.394 dB off in the band. Missed (see known issues). | `test-dtf-il_edge_alone` |
+| Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 82.4 dB at -80 dB, 72.3 dB at -90 dB (and 0.142 dB, 0.861 degree off in the band). Missed (see known issues). | `test-dtf-il_edge_high` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. One run
 gave 164,909 cells and 61,804 um2, of which 40,247 um2 are the twelve
 `fakeram7_2048x39` macros, with a worst setup slack of +342.2 ps before
 placement and no failing path. The run predates later changes to the block's
-RTL. The figures of each unit are given in the Tayberry-NEXT Engine Design
+RTL, among them the entry store of the prep unit, which adds a thirteenth
+`fakeram7_2048x39` (about 3,354 um2, one macro above the twelve of the plan),
+and the block has not been synthesized since. The figures of each unit are given in the Tayberry-NEXT Engine Design
 Description, sections 7.10 and 7.11.
 
 ## Release status
@@ -488,7 +494,10 @@ as a known issue and does not fail the run.
   beats in flip-flops, and the CORDIC and the two complex multipliers of the
   butterfly are built at full width. It has not been laid out (`make pnr`
   does not take it yet), so the block cannot be part of a release, and above
-  40,000 cells it needs reduced sizes or a layout by units.
+  40,000 cells it needs reduced sizes or a layout by units. That run had
+  twelve `fakeram7_2048x39` macros. The entry store of the prep unit adds a
+  thirteenth, one above the twelve of the same section, and the block has
+  not been synthesized since.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P. The transform unit's bench
   reaches an error floor 89.4 dB below P (`test-dtf-fft-tones`) against the
@@ -536,5 +545,24 @@ as a known issue and does not fail the run.
   the register port. The cases that place an error response in one exact
   cycle (`test-dtf-read_error_edge`, `test-dtf-write_error_edge`) hold there
   only at their seed and latency.
+- ``test-dtf-il_edge_alone`` fails. Its two jobs (N = 2,048, M = 2,048) keep
+  entry 0 alone at code 0 and substitute every other entry, so every bin
+  should read P within 0.05 dB. The input level raises entry 0 to full
+  scale, but its Hann window value of 2.35e-6 is 0.31 of the 2^-17 step of
+  the window value and the amplitude and rounds to zero, so the Hann job
+  gives a zero result in all 2,048 bins. With Kaiser beta 13 the bins are
+  0.394 dB off and the complex error reaches 26.7 dB below P, against 85 dB.
+  The level follows the largest code, not the largest windowed sample, and
+  the window is applied with an absolute step of 2^-17 (Tayberry-NEXT
+  Design Review Results, section 6, IL-1).
+- ``test-dtf-il_edge_high`` fails. Entry 0 is at 0 dB and the other 2,047
+  entries are at -80 dB in its first job and at -90 dB in its second, with
+  random phases, the Hann window, N = 2,048 and M = 2,048. The level is set
+  by entry 0, whose window value is small, so the other samples lie 74 dB or
+  more below the full scale of the 24-bit sample word and its rounding sets
+  the floor. The complex error reaches 82.4 dB and 72.3 dB below P against
+  85 dB, and in the second job the bins within 40 dB of P are up to 0.142 dB
+  and 0.861 degree off against 0.05 dB and 0.3 degree. The fault predates
+  the entry store (Tayberry-NEXT Design Review Results, section 6, IL-2).
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
