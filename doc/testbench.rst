@@ -582,16 +582,17 @@ only for the ring registers and the addresses of the read windows.
 -----------
 
 The bench ``tnx_dtf_tb_top`` holds one ``tnx_dtf`` with the engine's
-AXI4-Lite host model, a register bus switch and an AXI4 memory model of its
-own. The host model has a 16-bit address, of which the engine takes the low
-12 bits, and the command layer refuses a register address of 0x1000 or
-above. The memory model works on the engine bench's memory and settings in
-``tnx_tb_pkg``, and the package setting ``error_resp`` (SLVERR or DECERR for
-the error windows) keeps its default there. A port trace records every
-transfer at both buses, and a Python checker compares it with the reference
-model after the run. Clock, reset, watchdog and verdict follow sections 2
-and 6.
+AXI4-Lite host model, a register bus switch and the engine bench's AXI4
+memory model (section 3.2). The host model has a 16-bit address, of which the
+engine takes the low 12 bits, and the command layer refuses a register
+address of 0x1000 or above. The memory model works on the engine bench's
+memory and settings in ``tnx_tb_pkg``, and the package setting ``error_resp``
+(SLVERR or DECERR for the error windows) keeps its default there. A port
+trace records every transfer at both buses, and a Python checker compares it
+with the reference model after the run. Clock, reset, watchdog and verdict
+follow sections 2 and 6.
 
+The bench turns off the package's record tracking and sets ``latency_split``.
 The memory model accepts up to eight write and eight read requests and
 answers in request order, as the engine's single ID requires. The latency of
 a read counts from its AR transfer and that of a write from its last W beat,
@@ -619,7 +620,7 @@ File                                         Content
 ============================================ ==================================
 ``dv/dtf/tb/tnx_dtf_tb_top.sv``              clock, reset, engine, host,
                                              memory, trace
-``dv/dtf/tb/tnx_dtf_tb_memory.sv``           AXI4 memory model
+``dv/tb/tnx_tb_axi_mem.sv``                  AXI4 memory model of both benches
 ``dv/dtf/tb/tnx_dtf_tb_lite.sv``             register bus switch, paired
                                              accesses, ignored fields
 ``dv/dtf/tb/tnx_dtf_tb_commands.svh``        case file parser and commands
@@ -685,9 +686,8 @@ The case commands are listed in the following table. Numbers, defaults,
 ``seed``, ``timeout``, ``reset``, ``wr``, ``rd``, ``rdlog``, ``poll``,
 ``wait``, ``mem``, ``mem64``, ``axibp``, ``axilat MIN MAX`` and ``axierr``
 behave as in section 4, and the commands of the plant and of several
-instances do not exist here. Neither do the engine bench's ``axierr rdbeat``,
-``axierrcount``, ``axireorder`` and ``rdwr``, so this memory model answers in
-order.
+instances do not exist here. Neither do ``axierrcount``, ``axireorder`` and
+``rdwr``, so the memory model answers in order.
 
 ============================================ ==================================================
 Command                                      Action

@@ -39,6 +39,9 @@ module tnx_tb_axi_mem
     input  logic [3:0]        s_axi_arid,
     input  logic [ADDR_W-1:0] s_axi_araddr,
     input  logic [7:0]        s_axi_arlen,
+
+    // Left open by benches whose reads are all 16-byte beats
+    input  logic [2:0]        s_axi_arsize = SIZE_16_BYTES,
     output logic              s_axi_rvalid,
     input  logic              s_axi_rready,
     output logic [3:0]        s_axi_rid,
@@ -104,12 +107,42 @@ module tnx_tb_axi_mem
         s_axi_rlast   = 1'b0;
     end
 
-    function automatic longint unsigned due_cycle(ref longint unsigned last_due);
+    function automatic int latency_draw(chan_t channel);
+        if (!latency_split)
+            return rng_range(port_rng[INDEX], latency_min, latency_max);
+        if (channel == CHAN_R)
+            return rng_range(port_rng[INDEX], read_latency_min, read_latency_max);
+        return rng_range(port_rng[INDEX], write_latency_min, write_latency_max);
+    endfunction
+
+    function automatic longint unsigned due_cycle(ref longint unsigned last_due,
+                                                  input chan_t channel);
         longint unsigned due;
-        due = cycle + 64'(rng_range(port_rng[INDEX], latency_min, latency_max));
+        due = cycle + 64'(latency_draw(channel));
         if (due < last_due) due = last_due;
         last_due = due;
         return due;
+    endfunction
+
+    function automatic bit [3:0] response_id(int mode, bit [3:0] request_id);
+        if (mode == ID_ECHO) return request_id;
+        if (mode == ID_RANDOM) return 4'(rng_range(id_rng[INDEX], 1, 15));
+        return 4'(mode);
+    endfunction
+
+    // Bytes of one read beat: the 8 bytes of a single narrow beat, or the
+    // 16-byte line that the beat returns
+    function automatic bit beat_hit(longint unsigned address, bit [2:0] size, int beat);
+        longint unsigned low;
+        longint unsigned high;
+        if (size == SIZE_8_BYTES) begin
+            low  = address;
+            high = address + 8;
+        end else begin
+            low  = (address & ~64'hF) + 64'(16 * beat);
+            high = low + 16;
+        end
+        return (low < read_error_high) && (high > read_error_low);
     endfunction
 
     // Burst whose beat goes out next, or -1. With reordering on, the oldest
@@ -197,7 +230,7 @@ module tnx_tb_axi_mem
                     write_error_count[INDEX]--;
                     if (write_error_count[INDEX] == 0) response.resp = error_resp;
                 end
-                response.due = due_cycle(b_last_due);
+                response.due = due_cycle(b_last_due, CHAN_B);
                 b_queue.push_back(response);
             end
 
@@ -218,7 +251,7 @@ module tnx_tb_axi_mem
                 if (b_queue.size() > 0 && b_queue[0].due <= cycle
                     && !rng_percent(port_rng[INDEX], backpressure[CHAN_B])) begin
                     s_axi_bvalid <= 1'b1;
-                    s_axi_bid    <= b_queue[0].request.id;
+                    s_axi_bid    <= response_id(bid_mode, b_queue[0].request.id);
                     s_axi_bresp  <= b_queue[0].resp;
                 end else begin
                     s_axi_bvalid <= 1'b0;
@@ -233,12 +266,12 @@ module tnx_tb_axi_mem
                 job.resp            = error_resp;
                 job.failed          = '0;
                 job.sent            = 0;
-                if (read_error_on && window_hit(job.request.address, job.request.beats,
-                                                read_error_low, read_error_high))
+                if (read_error_on)
                     for (int b = 0; b < job.request.beats; b++)
-                        job.failed[b] = !read_error_beats
-                                        || window_hit(job.request.address + 64'(b) * 16, 1,
-                                                      read_error_low, read_error_high);
+                        job.failed[b] = read_error_beats
+                                        ? beat_hit(job.request.address, s_axi_arsize, b)
+                                        : window_hit(job.request.address, job.request.beats,
+                                                     read_error_low, read_error_high);
                 if (job.request.id == LIST_ID && read_error_count[INDEX] > 0) begin
                     read_error_count[INDEX]--;
                     if (read_error_count[INDEX] == 0) job.failed = '1;
@@ -246,9 +279,9 @@ module tnx_tb_axi_mem
 
                 // Reordered reads draw their latency alone
                 if (read_order == ORDER_KEEP) begin
-                    job.due = due_cycle(r_last_due);
+                    job.due = due_cycle(r_last_due, CHAN_R);
                 end else begin
-                    job.due    = cycle + 64'(rng_range(port_rng[INDEX], latency_min, latency_max));
+                    job.due    = cycle + 64'(latency_draw(CHAN_R));
                     r_last_due = job.due;
                 end
                 r_queue.push_back(job);
@@ -282,7 +315,7 @@ module tnx_tb_axi_mem
                     if (open_elsewhere) read_interleaves++;
                     r_sending    = pick;
                     s_axi_rvalid <= 1'b1;
-                    s_axi_rid    <= job.request.id;
+                    s_axi_rid    <= response_id(rid_mode, job.request.id);
                     s_axi_rresp  <= job.failed[job.sent] ? job.resp : RESP_OKAY;
                     s_axi_rlast  <= (job.sent == job.request.beats - 1);
                     s_axi_rdata  <= memory_read((job.request.address >> 4) + 64'(job.sent));

@@ -27,6 +27,9 @@ package tnx_tb_pkg;
     localparam bit [1:0] RESP_SLVERR = 2'b10;
     localparam bit [1:0] RESP_DECERR = 2'b11;
 
+    localparam bit [2:0] SIZE_8_BYTES  = 3'd3;
+    localparam bit [2:0] SIZE_16_BYTES = 3'd4;
+
     // ------------------------------------------------------------------------
     // Run state
     // ------------------------------------------------------------------------
@@ -139,6 +142,23 @@ package tnx_tb_pkg;
     int              read_error_count  [MAX_INST] = '{default: 0};
     rng_t            port_rng [MAX_INST];
     rng_t            host_rng [MAX_INST];
+    rng_t            id_rng   [MAX_INST];
+
+    // Reads and writes take latency_min to latency_max, or their own ranges
+    // in benches that set latency_split
+    bit              latency_split     = 1'b0;
+    int              read_latency_min  = 0;
+    int              read_latency_max  = 0;
+    int              write_latency_min = 0;
+    int              write_latency_max = 0;
+
+    // BID and RID echo the request's ID, or hold a fixed value, or are drawn
+    // from 1 to 15 at every response
+    localparam int   ID_ECHO           = -1;
+    localparam int   ID_RANDOM         = 16;
+
+    int              bid_mode          = ID_ECHO;
+    int              rid_mode          = ID_ECHO;
 
     // Read responses of different IDs may overtake whole bursts, or
     // interleave beat by beat
@@ -320,6 +340,7 @@ package tnx_tb_pkg;
         for (int i = 0; i < MAX_INST; i++) begin
             port_rng[i] = rng_seed(seed, i);
             host_rng[i] = rng_seed(seed, 16 + i);
+            id_rng[i]   = rng_seed(seed, 48 + i);
         end
         noise_rng = rng_seed(seed, 32);
     endfunction

@@ -19,7 +19,7 @@ DTF_TB_RTL_LIST  ?= $(DTF_F)
 DTF_TB_CHECKERS  ?= $(wildcard dv/dtf/checkers/*.sv)
 DTF_TB_SOURCES   := dv/tb/tnx_tb_pkg.sv \
                     dv/tb/tnx_tb_axil_master.sv \
-                    $(DTF_TB_DIR)/tnx_dtf_tb_memory.sv \
+                    dv/tb/tnx_tb_axi_mem.sv \
                     $(DTF_TB_DIR)/tnx_dtf_tb_lite.sv \
                     $(DTF_TB_DIR)/tnx_dtf_tb_trace.sv \
                     $(DTF_TB_DIR)/tnx_dtf_tb_top.sv

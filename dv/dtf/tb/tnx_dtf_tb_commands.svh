@@ -98,11 +98,11 @@ function automatic bit parse_signed(string text, output longint value);
     return good;
 endfunction
 
-// Response IDs: the request's (echo), fixed, or random from 1 to 15 (16)
+// Response IDs: the request's (echo), fixed, or random from 1 to 15
 function automatic int id_mode(string text);
     longint unsigned value;
-    if (text == "echo") return -1;
-    if (text == "random") return 16;
+    if (text == "echo") return ID_ECHO;
+    if (text == "random") return ID_RANDOM;
     void'(parse_number(text, value));
     return int'(value);
 endfunction
@@ -457,7 +457,6 @@ task automatic run_command(case_line_t entry);
         // Setup
         "seed": begin
             reseed(number_at(entry, 1));
-            u_memory.seed_ids(number_at(entry, 1));
             u_lite.seed_fields(number_at(entry, 1));
         end
         "addrw": begin
@@ -666,17 +665,17 @@ task automatic run_command(case_line_t entry);
             high = int'(number_at(entry, count));
             if (high < low) tb_error($sformatf("%s: latency range reversed", where));
             if (count == 2 || entry.words[1] == "rd") begin
-                u_memory.read_latency_min = low;
-                u_memory.read_latency_max = high;
+                read_latency_min = low;
+                read_latency_max = high;
             end
             if (count == 2 || entry.words[1] == "wr") begin
-                u_memory.write_latency_min = low;
-                u_memory.write_latency_max = high;
+                write_latency_min = low;
+                write_latency_max = high;
             end
         end
         "axirespid": begin
-            u_memory.bid_mode = id_mode(entry.words[1]);
-            u_memory.rid_mode = id_mode(entry.words[2]);
+            bid_mode = id_mode(entry.words[1]);
+            rid_mode = id_mode(entry.words[2]);
         end
         "litestrb": u_lite.set_strobe(field_mode(entry.words[1]));
         "liteprot": u_lite.set_prot(field_mode(entry.words[1]));
@@ -693,10 +692,10 @@ task automatic run_command(case_line_t entry);
                     write_error_high = number_at(entry, 3);
                 end
                 default: begin
-                    read_error_on             = 1'b1;
-                    read_error_low            = number_at(entry, 2);
-                    read_error_high           = number_at(entry, 3);
-                    u_memory.read_error_beats = entry.words[1] == "rdbeat";
+                    read_error_on    = 1'b1;
+                    read_error_low   = number_at(entry, 2);
+                    read_error_high  = number_at(entry, 3);
+                    read_error_beats = entry.words[1] == "rdbeat";
                 end
             endcase
         end

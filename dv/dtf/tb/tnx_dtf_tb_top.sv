@@ -257,7 +257,7 @@ module tnx_dtf_tb_top
     // ------------------------------------------------------------------------
     // Memory
     // ------------------------------------------------------------------------
-    tnx_dtf_tb_memory #(
+    tnx_tb_axi_mem #(
         .INDEX  (0),
         .ADDR_W (AXI_ADDR_W)
     ) u_memory (
@@ -417,8 +417,9 @@ module tnx_dtf_tb_top
     // Main sequence
     // ------------------------------------------------------------------------
     initial begin
+        record_tracking = 1'b0;
+        latency_split   = 1'b1;
         settings_reset();
-        u_memory.seed_ids(1);
         u_lite.seed_fields(1);
         open_logs();
         read_case();
