@@ -569,8 +569,9 @@ guards, 34 bits of ``m_axi_awaddr`` and every bit of ``m_axi_araddr`` and
 9 Limitations
 =============
 
-The memory model answers every port in order, so the engine's handling of
-reordered responses of different IDs is not exercised. The record monitor
+The memory model reorders read responses of different IDs only where a case
+asks for it (``axireorder``), and write responses never, because every record
+write carries AWID 0. The record monitor
 checks placement and numbering only, and leaves frequencies, flags and channel
 values to the record checker. Register side effects are known to the bench
 only for the ring registers and the addresses of the read windows.
