@@ -156,8 +156,17 @@ The scheduler issues a point over the valid/ready pair ``m_point_*`` to
 ``tnx_dds``. The handshake cycle is the issue: in that cycle the scheduler
 also pulses ``o_take[c]`` and ``o_ring_take_valid`` with the context, and
 allocates the next slot. ``s_point_ready`` of ``tnx_dds`` rises when its
-pending register is empty and the playing point, if any, has reached its ramp
-down. Once high it stays high until the handshake.
+pending register is empty and the playing point, if any, has reached its last
+dwell cycle, from which no abort can cut it. Once high it stays high until the
+handshake. Raising it in the last dwell cycle rather than at the start of the
+ramp down lets the next point start four cycles after the last sample of a
+16-sample ramp down at SB_LAT = 2.
+
+A point takes the ramp length from ``i_ramp_log2`` at its handshake, while it
+is in flight, and keeps it for its whole ramp up and ramp down. The timer
+carries it beside the point, and every lane stage reads it with the samples it
+belongs to, so a RAMP write accepted after the point's record response cannot
+reach a ramp down that is still playing.
 
 ``o_point_start`` pulses in the cycle in which ``m_tone_active_*`` first
 shows the started point. The scheduler lowers its claim from the next cycle.

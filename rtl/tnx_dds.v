@@ -83,6 +83,7 @@ module tnx_dds #(
     wire        [              7:0] gen_up_cycle;
     wire signed [             11:0] gen_k0;
     wire        [              9:0] gen_hold;
+    wire        [  `TNX_RAMP_W-1:0] gen_ramp_log2;
     wire                            dither_restart;
 
     tnx_dds_ctrl #(
@@ -120,6 +121,7 @@ module tnx_dds #(
         .o_gen_up_cycle     (gen_up_cycle),
         .o_gen_k0           (gen_k0),
         .o_gen_hold         (gen_hold),
+        .o_gen_ramp_log2    (gen_ramp_log2),
         .o_dither_restart   (dither_restart)
     );
 
@@ -176,7 +178,7 @@ module tnx_dds #(
             ) u_ramp (
                 .clk           (clk),
                 .rst_n         (rst_n),
-                .i_ramp_log2   (i_ramp_log2),
+                .i_ramp_log2   (gen_ramp_log2),
                 .i_gen_valid   (gen_valid),
                 .i_gen_tail    (gen_tail),
                 .i_gen_up      (gen_up),

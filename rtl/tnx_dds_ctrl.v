@@ -52,6 +52,7 @@ module tnx_dds_ctrl #(
     output wire        [ 7:0] o_gen_up_cycle,
     output wire signed [11:0] o_gen_k0,
     output wire        [ 9:0] o_gen_hold,
+    output wire        [ 3:0] o_gen_ramp_log2,
 
     // Dither restart
     output wire o_dither_restart
@@ -71,27 +72,13 @@ module tnx_dds_ctrl #(
     localparam UP_W       = 8;
     localparam GAP_W      = 6;
     localparam DRAIN_W    = 4;
-    localparam integer       GAP_CYCLES = `TNX_MIN_START_GAP - 1;
-    localparam [GAP_W-1:0]   GAP_LAST   = GAP_CYCLES[GAP_W-1:0];
-    localparam [1:0]         PREP_DONE  = 2'd2;
-    localparam [DRAIN_W-1:0] DRAIN_FULL = PIPE_LAT;
+    localparam integer       GAP_CYCLES      = `TNX_MIN_START_GAP - 1;
+    localparam [GAP_W-1:0]   GAP_LAST        = GAP_CYCLES[GAP_W-1:0];
+    localparam [1:0]         PREP_DONE       = 2'd2;
+    localparam [DRAIN_W-1:0] DRAIN_FULL      = PIPE_LAT;
+    localparam [BODY_W-1:0]  BODY_LAST_TWO   = 2;
+    localparam [SPAN_W-1:0]  DWELL_END_FIRST = 4;
     // verilog_format: on
-
-    // ------------------------------------------------------------------------
-    // Ramp length
-    // ------------------------------------------------------------------------
-    wire       [  POS_W:0] ramp_len = {{POS_W{1'b0}}, 1'b1} << i_ramp_log2;
-    wire       [POS_W-1:0] ramp_last = ramp_len[POS_W-1:0] - 1'b1;
-    wire       [ UP_W-1:0] up_last = ramp_last[POS_W-1:2];
-
-    // Last cycle starts where lane 3 reaches ramp-down sample R-1. The
-    // ramp length changes only while no point is in flight, so it is
-    // registered here.
-    reg signed [  K_W-1:0] k0_last_reg;
-
-    always @(posedge clk) begin
-        k0_last_reg <= $signed({1'b0, ramp_len}) - 12'sd4;
-    end
 
     // ------------------------------------------------------------------------
     // State
@@ -105,6 +92,9 @@ module tnx_dds_ctrl #(
     reg pend_fcw3_carry_reg;
     reg [HALF_W-1:0] pend_fcw3_high_reg;
     reg [SPAN_W-1:0] pend_dwell_end_reg;
+    reg [`TNX_RAMP_W-1:0] pend_ramp_reg;
+    reg [POS_W-1:0] pend_ramp_last_reg;
+    reg signed [K_W-1:0] pend_k0_last_reg;
 
     reg [PTW-1:0] play_point_reg;
     reg [HALF_W-1:0] play_fcw3_high_reg;
@@ -116,6 +106,10 @@ module tnx_dds_ctrl #(
     reg [1:0] play_end_lane_reg;
     reg signed [K_W-1:0] play_k0_reg;
     reg [POS_W-1:0] play_hold_reg;
+    reg play_ending_reg;
+    reg [`TNX_RAMP_W-1:0] play_ramp_reg;
+    reg [UP_W-1:0] play_up_last_reg;
+    reg signed [K_W-1:0] play_k0_last_reg;
 
     reg start_reg;
     reg [GAP_W-1:0] since_start_reg;
@@ -148,12 +142,15 @@ module tnx_dds_ctrl #(
 
     wire abort_pend = i_abort_valid && pend_valid_reg && (i_abort_ctx == pend_ctx);
 
-    // A cut needs a dwell sample still to come in the next cycle
-    wire dwell_done = (play_body_reg == {{(BODY_W - 1) {1'b0}}, 1'b1}) && (play_end_lane_reg == 2'd0);
+    // The next cycle holds the last dwell sample. It is the cycle before the
+    // ramp down, or the first ramp-down cycle where the dwell ends inside it.
+    wire dwell_ends_next = (play_body_reg == {{(BODY_W - 1) {1'b0}}, 1'b1}) ||
+        ((play_body_reg == BODY_LAST_TWO) && (play_end_lane_reg == 2'd0));
     wire abort_play = i_abort_valid && play_valid_reg && (i_abort_ctx == play_ctx) &&
-        !play_tail_reg && !dwell_done;
+        !play_ending_reg;
 
-    wire play_last = play_valid_reg && play_tail_reg && (play_k0_reg >= k0_last_reg);
+    // Last cycle starts where lane 3 reaches ramp-down sample R-1
+    wire play_last = play_valid_reg && play_tail_reg && (play_k0_reg >= play_k0_last_reg);
 
     wire start_fire = pend_valid_reg && (pend_age_reg == PREP_DONE) &&
         (!play_valid_reg || play_last) && (since_start_reg == GAP_LAST) && !abort_pend;
@@ -180,8 +177,11 @@ module tnx_dds_ctrl #(
         end
     end
 
+    // A point keeps the ramp length of its selection. RAMP may change once
+    // the point's record is answered, while its ramp down still plays.
     always @(posedge clk) begin
         if (handshake) pend_point_reg <= s_point_data;
+        if (handshake) pend_ramp_reg <= i_ramp_log2;
     end
 
     // ------------------------------------------------------------------------
@@ -189,12 +189,16 @@ module tnx_dds_ctrl #(
     // ------------------------------------------------------------------------
     // 3F is added in two halves over the first two cycles after the
     // handshake, so a point can start from the third.
+    wire [POS_W:0] pend_ramp_len = {{POS_W{1'b0}}, 1'b1} << pend_ramp_reg;
+
     always @(posedge clk) begin
         {pend_fcw3_carry_reg, pend_fcw3_low_reg} <= pend_fcw[HALF_W-1:0] + pend_fcw2[HALF_W-1:0];
         pend_fcw3_high_reg <= pend_fcw[FCW_W-1:HALF_W] + pend_fcw2[FCW_W-1:HALF_W] +
             {{(HALF_W - 1) {1'b0}}, pend_fcw3_carry_reg};
         pend_dwell_end_reg <= {1'b0, pend_point_reg[`TNX_PT_SETTLE]} +
             {1'b0, pend_point_reg[`TNX_PT_DWELL]};
+        pend_ramp_last_reg <= pend_ramp_len[POS_W-1:0] - 1'b1;
+        pend_k0_last_reg <= $signed({1'b0, pend_ramp_len}) - 12'sd4;
     end
 
     // ------------------------------------------------------------------------
@@ -210,6 +214,10 @@ module tnx_dds_ctrl #(
             play_end_lane_reg <= 2'd0;
             play_k0_reg       <= {K_W{1'b0}};
             play_hold_reg     <= {POS_W{1'b0}};
+            play_ending_reg   <= 1'b0;
+            play_ramp_reg     <= `TNX_RAMP_LOG2_MIN;
+            play_up_last_reg  <= {UP_W{1'b0}};
+            play_k0_last_reg  <= {K_W{1'b0}};
         end else if (start_fire) begin
             play_valid_reg    <= 1'b1;
             play_tail_reg     <= 1'b0;
@@ -218,13 +226,20 @@ module tnx_dds_ctrl #(
             play_body_reg     <= pend_dwell_end_reg[SPAN_W-1:2];
             play_end_lane_reg <= pend_dwell_end_reg[1:0];
             play_k0_reg       <= {K_W{1'b0}};
-            play_hold_reg     <= ramp_last;
+            play_hold_reg     <= pend_ramp_last_reg;
+            play_ending_reg   <= (pend_dwell_end_reg == DWELL_END_FIRST);
+            play_ramp_reg     <= pend_ramp_reg;
+            play_up_last_reg  <= pend_ramp_last_reg[POS_W-1:2];
+            play_k0_last_reg  <= pend_k0_last_reg;
         end else if (play_valid_reg) begin
             if (play_last) play_valid_reg <= 1'b0;
 
+            // From the last dwell cycle on the point can no longer be cut
+            if (abort_play || dwell_ends_next) play_ending_reg <= 1'b1;
+
             if (play_up_reg) begin
                 play_up_cycle_reg <= play_up_cycle_reg + 1'b1;
-                if (play_up_cycle_reg == up_last) play_up_reg <= 1'b0;
+                if (play_up_cycle_reg == play_up_last_reg) play_up_reg <= 1'b0;
             end
 
             // A cut in the ramp up holds the last level reached
@@ -323,7 +338,7 @@ module tnx_dds_ctrl #(
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign s_point_ready = active_reg && !pend_valid_reg && (!play_valid_reg || play_tail_reg);
+    assign s_point_ready = active_reg && !pend_valid_reg && (!play_valid_reg || play_ending_reg);
     assign o_point_start = start_reg;
 
     assign o_withdraw_valid = withdraw_valid_reg;
@@ -354,6 +369,7 @@ module tnx_dds_ctrl #(
     assign o_gen_up_cycle = play_up_cycle_reg;
     assign o_gen_k0 = play_k0_reg;
     assign o_gen_hold = play_hold_reg;
+    assign o_gen_ramp_log2 = play_ramp_reg;
 
     assign o_dither_restart = start_pipe_reg[DITHER_STAGE-1];
 

@@ -38,16 +38,15 @@ module tnx_dds_ramp #(
     // ------------------------------------------------------------------------
     // Stage 1: lane offsets
     // ------------------------------------------------------------------------
-    wire       [  POS_W:0] ramp_len = {{POS_W{1'b0}}, 1'b1} << i_ramp_log2;
+    // The ramp length comes with the generation cycle and is the point's own.
+    // lane_last_reg follows it one cycle late. It is read only in a ramp
+    // down, which never falls in the first generation cycle of a point.
+    wire       [POS_W:0] ramp_len = {{POS_W{1'b0}}, 1'b1} << i_ramp_log2;
 
-    reg signed [  K_W-1:0] lane_last_reg;
-    reg        [POS_W-1:0] half_mask_reg;
-    reg        [      3:0] shift_reg;
+    reg signed [K_W-1:0] lane_last_reg;
 
     always @(posedge clk) begin
         lane_last_reg <= $signed({1'b0, ramp_len}) - 12'sd1 - $signed({10'd0, LANE_ID});
-        half_mask_reg <= ramp_len[POS_W:1] - 1'b1;
-        shift_reg     <= 4'd10 - i_ramp_log2;
     end
 
     wire signed [  K_W-1:0] lane_k = i_gen_k0 + $signed({10'd0, LANE_ID});
@@ -58,8 +57,10 @@ module tnx_dds_ramp #(
     reg                     before1_reg;
     reg signed  [  K_W-1:0] down1_reg;
     reg         [POS_W-1:0] limit1_reg;
+    reg         [      3:0] ramp1_reg;
 
     always @(posedge clk) begin
+        ramp1_reg   <= i_ramp_log2;
         tail1_reg   <= i_gen_tail;
         up1_reg     <= i_gen_up;
         before1_reg <= lane_k[K_W-1];
@@ -77,13 +78,22 @@ module tnx_dds_ramp #(
     wire [POS_W-1:0] down_pos = down1_reg[POS_W-1:0];
     wire [POS_W-1:0] tail_pos = (down_pos < limit1_reg) ? down_pos : limit1_reg;
 
+    // Only the upper bits give the half-ramp mask
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [  POS_W:0] ramp1_len = {{POS_W{1'b0}}, 1'b1} << ramp1_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     reg              on2_reg;
     reg              ramp2_reg;
     reg  [POS_W-1:0] pos2_reg;
+    reg  [POS_W-1:0] half_mask_reg;
+    reg  [      3:0] shift_reg;
 
     always @(posedge clk) begin
-        ramp2_reg <= in_down || up1_reg;
-        pos2_reg  <= in_down ? tail_pos : limit1_reg;
+        ramp2_reg     <= in_down || up1_reg;
+        pos2_reg      <= in_down ? tail_pos : limit1_reg;
+        half_mask_reg <= ramp1_len[POS_W:1] - 1'b1;
+        shift_reg     <= 4'd10 - ramp1_reg;
     end
 
     // ------------------------------------------------------------------------

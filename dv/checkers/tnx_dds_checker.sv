@@ -21,6 +21,11 @@ module tnx_dds_checker (
     input wire [    `TNX_PT_W-1:0] pend_point,
     input wire                     play_valid,
     input wire                     play_tail,
+    input wire                     play_ending,
+    input wire [ `TNX_DWELL_W-2:0] play_body,
+    input wire [              1:0] play_end_lane,
+    input wire [  `TNX_RAMP_W-1:0] pend_ramp_log2,
+    input wire [  `TNX_RAMP_W-1:0] play_ramp_log2,
     input wire                     play_last,
     input wire                     cap_sent,
     input wire                     cut_wait,
@@ -81,7 +86,12 @@ module tnx_dds_checker (
     assert property (@(posedge clk) disable iff (!rst_n) s_point_ready |-> !pend_valid);
 
     a_ready_ramp_down :
-    assert property (@(posedge clk) disable iff (!rst_n) s_point_ready |-> !play_valid || play_tail);
+    assert property (@(posedge clk) disable iff (!rst_n) s_point_ready |-> !play_valid || play_ending);
+
+    // A point is announced from its last dwell cycle, once no abort can cut it
+    a_ending_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        play_valid |-> play_ending == (play_tail || (play_body == 1 && play_end_lane == 2'd0)));
 
     a_ready_in_reset :
     assert property (@(posedge clk) !rst_n |=> !s_point_ready);
@@ -138,6 +148,36 @@ module tnx_dds_checker (
     assert property (@(posedge clk) disable iff (!rst_n) play_valid |-> play_cycles_reg <= pend_cycles_reg);
 
     // ------------------------------------------------------------------------
+    // Ramp length of each point
+    // ------------------------------------------------------------------------
+    // A point takes R at its handshake, while it is in flight, and keeps it
+    // to its last ramp-down sample whatever RAMP is written meanwhile
+    a_ramp_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_point_valid && s_point_ready |=> pend_ramp_log2 == $past(
+        i_ramp_log2
+    ));
+
+    a_ramp_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> pend_ramp_log2 == i_ramp_log2);
+
+    a_ramp_started :
+    assert property (@(posedge clk) disable iff (!rst_n) start_fire |=> play_ramp_log2 == $past(
+        pend_ramp_log2
+    ));
+
+    a_ramp_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !start_fire |=> play_ramp_log2 == $past(
+        play_ramp_log2
+    ));
+
+    // The lanes read R one cycle late in the ramp down
+    a_ramp_tail_settled :
+    assert property (@(posedge clk) disable iff (!rst_n) play_valid && play_tail |-> play_ramp_log2 == $past(
+        play_ramp_log2
+    ));
+
+    // ------------------------------------------------------------------------
     // Capture reports
     // ------------------------------------------------------------------------
     a_cut_after_start :
@@ -174,6 +214,11 @@ bind tnx_dds tnx_dds_checker u_checker (
     .pend_point         (u_ctrl.pend_point_reg),
     .play_valid         (u_ctrl.play_valid_reg),
     .play_tail          (u_ctrl.play_tail_reg),
+    .play_ending        (u_ctrl.play_ending_reg),
+    .play_body          (u_ctrl.play_body_reg),
+    .play_end_lane      (u_ctrl.play_end_lane_reg),
+    .pend_ramp_log2     (u_ctrl.pend_ramp_reg),
+    .play_ramp_log2     (u_ctrl.play_ramp_reg),
     .play_last          (u_ctrl.play_last),
     .cap_sent           (u_ctrl.cap_sent_reg),
     .cut_wait           (u_ctrl.cut_wait_reg),

@@ -63,6 +63,7 @@ module tnx_dds_ctrl_miter #(
     wire [              7:0] gold_gen_up_cycle, gate_gen_up_cycle;
     wire signed [      11:0] gold_gen_k0, gate_gen_k0;
     wire [              9:0] gold_gen_hold, gate_gen_hold;
+    wire [  `TNX_RAMP_W-1:0] gold_gen_ramp_log2, gate_gen_ramp_log2;
     wire                     gold_dither_restart, gate_dither_restart;
 
     tnx_dds_ctrl #(
@@ -100,6 +101,7 @@ module tnx_dds_ctrl_miter #(
         .o_gen_up_cycle     (gold_gen_up_cycle),
         .o_gen_k0           (gold_gen_k0),
         .o_gen_hold         (gold_gen_hold),
+        .o_gen_ramp_log2    (gold_gen_ramp_log2),
         .o_dither_restart   (gold_dither_restart)
     );
 
@@ -138,6 +140,7 @@ module tnx_dds_ctrl_miter #(
         .o_gen_up_cycle     (gate_gen_up_cycle),
         .o_gen_k0           (gate_gen_k0),
         .o_gen_hold         (gate_gen_hold),
+        .o_gen_ramp_log2    (gate_gen_ramp_log2),
         .o_dither_restart   (gate_dither_restart)
     );
 
@@ -179,6 +182,7 @@ module tnx_dds_ctrl_miter #(
             assert (gold_gen_up_cycle == gate_gen_up_cycle);
             assert (gold_gen_k0 == gate_gen_k0);
             assert (gold_gen_hold == gate_gen_hold);
+            assert (gold_gen_ramp_log2 == gate_gen_ramp_log2);
             assert (gold_dither_restart == gate_dither_restart);
             if (gold_acc_load) begin
                 assert (gold_acc_init_low == gate_acc_init_low);
@@ -208,7 +212,7 @@ module tnx_dds_ctrl_miter #(
         if (started_reg) begin
             assert (!gold.play_valid_reg || played_reg);
             assert (!gold.withdraw_valid_reg || withdrawn_reg);
-            assert (`SAME(k0_last_reg) && `SAME(active_reg));
+            assert (`SAME(active_reg));
 
             // Pending register
             // The mutated register agrees only while it is in use
@@ -217,10 +221,11 @@ module tnx_dds_ctrl_miter #(
                 assert (`SAME(pend_age_reg));
             end
             if (gold.pend_valid_reg) begin
-                assert (`SAME(pend_point_reg));
+                assert (`SAME(pend_point_reg) && `SAME(pend_ramp_reg));
                 if (gold.pend_age_reg != 2'd0) begin
                     assert (`SAME(pend_fcw3_low_reg) && `SAME(pend_fcw3_carry_reg));
                     assert (`SAME(pend_dwell_end_reg));
+                    assert (`SAME(pend_ramp_last_reg) && `SAME(pend_k0_last_reg));
                 end
                 if (gold.pend_age_reg == 2'd2) begin
                     assert (`SAME(pend_fcw3_high_reg));
@@ -233,7 +238,8 @@ module tnx_dds_ctrl_miter #(
             if (MUTANT != 8 || gold.play_valid_reg) begin
                 assert (`SAME(play_end_lane_reg));
             end
-            assert (`SAME(play_k0_reg) && `SAME(play_hold_reg));
+            assert (`SAME(play_k0_reg) && `SAME(play_hold_reg) && `SAME(play_ending_reg));
+            assert (`SAME(play_ramp_reg) && `SAME(play_up_last_reg) && `SAME(play_k0_last_reg));
             if (played_reg) begin
                 assert (`SAME(play_point_reg) && `SAME(play_fcw3_high_reg));
             end

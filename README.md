@@ -130,7 +130,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 5 cycles at R = 16 when S + D is a multiple of 4, and up to 17 cycles there when sweeps start on other contexts, missed (see known issues). 4 cycles otherwise at R = 16, also beside such sweep starts, and 1 cycle from R = 32 up. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_sweep_start`, `test-ctl_gap_ramps`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also beside sweep starts on other contexts where the last sample is in lane 0. Up to 8 cycles at R = 16 when a sweep starts on another context shortly before the end of a point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, over the 107 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over the 85 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 pass, of which 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy), and none is waived. Of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
@@ -396,50 +396,28 @@ as a known issue and does not fail the run.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- ``test-ctl_gap_r16_even`` fails. With R = 16 and S + D a multiple of 4, the
-  next point starts five cycles after the cycle of the previous point's last
-  sample, one more than the four of the Tayberry-NEXT Engine Interface
-  Specification, section 4.1. The synthesizer announces the end of a point
-  when its ramp down starts, and from that announcement to the next start
-  takes 8 cycles at SB_LAT = 2 (claim, evaluation after SB_LAT, issue and the
-  synthesizer's two cycles of phase preparation), while a 16-sample ramp down
-  lasts four cycles. A register in `tnx_dds_ctrl` that announces the end in
-  the last dwell cycle, once the point can no longer be cut, meets four cycles
-  in a trial on a copy, but changes the synthesizer after its layout and was
-  not made. At SB_LAT = 3 four cycles cannot be met without announcing a point
+- ``test-ctl_gap_sweep_start_even``, ``test-sig_dr1_aborts`` and
+  ``test-sig_dr4_aborts`` fail. With R = 16 the next point starts later than
+  four cycles after the previous point's last sample (Tayberry-NEXT Engine
+  Interface Specification, section 4.1) when another context enters the
+  backlog shortly before the previous point's last dwell cycle, by its sweep
+  start or its next point. The scheduler makes no choice while a backlogged
+  head has not been scanned for conflicts. A head that enters the backlog
+  takes 8 to 13 cycles to be scanned and two more to settle, while the
+  synthesizer raises its ready in the last dwell cycle, four cycles before a
+  16-sample ramp down ends. No claim is up in that time, so the delay does not
+  come from a claim replaced by another context's claim (section 6.2). In
+  ``test-ctl_gap_sweep_start_even`` context 2 enters the backlog in cycle
+  1,046, the synthesizer is ready in cycle 1,055, the choice is made in cycle
+  1,059, and the next point starts 8 cycles after the last sample of cycle
+  1,068. The longest gaps are 8 cycles there, 6 in ``test-sig_dr1_aborts`` and
+  19 in ``test-sig_dr4_aborts``, whose submits on context 0 step through every
+  phase of the points of context 1. The specification gives no exception for
+  this. At SB_LAT = 3 four cycles cannot be met without announcing a point
   that may still be cut. The record checker checks the gap on one instance
-  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5), so every such
-  case with points of these lengths back to back fails on it:
-  ``test-ctl_back_to_back``, ``test-ctl_abort_full_ring``,
-  ``test-ctl_eight_abort``, ``test-sig_abort_burst``,
-  ``test-sig_abort_dwell``, ``test-sig_demod_70dbfs``,
-  ``test-sig_demod_70dbfs_incident``, ``test-sig_dr1_aborts``,
-  ``test-sig_dr4_aborts``, ``test-sig_lat_edges`` and
-  ``test-sig_odd_lengths``. Their other checks still run and print, but a new
-  failure in them does not fail `make test` while they are listed here. At
-  these lengths a sweep that starts on another context near the end of a point
-  delays the next start further, to up to 17 cycles in
-  ``test-ctl_gap_sweep_start_even``, 16 in `test-ctl_eight_abort` and 6 in
-  `test-sig_dr1_aborts`, while the same sweep starts beside points whose last
-  sample is in lane 0 leave four cycles (`test-ctl_gap_sweep_start`).
-  `make soak` was not run with the new checks, and its seeds that draw R = 16
-  with such lengths and the DAC trace will fail on the same rule. The scheduler
-  bench's synthesizer model starts a point two cycles too early, so
-  `test-sched-fairness` reports 3 cycles.
-- ``test-ctl_ramp_rampdown`` fails. A point's record is answered before its
-  ramp down has left the DAC, so STATUS[0] falls and a RAMP write is
-  accepted while that ramp down still plays, and the write changes the
-  playing point. In the case, a point of R = 512 (S 512, D 256) starts in
-  cycle 158, its record is answered in cycle 440 and STATUS reads 0 in cycle
-  446. The RAMP write of R = 1,024 that follows moves the point's DAC words
-  off its R = 512 ramp down from cycle 458 (sample 1,200 of the point reads
-  -61 against -238.8), and the synthesizer checker's `a_duration_bound`
-  fails in cycle 469, because the point outlasts its ceil((S + D + R) / 4)
-  cycles. The specification reads R when a point is selected and ensures
-  that no point is played with S below R (Tayberry-NEXT Engine Interface
-  Specification, sections 4.1 and 7.2). The other cases that change R wait
-  300 cycles after STATUS[0] falls, and the random soak waits 2,000 cycles
-  before any setting is written.
+  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak` was
+  not run with the new checks. The scheduler bench's synthesizer model starts
+  a point two cycles too early, so `test-sched-fairness` reports 3 cycles.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
