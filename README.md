@@ -412,8 +412,9 @@ as a known issue and does not fail the run.
   1,059, and the next point starts 8 cycles after the last sample of cycle
   1,068. The longest gaps are 8 cycles there, 6 in ``test-sig_dr1_aborts`` and
   19 in ``test-sig_dr4_aborts``, whose submits on context 0 step through every
-  phase of the points of context 1. The specification gives no exception for
-  this. At SB_LAT = 3 four cycles cannot be met without announcing a point
+  phase of the points of context 1. Before the synthesizer's ready was moved to
+  the last dwell cycle, every gap of that case was five cycles. The
+  specification gives no exception for this. At SB_LAT = 3 four cycles cannot be met without announcing a point
   that may still be cut. The record checker checks the gap on one instance
   (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak` was
   not run with the new checks. The scheduler bench's synthesizer model starts
