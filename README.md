@@ -414,8 +414,11 @@ as a known issue and does not fail the run.
   19 in ``test-sig_dr4_aborts``, whose submits on context 0 step through every
   phase of the points of context 1. Before the synthesizer's ready was moved to
   the last dwell cycle, every gap of that case was five cycles. The
-  specification gives no exception for this. At SB_LAT = 3 four cycles cannot be met without announcing a point
-  that may still be cut. The record checker checks the gap on one instance
+  specification gives no exception for this. At SB_LAT = 3 four cycles
+  cannot be met without announcing a point that may still be cut. While
+  ``test-sig_dr1_aborts`` and ``test-sig_dr4_aborts`` fail on the gap, a
+  new failure of their other checks would not change the pass count, so
+  their logs must be read. The record checker checks the gap on one instance
   (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak` was
   not run with the new checks. The scheduler bench's synthesizer model starts
   a point two cycles too early, so `test-sched-fairness` reports 3 cycles.
