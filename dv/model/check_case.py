@@ -685,10 +685,13 @@ class Checker:
                 options = self.setting_options(point, failed.cycle) or [point.latest]
                 point.use(options[-1])
                 probe = SimpleNamespace(point=point, aborted=True, cycle=stop)
+
+                # A near-zero prefix also fits the ramp start of any other
+                # point, so a short cut is left to the unexplained words
                 start = previous + MIN_START_GAP
                 found = None
                 while True:
-                    found = self.locate(trace, probe, start)
+                    found = self.locate(trace, probe, start, last_resort=False)
                     if found is None or found not in known:
                         break
                     start = found + 1
@@ -939,13 +942,14 @@ class Checker:
             for record in played:
                 self.check_capture(state, record)
 
-    def locate(self, trace, record, start):
+    def locate(self, trace, record, start, last_resort=True):
         """Cycle of the point's first sample, searched from start up to the
         record's response, which follows the start of its point. A cut point
         may show only a short part of its start, so for it every prefix
         length that is not lost in the tolerance is tried and the earliest
         fit is taken, the longer prefix at equal cycles. An identical point
-        played later is then never taken for it."""
+        played later is then never taken for it. Without last_resort a point
+        that shows no prefix above the tolerance is not placed."""
         point = record.point
         total = point.settle + point.dwell + point.ramp
         full = min(total, point.ramp + 48)
@@ -966,17 +970,22 @@ class Checker:
                 best = hit
 
         # A point cut within its first near-zero ramp samples leaves no prefix
-        # above the tolerance, and the shortest prefixes are then the last resort
-        if best is None and record.aborted:
-            for length in (16, 8, 4):
-                best = self.first_fit(trace, tm.ideal_dac(point, np.arange(min(total, length))), start, stop)
-                if best is not None:
-                    break
+        # above the tolerance, and the shortest prefixes are then the last resort.
+        # Such a prefix also fits a silent DAC, so a fit that shows some sample
+        # is taken first, and a silent one only where none does.
+        if best is None and record.aborted and last_resort:
+            for audible in (True, False):
+                for length in (16, 8, 4):
+                    template = tm.ideal_dac(point, np.arange(min(total, length)))
+                    best = self.first_fit(trace, template, start, stop, audible)
+                    if best is not None:
+                        return best
         return best
 
     @staticmethod
-    def first_fit(trace, template, start, stop):
-        """First cycle in [start, stop) at which the trace fits the template."""
+    def first_fit(trace, template, start, stop, audible=False):
+        """First cycle in [start, stop) at which the trace fits the template,
+        with a sample that is not zero if audible is set."""
         length = len(template)
         cycle = max(start, trace.first)
         last = min(stop - 1, trace.first + trace.cycles - (length + 3) // 4)
@@ -990,6 +999,8 @@ class Checker:
             good = np.all(np.abs(windows - template) <= LOCATE_TOLERANCE, axis=1)
             present = trace.present[cycle - trace.first:end - trace.first]
             good &= present[:len(good)]
+            if audible:
+                good &= np.any(windows != 0, axis=1)
             hits = np.flatnonzero(good)
             if hits.size:
                 # A weak or constant tone (F = 0) also matches a few
