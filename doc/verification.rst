@@ -3296,6 +3296,89 @@ reads 21,675. The specification (section 7.3) now counts every limited
 point that is not aborted, whatever the outcome of its record write, and
 the record checker follows it, so the case passes.
 
+Seeds 17 to 58 were then run one at a time, each as ``make soak JOBS=1
+SOAK_SEEDS=<seed>``, on the same shared machine. Of the 42 seeds, 40
+passed, and seeds 31 and 44 failed on the record checker, not on the design.
+The seeds are listed in the following table with the wall time of each run.
+The runs of seeds 17 and 18 include the builds for one and four instances.
+
+====== ========= ========= ======= ======= ====== ==================================
+Seed   Instances Cycles    Records Aborted Wall s Verdict
+====== ========= ========= ======= ======= ====== ==================================
+17     1         775,400   670     123     331    pass
+18     4         497,740   566     214     689    pass
+19     1         524,892   441     56      38     pass
+20     1         385,020   344     47      31     pass
+21     4         439,747   419     166     215    pass
+22     1         686,369   584     71      47     pass
+23     1         669,332   531     85      53     pass
+24     1         858,846   657     81      54     pass
+25     1         728,231   610     115     46     pass
+26     1         873,102   720     116     60     pass
+27     1         747,736   604     96      64     pass
+28     4         333,404   416     120     159    pass
+29     1         626,560   377     57      63     pass
+30     1         790,928   430     89      67     pass
+31     4         345,607   442     170     131    fail, cut point placed in silence
+32     4         319,931   359     81      100    pass
+33     1         761,129   633     109     42     pass
+34     1         712,640   579     97      52     pass
+35     1         468,182   407     56      25     pass
+36     4         352,495   413     148     103    pass
+37     1         732,549   568     123     48     pass
+38     1         683,701   637     68      39     pass
+39     4         288,175   292     79      115    pass
+40     1         789,334   587     102     70     pass
+41     1         659,906   518     97      40     pass
+42     1         711,393   435     74      45     pass
+43     4         474,943   384     175     197    pass
+44     1         635,280   412     83      46     fail, dropped points after a halt
+45     4         291,942   375     74      80     pass
+46     1         651,371   617     86      29     pass
+47     1         528,408   479     81      26     pass
+48     1         689,981   584     87      49     pass
+49     4         357,237   321     162     131    pass
+50     1         737,664   738     77      82     pass
+51     4         180,325   260     95      97     pass
+52     1         736,468   467     49      57     pass
+53     1         635,008   546     83      41     pass
+54     1         858,541   761     103     78     pass
+55     4         352,705   451     144     130    pass
+56     1         555,625   417     65      56     pass
+57     4         507,209   677     210     209    pass
+58     1         876,587   572     82      55     pass
+====== ========= ========= ======= ======= ====== ==================================
+
+Seed 31 failed because the record checker placed a cut point of instance 2,
+context 6 in cycle 274,230, in a silent stretch of the DAC trace before its
+sweep was submitted, and then found it cut by an abort issued about 7,450
+cycles after its last dwell sample. The point carries the deferred flag,
+and the DAC of its instance stayed silent while it waited. It started in
+cycle 284,323, two cycles after the write response of its own context's
+abort, and was cut within its first five samples, which the specification
+allows (Interface Specification, section 9). A prefix that short stays
+within the locate tolerance of zero, so it fits silence as well. The checker
+now takes the earliest fit of the shortest prefixes that holds a sample other
+than zero, and a silent fit only where there is none, which places the point
+in cycle 284,323.
+
+Seed 44 failed on the sequence gap after a halt. Context 5 halted on its
+record 10, and the first record on its new ring carried number 11, while the
+checker counted five dropped points of the context in the DAC trace. Each of
+the five was a near-zero prefix fitted to silence or to the ramp start of
+another context's point, and the trace shows a point of context 1 straight
+after the failed one. The search for dropped points no longer takes these
+shortest prefixes. A point cut that early falls under the existing allowance
+of one more point hidden in a short cut.
+
+With both changes to the record checker, seeds 31, 44, 11, 34, 1 and 4 were
+run again one at a time and passed with the counts of their first runs, and
+seed 11 now passes under the WORST_MARGIN rule given above. The changed
+checker was also run on the kept logs of seeds 17 to 50 other than 31, 34
+and 44, and every one passed. Seeds from 51 on ran with it. A cut point that
+leaves only zero samples on the DAC is still placed at its first silent fit,
+which is a guess, so its abort window can be misjudged either way.
+
 Trial runs at a third of the budget, ``make soak JOBS=1 SOAK_SCALE=0.3`` with
 seeds 2 and 5, 8 and 14, and 3 and 18, passed every seed while the salvos and
 holds were tuned. Seed 18 then aborted only 6 records, because a reset

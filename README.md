@@ -377,7 +377,12 @@ as a known issue and does not fail the run.
   of a write and replay the one seen. Over seeds 1 to 16, seed 11 failed on
   a rule the specification left open and gave `test-ctl_worst_halt`, and
   seed 4 aborted 74 records against 124 to 266 for the other four-instance
-  seeds (Tayberry-NEXT Signal-Path Verification Plan, section 17). The
+  seeds. Seeds 17 to 58, run one at a time, passed except 31 and 44, which
+  failed on the record checker's placement of points cut within their first
+  samples. With the checker fixed, 31, 44, 1, 4, 11 and 34 pass when run
+  again (Tayberry-NEXT Signal-Path Verification Plan, section 17). A cut
+  point that leaves only zero samples on the DAC is still placed at its
+  first silent fit, a guess that can misjudge its abort window. The
   record checker matches a record to its sweep by frequency, index, kind and
   standard, so two aborted sweeps of one context that start at the same
   frequency can be confused. The soak gives each sweep of a context its own
