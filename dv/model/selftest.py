@@ -259,9 +259,33 @@ def cut_before_twin():
     return None
 
 
+def cut_at_first_samples():
+    """A point cut within its first samples is placed where the DAC shows
+    them, not in the silence before it, which is longer than one search
+    chunk (soak seed 31)."""
+    import numpy as np
+    sweep = tm.Sweep(0, None, 256, 0, None, [], None, 0)
+    point = tm.Point(0, 0, 0x39F87D9D09AD, 39466, 2066, 8437, 256, 0, 0, 0, 1, False, sweep)
+    trace = check_case.DenseTrace(0, 2999, 4)
+    trace.present[:] = True
+    trace.samples = np.zeros(4 * trace.cycles)
+    cut_at = 1500
+    shown = [0, 1, 2, -1, -3, 0, 3, 1, -4, -2, 3, 3, -1, -3, 1, 4, 1, -4, -2, 3, 3, -2, -3, 2]
+    trace.samples[4 * cut_at:4 * cut_at + len(shown)] = shown
+    record = check_case.Record(0, 2900, 0, 4, True, [], 1)
+    record.flags = tm.PF_ABORTED
+    record.point = point
+    checker = check_case.Checker.__new__(check_case.Checker)
+    found = checker.locate(trace, record, 0)
+    if found != cut_at:
+        return f"cut point placed at cycle {found}, expected {cut_at}"
+    return None
+
+
 def unit_checks():
     failures = []
-    for name, test in (("settings at play", settings_at_play), ("cut point before its twin", cut_before_twin)):
+    for name, test in (("settings at play", settings_at_play), ("cut point before its twin", cut_before_twin),
+                       ("cut at its first samples", cut_at_first_samples)):
         error = test()
         print(f"  {name:<28} {'PASS' if error is None else 'FAIL ' + error}")
         if error is not None:
