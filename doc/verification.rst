@@ -2937,6 +2937,13 @@ level_40db              the same at -40 dB
 level_60db              the same at -60 dB
 level_40_80db           N 1,601, M 2,048, Kaiser beta 6, reflections at -40 dB on
                         bin 300 and -80 dB on bin 900
+il_edge_alone           N 2,048, M 2,048, every entry substituted except entry 0
+                        at code 0, once with the Hann window and once with Kaiser
+                        beta 13, so the only entry sits at the smallest window
+                        value. Fails, listed as a known issue
+il_edge_high            N 2,048, M 2,048, Hann window, entry 0 at 0 dB and the
+                        other 2,047 at -80 dB, then at -90 dB, with random phases.
+                        Fails, listed as a known issue
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
