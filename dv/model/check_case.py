@@ -1221,18 +1221,8 @@ class Checker:
         record of a sweep with its interrupt bit, answered OKAY after the
         clear may have taken effect."""
         clears = {}
-        for command in self.model.commands:
-            if command.op == "wr":
-                addr, data, options = command.args[0], command.args[1], command.args[2:]
-            elif command.op == "resetwr":
-                addr, data, options = command.args[1], command.args[2], command.args[3:]
-            else:
-                continue
-            if tm.parse_number(addr) & ~3 != tm.REG_IRQ_STATUS:
-                continue
-            if options and options[0].lower() != "okay":
-                continue
-            clears.setdefault(command.inst, []).append((command.index, tm.parse_number(data)))
+        for command, data in tm.okay_writes(self.model.commands, tm.REG_IRQ_STATUS):
+            clears.setdefault(command.inst, []).append((command.index, data))
 
         checked = 0
         for position, (inst, cycle, addr, data, okay) in enumerate(self.reads):

@@ -67,20 +67,10 @@ def enable_at(checker, inst, command_index):
         return 0
     epoch = checker.epoch_of_command(command_index)
     value = 0
-    for command in checker.model.commands[max(epoch.command, 0):command_index]:
-        if command.inst != inst:
-            continue
-        if command.op == "wr":
-            target, data, options = command.args[0], command.args[1], command.args[2:]
-        elif command.op == "resetwr":
-            target, data, options = command.args[1], command.args[2], command.args[3:]
-        else:
-            continue
-        if tm.parse_number(target) & ~3 != tm.REG_IRQ_ENABLE:
-            continue
-        if options and options[0].lower() != "okay":
-            continue
-        value = tm.parse_number(data) & IRQ_BITS
+    window = checker.model.commands[max(epoch.command, 0):command_index]
+    for command, data in tm.okay_writes(window, tm.REG_IRQ_ENABLE):
+        if command.inst == inst:
+            value = data & IRQ_BITS
     return value
 
 

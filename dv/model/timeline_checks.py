@@ -111,20 +111,9 @@ def write_commands(checker, epoch, inst, addr):
     found = []
     following = [e.command for e in checker.model.epochs if e.command > epoch.command]
     end = min(following) if following else len(checker.model.commands)
-    for command in checker.model.commands[max(epoch.command, 0):end]:
-        if command.inst != inst:
-            continue
-        if command.op == "wr":
-            target, data, options = command.args[0], command.args[1], command.args[2:]
-        elif command.op == "resetwr":
-            target, data, options = command.args[1], command.args[2], command.args[3:]
-        else:
-            continue
-        if tm.parse_number(target) & ~3 != addr:
-            continue
-        if options and options[0].lower() != "okay":
-            continue
-        found.append((command.index, tm.parse_number(data)))
+    for command, data in tm.okay_writes(checker.model.commands[max(epoch.command, 0):end], addr):
+        if command.inst == inst:
+            found.append((command.index, data))
     return found
 
 

@@ -177,6 +177,23 @@ def parse_number(token):
     return int(token, 0)
 
 
+def okay_writes(commands, addr):
+    """Register writes to addr that the case expects to be answered OKAY,
+    as (command, data), for plain writes and writes right after a reset."""
+    for command in commands:
+        if command.op == "wr":
+            target, data, options = command.args[0], command.args[1], command.args[2:]
+        elif command.op == "resetwr":
+            target, data, options = command.args[1], command.args[2], command.args[3:]
+        else:
+            continue
+        if parse_number(target) & ~3 != addr:
+            continue
+        if options and options[0].lower() != "okay":
+            continue
+        yield command, parse_number(data)
+
+
 def parse_case(path):
     commands = []
     directives = []
