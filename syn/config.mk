@@ -141,10 +141,6 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_
 # The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
 # core at 40 %, so that unit gets a lower utilization
 CORE_UTILIZATION_db           = 30
-# The record writer's detailed route at 40 % still had about 4,500
-# violations in its second iteration, too dense for the router, so it gets
-# the lower utilization as well
-CORE_UTILIZATION_dma          = 30
 # The multiply-add block routes on four layers only
 CORE_UTILIZATION_vec_cmac     = 30
 export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),40)
