@@ -509,14 +509,19 @@ ctx   62,101    ``CONTEXTS=2``                               24,608 one fakeram7
 sched 30,746    full                                         30,746 none
 dds   50,322    ``LANES=2``                                  26,193 none
 demod 163,844   ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,390 none
-vec   67,139    ``SLOTS=1``                                  53,115 seven fakeram7_2048x39
+vec   67,139    ``SLOTS=1``, ``tnx_vec_cmac`` as a block     33,239 seven fakeram7_2048x39
 db    38,002    full                                         38,002 one fakeram7_2048x39
 dma   32,868    full                                         32,868 none
 ===== ========= ============================================ ====== ======================
 
 The full-size figures of ``tnx_ctx``, ``tnx_demod``, ``tnx_db`` and
 ``tnx_dma`` were taken before the size parameters were added, and that of
-``tnx_demod`` also before the window table of section 4.
+``tnx_demod`` also before the window table of section 4. The layout-size
+figures of ``tnx_ctx`` and ``tnx_dds`` predate the split of the context
+register block and the synthesizer's per-point ramp length. The vector
+unit's figure leaves out its multiply-add block (section 6.1), which is
+laid out on its own and placed as a hard block. The cells after placement of
+every unit laid out are given in section 6.3.
 
 What each reduced size leaves out is given below.
 
@@ -535,11 +540,13 @@ What each reduced size leaves out is given below.
   unit does not measure correctly. The layout shows every channel and lane
   path except those adders, and the shared LO coefficients drive one
   channel instead of five.
-- ``tnx_vec`` keeps one of its three point slots (``SLOTS``). It is still
-  above 40,000 cells, because the complex multiply-accumulate, the grid
-  position and the interpolation are built once and cannot be reduced
-  without changing the arithmetic. The slot operand selection chooses among
-  16 entries instead of 48, so its timing looks better than at full size.
+- ``tnx_vec`` keeps one of its three point slots (``SLOTS``), and its
+  complex multiply-accumulate is laid out as a block of its own. With the
+  block inside, one slot is still above 40,000 cells, because the
+  multiply-accumulate, the grid position and the interpolation are built
+  once and cannot be reduced without changing the arithmetic. The slot
+  operand selection chooses among 16 entries instead of 48, so its timing
+  looks better than at full size.
 
 The size parameters and their ranges are listed in the following table.
 A value outside its range instantiates a module that does not exist, named
@@ -590,61 +597,38 @@ cells at that level).
 6.3 Layout Results
 ------------------
 
-Five units passed ``make pnr-<unit>``. Their figures, printed by
-``syn/pnr_report.py``, are given in the following table, with slack in ps.
+The units whose layout passed ``make pnr-<unit>`` on the committed RTL,
+configuration and SDC are given in the following table, with the figures
+printed by ``syn/pnr_report.py``, slack in ps and the run time in minutes.
 
-===== ============================================ ====== ======= ======== ======= ======== ======= === ========
-Unit  Layout size                                  Cells  Area    WC setup WC hold BC setup BC hold DRC Unrouted
-===== ============================================ ====== ======= ======== ======= ======== ======= === ========
-dma   full                                         37,176 5,583.2 +416.2   +89.2   +675.8   +42.1   0   0
-dds   ``LANES=2``                                  26,218 3,177.2 +687.9   +59.7   +1,179.1 +27.8   0   0
-demod ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 33,590 4,293.4 +552.2   +60.5   +1,141.3 +26.6   0   0
-sched full                                         33,699 4,784.7 +309.9   +56.6   +613.6   +26.2   0   0
-db    full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0
-===== ============================================ ====== ======= ======== ======= ======== ======= === ========
+============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
+Unit         Layout size                                  Cells  Area    WC setup WC hold BC setup BC hold DRC Unrouted Minutes
+============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
+sched        full                                         33,699 4,784.7 +309.9   +56.6   +613.6   +26.2   0   0        89.9
+db           full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0        53.1
+demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5 +586.9   +49.9   +1,107.2 +23.2   0   0        72.1
+ctx          ``CONTEXTS=2``                               27,455 5,295.2 +325.9   +73.0   +677.1   +24.6   0   0        137.9
+vec_cmac     block of ``tnx_vec``                         21,403 2,850.4 +47.2    +53.7   +822.0   +20.4   0   0        61.7
+============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
 
 The flow repairs setup to a margin of 20 ps and hold to 10 ps before
 routing, and hold to 40 ps in the context and vector units
-(``syn/config.mk``).
-A run that stopped is taken on from its last finished stage when its inputs
-are unchanged. The run time of each layout in the table above, with the
-minutes of every stage added up, is listed in the following table.
+(``syn/config.mk``), because the first context layout at 10 ps missed hold
+at BC by 1.4 ps after detailed routing on register-to-SRAM paths. Each run
+of the table ran in one piece, the dB unit's with six threads and the others
+with four.
 
-===== =======
-Unit  Minutes
-===== =======
-dma   256.8
-dds   166.3
-demod 209.2
-sched 89.9
-db    53.1
-===== =======
-
-The record writer's layout continues its third run from global routing, on a
-tree with the record-writer RTL and SDC of its time, whose configuration
-lacked the repair margins of 20 and 10 ps. Its global route met those margins
-without repair. That RTL predates the credit fix
-for a tail write at head + 1 (section 3.5). The demodulator's layout comes
-from a tree with the demodulator RTL, configuration and SDC committed before
-the window table of section 4, and it was not repeated with that table. The
-layouts of the scheduler and the dB unit each ran in one piece on their
-committed RTL, configuration and SDC, the dB unit's with six threads.
-Synthesis at the layout size on the committed RTL (``make pnr-synth-<unit>``)
-gives the same netlists as the layouts of the synthesizer, context and vector
-units, apart from source-line attributes, and it did so for the demodulator
-before its window table changed.
-
-No detailed route of the other two units has finished, so ``make pnr`` has
-not passed. The following table gives each unit's worst slack after global
-routing, taken from the flow's global-route report (setup at WC, hold at BC,
-worst over both corners), and the state of its last run.
-
-======== ======== ======== ===================================================
-Unit     Setup ps Hold ps  State
-======== ======== ======== ===================================================
-ctx      +414.1   +15.4    second run, held in detailed routing
-vec      +93.9    +10.1    second run, held at the start of detailed routing
-======== ======== ======== ===================================================
+Three units have no passing layout on the committed RTL. ``tnx_dds`` passed
+at ``LANES=2`` (26,218 cells, +687.9 and +1,179.1 ps setup, +59.7 and +27.8
+ps hold, 166.3 minutes) before each point kept its own ramp length and the
+end of a point was announced from its last dwell cycle (section 3.2).
+``tnx_dma`` passed at full size (37,176 cells, +416.2 and +675.8 ps setup,
++89.2 and +42.1 ps hold, 256.8 minutes over three runs continued from their
+last stage) before its credit fix for a tail write at head + 1 (section
+3.5). A run of the committed record writer at 30 % utilization left 8,262
+violations after its first routing iteration, more than the 6,358 of an
+earlier run at 40 %, and was stopped, so the unit stays at 40 %. The vector
+unit around its multiply-add block has no finished run.
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
 Its hold repair after clock tree synthesis stopped at the buffer limit with
@@ -663,15 +647,9 @@ The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
 that unit now uses 30 %.
 
-A detailed route held 8.3 GB (synthesizer), 9.9 GB (demodulator) and 12.1 GB
-(record writer) at its peak and took 113, 136 and 166 minutes on a shared
-machine. The scheduler's held 10.9 GB with four threads and the dB unit's
-16.7 GB with six, so no more than two run beside each other on 24 GB, and
-then with four threads each.
-
-Once layouts finish, ``make pnr-report`` prints for each unit its size,
-cells, area, the worst setup and hold slack at WC and BC in picoseconds, the
-DRC count, the unrouted nets and the run time.
+A detailed route held 8.3 to 12.6 GB with four threads (9.8 GB for the
+context unit) and 16.7 GB with six, so no more than two run beside each
+other on 24 GB, and then with four threads each.
 
 6.4 Instance Synthesis
 ----------------------

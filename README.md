@@ -162,59 +162,55 @@ and one `syn/constraint.sdc`, at 450 MHz with corners WC and BC and
 separate minimum and maximum delays on every port, and `syn/pnr_report.py`
 prints per unit the cells, area, worst setup and hold slack per corner, DRC
 count and unrouted nets. Setup and hold are repaired to a margin of 20 and
-10 ps before routing. A unit above about 40,000 cells is laid out at a
-reduced size set by parameters of its top module, whose defaults build the
-instance.
+10 ps before routing, and hold to 40 ps in the context and vector units,
+whose register-to-SRAM paths lost a few picoseconds of hold in detailed
+routing. A unit above about 40,000 cells is laid out at a reduced size set
+by parameters of its top module, whose defaults build the instance, or by
+its submodules. The reduced layouts are listed in the following table.
 
-| Unit | Layout size | Cells (flat) | What the reduced size leaves out |
-|---|---|---|---|
-| tnx_sched | full | 30,746 | |
-| tnx_dma | full | 32,868 | |
-| tnx_db | full | 38,002 | |
-| tnx_ctx | `CONTEXTS=2` | 24,608 | contexts 2 to 7, whose state repeats that of 0 and 1, and the width of the context muxes and round robins |
-| tnx_dds | `LANES=2` | 26,193 | lanes 2 and 3 with their phase offsets |
-| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,210 | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
-| tnx_vec | `SLOTS=1` | 53,115 | two of three point slots, so the slot operand selection is a third as wide |
+| Unit | Layout size | What the reduced layout leaves out |
+|---|---|---|
+| tnx_ctx | `CONTEXTS=2` | contexts 2 to 7, whose state repeats that of 0 and 1, and the width of the context muxes and round robins |
+| tnx_dds | `LANES=2` | lanes 2 and 3 with their phase offsets |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
+| tnx_vec | `SLOTS=1`, with `tnx_vec_cmac` laid out first as a block of its own | two of three point slots, so the slot operand selection is a third as wide. The multiply-add block is placed from its abstract views, and the paths into it are timed against its timing models |
 
-Five units passed. Their figures below were printed by
-`syn/pnr_report.py` (`make pnr-<unit>`), with slack in ps.
+At `SLOTS=1` the vector unit without its multiply-add block is 33,239 cells
+(`make pnr-synth-vec`), and the block 21,403 after layout.
+
+The units whose layout passed on the committed RTL, configuration and SDC
+are listed in the following table, with the figures printed by
+`syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Each ran in one
+piece, the dB unit's with six threads and the others with four.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_dma | full | 37,176 | 5,583.2 | +416.2 | +89.2 | +675.8 | +42.1 | 0 | 0 | 256.8 |
-| tnx_dds | `LANES=2` | 26,218 | 3,177.2 | +687.9 | +59.7 | +1,179.1 | +27.8 | 0 | 0 | 166.3 |
-| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 33,590 | 4,293.4 | +552.2 | +60.5 | +1,141.3 | +26.6 | 0 | 0 | 209.2 |
 | tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 89.9 |
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 72.1 |
+| tnx_ctx | `CONTEXTS=2` | 27,455 | 5,295.2 | +325.9 | +73.0 | +677.1 | +24.6 | 0 | 0 | 137.9 |
+| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 61.7 |
 
-A run that stopped is taken on from its last finished stage when its inputs
-are unchanged, and the minutes add up every stage. The record writer's
-layout continues its third run from global routing. That run's tree has the
-committed record-writer RTL and SDC, but its `syn/config.mk` lacked the
-repair margins, which were added later and which its global route met
-without repair. The demodulator's layout comes from a tree with the
-demodulator RTL, config and SDC of its time, before the window was widened
-to Kaiser beta 16, and the record writer's from the RTL before its credit
-fix for a tail write at head + 1 (section Known issues). The layouts of the
-scheduler and the dB unit each ran in one piece on their committed RTL,
-config and SDC, the dB unit's with six threads. `make pnr-synth-<unit>` on the
-committed RTL gives the same netlists as the layouts of the synthesizer,
-demodulator, context and vector units, apart from source-line attributes.
+Three units have no passing layout on the committed RTL, so `make pnr` has
+not passed:
 
-The other two units have no finished detailed route, so `make pnr` has not
-passed. Their worst slack after global routing is given below, setup at WC
-and hold at BC, the worst over both corners, from the flow's global-route
-report. Each had at least two runs, none of which finished.
+- tnx_dds passed at `LANES=2` (26,218 cells, 3,177.2 um2, setup +687.9 and
+  +1,179.1 ps, hold +59.7 and +27.8 ps at WC and BC, 0 DRC, 0 unrouted,
+  166.3 minutes) on the RTL before each point kept its own ramp length and
+  the end of a point was announced from its last dwell cycle (section Known
+  issues). It must be laid out again.
+- tnx_dma passed at full size (37,176 cells, 5,583.2 um2, setup +416.2 and
+  +675.8 ps, hold +89.2 and +42.1 ps, 0 DRC, 0 unrouted, 256.8 minutes over
+  three runs continued from their last stage) on the RTL before its credit
+  fix for a tail write at head + 1. A run on the committed RTL at 30 %
+  utilization left 8,262 violations after the first routing iteration,
+  against 6,358 at 40 %, and was stopped, so the unit is back at 40 %.
+- tnx_vec (the unit around its multiply-add block) has no finished run. Its
+  block passed on its own (table above).
 
-| Unit | Setup slack (ps) | Hold slack (ps) | State |
-|---|---|---|---|
-| tnx_ctx | +414.1 | +15.4 | second run, on the committed RTL, held in detailed routing |
-| tnx_vec | +93.9 | +10.1 | second run, held at the start of detailed routing |
-
-The earlier three detailed routes held 8.3, 9.9 and 12.1 GB at their peak and
-took 113, 136 and 166 minutes on a shared machine, so at most two run beside
-each other on 24 GB. The scheduler's held 10.9 GB with four threads and the
-dB unit's 16.7 GB with six.
+Detailed routes held 8.3 to 12.6 GB with four threads (the context unit's
+9.8 GB) and 16.7 GB with six, and took one to four hours on a shared
+machine, so at most two run beside each other on 24 GB.
 
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
 fed straight from `i_head_point`, is gone: the increment and the guard
@@ -296,14 +292,15 @@ Description, sections 7.10 and 7.11.
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
 except for the cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` passed outside CI on the RTL before the
-window and credit changes of section Known issues, and were not run again.
-`make pnr` has passed for the scheduler, the dB unit, the synthesizer, and
-on earlier RTL for the record writer and the demodulator, and not for the
-context unit and the vector unit (section Layout). A release must pass
-`make pnr` on its own RTL, so no release is tagged. The distance-to-fault
-engine is new. Its top-level, unit, coverage, formal and mutant checks run
-in CI, and it has not been laid out or simulated at gate level.
+gate-reset` and `make gate-case` passed outside CI on earlier RTL and were
+not run again after the window, credit, register-split and synthesizer
+changes. `make pnr` has passed on the committed RTL for the scheduler, the
+dB unit, the demodulator, the context unit and the vector unit's multiply-add
+block, and not for the synthesizer, the record writer and the vector unit
+(section Layout). A release must pass `make pnr` on its own RTL, so no
+release is tagged. The distance-to-fault engine's top-level, unit,
+coverage, formal and mutant checks run in CI, and it has not been laid out
+or simulated at gate level.
 
 ## Known issues
 
@@ -323,21 +320,17 @@ as a known issue and does not fail the run.
   18-bit LO and window coefficients also leave rounding spurs of up to -114
   dB (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
-- `make pnr` has not passed for tnx_ctx and tnx_vec. Neither detailed route
-  has finished, and after global routing both meet setup at WC and hold at
-  BC, by +414.1/+15.4 and +93.9/+10.1 ps (section Layout). Each has had at
-  least two runs, all stopped before the end, and a detailed route needs up
-  to 12 GB and one and a half to three hours here.
-- The layouts of the record writer and the demodulator predate two RTL
-  changes: the record writer's credit fix for a tail write at head + 1 and
-  the demodulator's wider window (Kaiser beta 16, 18 by 23-bit window
-  product). `make pnr-dma` and `make pnr-demod` must be run again on the
-  committed RTL before a release. `make pnr-synth-demod` of the new
-  demodulator gives 34,390 cells and +793.9 ps worst setup slack at WC
-  before placement.
+- `make pnr` has not passed for tnx_dds, tnx_dma and tnx_vec (section
+  Layout). The synthesizer's and the record writer's layouts passed on
+  earlier RTL and must be run again on the committed RTL. The vector unit
+  around its multiply-add block has had no finished run, and its last run
+  was stopped at the start of detailed routing. The record writer's route at
+  30 % utilization was stopped after its first iteration with more
+  violations than at 40 %.
 - The reduced unit layouts leave out parts of their units (section Layout).
-  The vector unit is still 53,115 cells at one slot (`make pnr-synth-vec`),
-  because its multiply and interpolation pipelines are built once.
+  `make pnr-synth-vec` writes the vector unit's netlist and then stops,
+  because the flow's next step needs the abstract views of the multiply-add
+  block, which only `make pnr-vec_cmac` writes.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 472.4 MHz (Tayberry-NEXT Engine Interface
   Specification, section 6.2), so at short ramps two instances can hardly
