@@ -588,7 +588,10 @@ Target        Checks at the layout sizes
 
 The reduced waivers cover context numbers that keep their full width while
 the per-context arrays shrink, and bus bits of contexts and lanes that are
-not built. The range checks add no logic. A Yosys run of ``hierarchy``,
+not built. The shipped build has one waiver, in ``rtl/lint/tnx_waivers.vlt``.
+It covers the upper bits of the context unit's ring mask, which is built at
+the 32-bit register width while only the bits of the head width are compared
+with a tail write. The range checks add no logic. A Yosys run of ``hierarchy``,
 ``proc``, ``flatten``, ``opt`` and ``stat`` on each unit at its default size,
 made outside the make targets, gave the same cell counts on the RTL before
 and after the checks were added (ctx 5,365, dds 638, demod 922 and vec 1,278
@@ -1192,9 +1195,9 @@ of the prep unit (section 7.5), and the block was not synthesized again
 after them. The entry store adds a thirteenth macro, one above the twelve
 of Distance-to-Fault Engine Architecture, section 6. At the 3,354 um2 a
 macro of that run, that is about 43,600 um2 of macros and about 65,160 um2
-for the block. It also adds about 240 flip-flops
-to the prep unit, 143 for the store, read and level registers
-and the read count and 96 for two more sample FIFO words. Its logic is a
+for the block. It also adds about 240 flip-flops to the prep unit, 143 for
+the store, read and level registers and the read count and 96 for two more
+sample FIFO words. Its logic is a
 21-bit subtractor for the level shift, a 21-bit adder on the read path, a
 20-bit comparator for the level and a 12-bit read counter, and the post unit
 gains a 28-bit subtractor in its first stage. The units of that run are

@@ -27,10 +27,10 @@ The findings of the first review are listed in the following table.
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
 DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits, taken at     ``test-ctl_dr1_awstall``,
-      600 cycles. The record path fills and            issue and returned at the last W     ``test-sig_dr1_aborts``,
-      the demodulator, which cannot stall,             beat or at a withdrawal. The         ``test-dma_stall``,
-      drops a result. Eight aborts in one LAT          pending-start queue and the record   ``test-demod-cut``
-      window overflow a four-entry queue the           buffer hold eight each
+      600 cycles. The record path fills and            issue and returned at the last W     ``test-sig_dr1_aborts`` (fails on
+      the demodulator, which cannot stall,             beat or at a withdrawal. The         the point gap, a known issue),
+      drops a result. Eight aborts in one LAT          pending-start queue and the record   ``test-dma_stall``,
+      window overflow a four-entry queue the           buffer hold eight each               ``test-demod-cut``
       same way
 DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f0 and the   ``test-vec-cal``,
       has a step near 2^36.8. Its reciprocal           step, and the shared divider gives a ``test-cal_grid_1024``
@@ -38,10 +38,10 @@ DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f
       point uses k = 0                                 shift. The fraction has 8 bits
 DR-3  An exact sine rounded to 14 bits gives  high     Triangular dither of one LSB from    ``test-dds-sfdr``
       spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point start
-DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``,
-      demodulator running LAT behind aborts a          point's slot, and the demodulator    ``test-demod-cut``,
-      finished point or records silence                emits a zero result with the flag in ``test-dds-abort``
-      without the flag                                 order
+DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts`` (fails on
+      demodulator running LAT behind aborts a          point's slot, and the demodulator    the point gap, a known issue),
+      finished point or records silence                emits a zero result with the flag in ``test-demod-cut``,
+      without the flag                                 order                                ``test-dds-abort``
 DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-cal_dr5_release``,
       no point in flight is never released. A          and points in flight and are         ``test-cal_swap_live``,
       swap during a load binds a half-loaded           released at any sweep end. A swap    ``test-ctl_tables``,

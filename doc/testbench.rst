@@ -53,10 +53,10 @@ monitors are reset with the engine, so transactions in flight are dropped.
 3.1 Host Model
 --------------
 
-The host model issues one register access at a time. In 30 % of the writes,
-drawn from the case seed, AWVALID leads or trails WVALID by one to three
-cycles, and in 30 % of the accesses BREADY or RREADY rises one to three cycles
-after the response is due. A write of ``resetwr`` and a read of ``resetrd``
+The host model issues one register access at a time, except for ``rdwr``
+below. In 30 % of the writes, drawn from the case seed, AWVALID leads or
+trails WVALID by one to three cycles, and in 30 % of the accesses BREADY or
+RREADY rises one to three cycles after the response is due. A write of ``resetwr`` and a read of ``resetrd``
 are presented without skew in the first cycle in which ``rst_n`` is high.
 Every read is logged in ``regs.log``.
 
@@ -72,10 +72,11 @@ was taken in the cycle in which its write was accepted.
 ----------------
 
 Memory is an associative array of 16-byte lines, zero where never written.
-Each port accepts up to eight write and eight read requests and answers in
-request order with the request's ID. The response latency is drawn uniformly
-from the ``axilat`` range and counts from the last W beat of a write or from
-the AR transfer of a read, and no response overtakes an earlier one. An OKAY
+Each port accepts up to eight write and eight read requests and, by default
+(``axireorder keep``), answers in request order with the request's ID. The
+response latency is drawn uniformly from the ``axilat`` range and counts from
+the last W beat of a write or from the AR transfer of a read, and no response
+overtakes an earlier one unless reordering is asked for below. An OKAY
 write updates memory, under WSTRB, when its B response is taken, and every
 write burst is logged at that cycle.
 
@@ -650,7 +651,7 @@ so the direct sum carries no phase rounding beyond the final conversion. A
 second evaluation uses ``scipy.signal.czt``, and a job whose two evaluations
 differ by more than 1e-8 P fails. The largest difference seen is 2.2e-10 P
 (``make test-dtf-random_jobs_66``), over the 65 cases that the block had at
-the time, of its 85 now.
+the time, of its 93 now.
 
 From X_m the model derives the reference codes, flags, peak bin and first bin
 of Interface Specification, section 14.4.2, the substitution and clip counts,
@@ -922,8 +923,8 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-The 85 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
-section 16.2. Of them, 65 are written by ``gen_dtf_cases.py`` and 20 by hand,
+The 93 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
+section 16.2. Of them, 73 are written by ``gen_dtf_cases.py`` and 20 by hand,
 among them the end-cycle, address-width and JOB_COUNT wrap cases.
 
 The generated cases of the memory and register ports and of resets in

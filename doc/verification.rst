@@ -363,7 +363,8 @@ free. On four instances a claim may lose, and the rule is not checked.
 After a record write halt, a dropped record leaves a played point without a
 record, so nonzero samples between two located points are taken as such a
 point and reported, not failed. The next-start rule then counts only the
-gaps before the first of them and keeps one more credit free. The measured gaps are printed per R and lane of the last sample.
+gaps before the first of them and keeps one more credit free. The measured
+gaps are printed per R and lane of the last sample.
 
 2.6 Interrupt Output
 --------------------
@@ -836,12 +837,16 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
 
 The next-start rule of section 2.5 checks the gap between a point's last
 sample and the next start in every one-instance case with the DAC trace.
-ctl_gap_r16_even, ctl_back_to_back and every other case with back-to-back
-points at R 16 and S + D a multiple of 4 fail it by one cycle, and
-ctl_gap_sweep_start_even by up to 13 cycles where a sweep starts on another
-context near the end of a point (README, known issues). In ctl_halt_credits only the gaps of context 0 before the first
-dropped record count, so a credit lost after a halt still fails the case
-only if it stops a sweep from ending.
+Since the synthesizer announces a point's end from its last dwell cycle,
+ctl_gap_r16_even, ctl_gap_r16_odd, ctl_back_to_back and the other cases with
+back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start_even,
+sig_dr1_aborts and sig_dr4_aborts still fail it, by up to 8, 6 and 19 cycles,
+where another context enters the backlog shortly before the last dwell cycle
+of a point, because the scheduler makes no choice until the new head has been
+scanned for conflicts. The three are listed as known issues. In
+ctl_halt_credits only the gaps of context 0 before the first dropped record
+count, so a credit lost after a halt still fails the case only if it stops a
+sweep from ending.
 
 4 Four-Instance Cases
 =====================
@@ -1593,9 +1598,9 @@ of section 4.
 9.4 Results
 -----------
 
-``make coverage`` merges the 107 top-level cases of ``dv/tests/cases``. The
+``make coverage`` merges the 126 top-level cases of ``dv/tests/cases``. The
 last run, in the CI runs of section 15, ran and merged the 70 cases that the
-folder then held. Its figures are given in the following table.
+folder then held. No figure over the later cases is given here. Its figures are given in the following table.
 
 ============ ======== ===========================
 Measure      Target   Result
@@ -2697,7 +2702,8 @@ described in section 1.
 =========================
 
 CI runs ``.ci/run``. It installs ccache, NumPy and SciPy where they are
-missing, fails when a tool is missing, and runs ``make lint elab test
+missing, the Python packages in the user site where the system Python
+refuses pip, fails when a tool is missing, and runs ``make lint elab test
 coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
@@ -2711,10 +2717,10 @@ on the other six cores after 1,427 s. Both printed 212 passed and 1 failed in
 equivalent, 1 waived and 0 survived. Twelve of the distance-to-fault mutants
 were moved to unit benches after these runs, which only shortens the run.
 
-These runs predate later cases and rows. ``make test`` now holds 274 tests:
+These runs predate later cases and rows. ``make test`` now holds 301 tests:
 82 unit-bench targets (57 of the engine, the model self-test included, and
-25 of the distance-to-fault engine) and 192 top-level cases (107 of the
-engine, of which 19 run on the four-instance build, and 85 of the
+25 of the distance-to-fault engine) and 219 top-level cases (126 of the
+engine, of which 20 run on the four-instance build, and 93 of the
 distance-to-fault engine). ``make formal`` holds 28 entries, and
 ``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and 30 of the
 distance-to-fault engine.
@@ -2832,7 +2838,10 @@ bins, printed as ``error``, also takes the bins of the band.
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0049 dB, 0.031 degree  | ``test-dtf-chirp_edges``,      |
 | worst over the 258 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
-| the 85 top-level cases       |                |                          | cases)                         |
+| the 85 top-level cases of an |                |                          | cases)                         |
+| earlier run, before the      |                |                          |                                |
+| memory-port and window edge  |                |                          |                                |
+| cases                        |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Complex error of every bin,  | 85 dB below P  | 0.556 of the limit, and  | ``test-dtf-full_scale`` (worst |
 | worst share of the allowed   | plus output    | -90.1 dB below P outside | case)                          |
@@ -2874,14 +2883,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 85 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 93 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 65 cases listed in the following table are written by
+The 73 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3056,6 +3065,30 @@ random_jobs_66          the same on seed 66
 random_aborts_81        eight random jobs, one at a time, each aborted at a random
                         time within its run, so each ends done or aborted
 random_aborts_82        the same on seed 82
+mem_latency_split       separate read and write latency ranges, one far longer
+                        than the other in each direction, then single-beat reads
+                        after exactly 200 cycles, and every job ends done
+                        (section 14.7)
+read_error_beat         a read error on a single beat inside a burst, on the
+                        first beat of a job, on the last beat holding one entry
+                        and after a ring wrap. Each job ends with a read error
+                        and writes nothing, and the waiting and later jobs end
+                        done (sections 14.6.2 and 14.7.1)
+ignored_fields          one job run with default fields, with random BID, RID,
+                        WSTRB, AWPROT and ARPROT, and with IDs of 15, WSTRB 0
+                        and protection 7 gives the same entries and results
+                        (sections 14.3 and 14.5.1)
+lite_same_cycle         52 register writes and reads accepted in one cycle, each
+                        read judged by the register values of its accept cycle
+                        (sections 14.5.1 and 14.8)
+reset_mid_traffic       resets with read beats outstanding, a read burst split,
+                        a write burst split and write responses outstanding, each
+                        followed by an access in the first cycle after it, and a
+                        job after them that ends done (sections 14.2 and 14.8)
+reset_cut_access        resets that cut register accesses accepted and
+                        unanswered. No response of a cut access appears, and
+                        later writes take neither its address nor its data
+                        (sections 14.2 and 14.8)
 ======================= ==========================================================
 
 The 20 cases listed in the following table are written by hand for the
@@ -3223,8 +3256,8 @@ reported in a row of their own and not counted. One run measured 99.68 % of
 lines (308 of 309) and 99.74 % of branches (383 of 384), with 27 of 27 cover
 points over 65 runs, and the same figures over 72 runs once the block's
 cases ran once for both ``make test`` and ``make coverage``, as the engine's
-do (section 15.1). The block now has 85 top-level cases, which ``make
-coverage`` merges in the same way.
+do (section 15.1). The block now has 93 top-level cases, which ``make
+coverage`` merges in the same way. No figure over them is given here.
 
 16.5 Mutants
 ------------
