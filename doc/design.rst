@@ -382,27 +382,27 @@ whatever the window.
 ======
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
-and per instance one level below it. The instance comes to about 480,000
-cells, of which 53,100 are flip-flops. The following table gives the units
-of one run.
+and per instance one level below it. The instance comes to 487,667 cells,
+of which 53,464 are flip-flops. The following table gives the units of the
+run on the committed RTL, with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
 ========== ======== ========== ================================================
-tnx_demod  174,416  21,734     five channels of eight 12 x 18 multipliers and
+tnx_demod  181,188  22,664     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    69,109   33,050     seven calibration macros (23,500 um2), complex
+tnx_vec    69,073   33,044     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    62,758   10,206     registers and staging (22,800), sweep state,
+tnx_ctx    63,080   10,218     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
-tnx_dds    53,801   6,456      four lanes (12,100 each): sine generator, ramp
+tnx_dds    53,945   6,496      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     43,737   9,482      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    41,069   5,760      record writer (32,200) with its buffer of
+tnx_db     43,737   9,483      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    41,026   5,774      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  35,325   4,938      per-context deficits and head information,
+tnx_sched  35,402   4,946      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -418,9 +418,10 @@ table is symmetric about its middle, which would allow a half table at the
 cost of an inverter and an adder per lane (about 4,700 cells in all). This was
 not done, because the saving is 1 % of the instance.
 
-The figures above predate the window table of section 4, which replaced the
-linear interpolation of 1,024 x 27 entries by a quadratic one of 256 x 50,
-and ``make synth`` was not repeated with it. At the demodulator's layout size
+The unit figures above include the window table of section 4, which
+replaced the linear interpolation of 1,024 x 27 entries by a quadratic one of
+256 x 50, and the table figures of the previous paragraph predate it. At the
+demodulator's layout size
 (one lane and one channel), ``make pnr-synth-demod`` gives 34,390 cells and
 4,425 um2 with the new table against 33,210 cells and 4,229 um2 before. Each
 lane thus grows by about 1,200 cells and 200 um2 (about 7 % of its cells and
@@ -664,20 +665,12 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-One run of the RTL as committed at the time gave 480,432 cells, of which
-53,102 are flip-flops, with eight ``fakeram7_2048x39`` and one
-``fakeram7_64x256``. The area is 91,659 um2, of which 28,320 um2 are
-macros. No path fails. The worst setup slack before placement is +545.4 ps,
-from the demodulator's result FIFO into the vector unit's grid position.
-The run was repeated after the range checks of the size parameters were
-added (section 6.2), and its netlist differs from the earlier one only in
-the source-line attributes, with the same cells, slacks and breakdown.
-
-These figures predate the demodulator's wider window (section 4), the
-record writer's credit fix for a tail write at head + 1 (section 3.5) and
-the split of the context unit's register block. The full instance was not
-synthesized again after these changes. The hierarchy keeps logic behind an
-unused output of a kept module, such as the synthesizer's cosine path, so
+The run on the committed RTL gave 487,667 cells, of which 53,464 are
+flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
+area is 92,657 um2, of which 28,320 um2 are macros. No path fails. The worst
+setup slack before placement is +578.5 ps, from the demodulator's result
+FIFO into the vector unit's grid position. The hierarchy keeps logic behind
+an unused output of a kept module, such as the synthesizer's cosine path, so
 the unit figures are somewhat above those of a flat synthesis (section 5).
 
 The cells and area of each unit are given in section 5. The worst setup
@@ -686,12 +679,12 @@ slack of each unit before placement is listed in the following table.
 =========== ================================
 Unit        Worst setup slack (ps)
 =========== ================================
-tnx_demod   602.5
-tnx_vec     545.4
-tnx_ctx     881.3
+tnx_demod   646.8
+tnx_vec     578.5
+tnx_ctx     900.7
 tnx_dds     1,003.6
 tnx_db      989.5
-tnx_dma     873.6
+tnx_dma     867.5
 tnx_sched   1,008.4
 ports       1,224.4
 =========== ================================
@@ -704,17 +697,17 @@ cycle (section 5).
 =================================== ====== ======== ===========================
 Submodule                           Cells  Area um2 Content
 =================================== ====== ======== ===========================
-``u_dma.u_writer``                  32,237 4,560    record assembly and the
+``u_dma.u_writer``                  31,986 4,548    record assembly and the
                                                     32 x 128 record buffer,
                                                     which at 4,096 bits stays
                                                     in flip-flops
-``u_ctx.u_regs``                    22,547 2,985    registers, staging areas
+``u_ctx.u_regs``                    23,094 3,030    registers, staging areas
                                                     and checks of the eight
                                                     contexts
-``u_vec.u_cmac``                    20,442 2,765    complex multiply-accumulate
+``u_vec.u_cmac``                    20,640 2,785    complex multiply-accumulate
                                                     of the correction
 ``u_db.u_cordic``                   19,104 2,527    pipelined CORDIC, 18 steps
-``u_demod.gen_lane[0]`` to ``[3]``  16,229 1,908    LO phase, sine generator,
+``u_demod.gen_lane[0]`` to ``[3]``  17,913 2,140    LO phase, sine generator,
                                     each   each     window table and LO-window
                                                     products of one lane
 =================================== ====== ======== ===========================

@@ -1590,23 +1590,23 @@ cov_defer_saturate  a context with three deferrals that returns to the
 =================== ==========================================================
 
 cov_deficit_clamp and cov_defer_saturate run on the four-instance build, and
-the other coverage cases on one instance. Of the engine's 107 top-level
-cases, 19 run on the four-instance build: ctl_four_inst, the two coverage
-cases above, the three fair_defer cases of section 12 and the 13 quad cases
-of section 4.
+the other coverage cases on one instance. Of the engine's 126 top-level
+cases, 20 run on the four-instance build: ctl_four_inst, ctl_err_four_inst,
+the two coverage cases above, the three fair_defer cases of section 12 and
+the 13 quad cases of section 4.
 
 9.4 Results
 -----------
 
-``make coverage`` merges the 126 top-level cases of ``dv/tests/cases``. The
-last run, in the CI runs of section 15, ran and merged the 70 cases that the
-folder then held. No figure over the later cases is given here. Its figures are given in the following table.
+``make coverage`` merges the 126 top-level cases of ``dv/tests/cases``. Its
+figures in the two-core CI run of section 15 are given in the following
+table.
 
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
 line         90 %     100.00 % (697 of 697)
-branch       90 %     100.00 % (973 of 973)
+branch       90 %     100.00 % (979 of 979)
 cover points all      22 of 22
 ============ ======== ===========================
 
@@ -2837,19 +2837,19 @@ bins, printed as ``error``, also takes the bins of the band.
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0049 dB, 0.031 degree  | ``test-dtf-chirp_edges``,      |
-| worst over the 258 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
-| the 85 top-level cases of an |                |                          | cases)                         |
-| earlier run, before the      |                |                          |                                |
-| memory-port and window edge  |                |                          |                                |
+| worst over the 277 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
+| the top-level cases other    |                |                          | cases)                         |
+| than the two window edge     |                |                          |                                |
 | cases                        |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Complex error of every bin,  | 85 dB below P  | 0.556 of the limit, and  | ``test-dtf-full_scale`` (worst |
 | worst share of the allowed   | plus output    | -90.1 dB below P outside | case)                          |
 | error                        | rounding       | the band                 |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Single reflections at -20,   | 85 dB          | 110.1 dB at each level   | ``test-dtf-level_20db``,       |
-| -40 and -60 dB, floor below  |                |                          | ``test-dtf-level_40db``,       |
-| P                            |                |                          | ``test-dtf-level_60db``        |
+| Single reflections at -20,   | 85 dB          | 110.1 dB in the bins     | ``test-dtf-level_20db``,       |
+| -40 and -60 dB, complex      |                | more than 40 dB below P  | ``test-dtf-level_40db``,       |
+| error below P                |                | and 88.1 dB over all     | ``test-dtf-level_60db``        |
+|                              |                | bins, at each level      |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Entries at -100 and -110 dB, | 85 dB below P  | 88.5 dB below P or more  | ``test-dtf-input_level_floor`` |
 | a -80 dB reflection and the  | plus output    |                          |                                |
@@ -3252,12 +3252,11 @@ end behaviour that the other proves.
 ``make coverage`` also measures the block's own RTL (``rtl/tnx_dtf*.v``)
 over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
-reported in a row of their own and not counted. One run measured 99.68 % of
-lines (308 of 309) and 99.74 % of branches (383 of 384), with 27 of 27 cover
-points over 65 runs, and the same figures over 72 runs once the block's
-cases ran once for both ``make test`` and ``make coverage``, as the engine's
-do (section 15.1). The block now has 93 top-level cases, which ``make
-coverage`` merges in the same way. No figure over them is given here.
+reported in a row of their own and not counted. The block's cases run once
+for both ``make test`` and ``make coverage``, as the engine's do (section
+15.1). In the two-core CI run of section 15 the 93 cases measured 99.68 % of
+lines (311 of 312) and 99.76 % of branches (409 of 410), with 27 of 27 cover
+points.
 
 16.5 Mutants
 ------------

@@ -131,8 +131,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also beside sweep starts on other contexts where the last sample is in lane 0. Up to 8 cycles at R = 16 when a sweep starts on another context shortly before the end of a point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (973), with 22 of 22 cover points, in the last coverage run, which merged the 70 top-level cases the folder then held (126 now). Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (309) and 99.74 % of branches (384), with 27 of 27 cover points, over the 72 runs of its last coverage run (93 cases now), with its generated tables excluded. | `make coverage` |
-| Formal proofs | pass | 28 of 28 passed in the last CI runs (Tayberry-NEXT Signal-Path Verification Plan, section 15), which predate the synthesizer's ramp change and the entry store. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (979), with 22 of 22 cover points, over its 126 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (311 of 312) and 99.76 % of branches (409 of 410), with 27 of 27 cover points, over its 93 top-level cases, with its generated tables excluded. | `make coverage` |
+| Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | The result column of the mutant table records, of the engine's 78 rows, 73 killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). The last CI run of `make mutants` ended with 87 killed, 7 proved equivalent, 1 waived and 0 survived, before rows m97 to m109 were added and the synthesizer's rows were moved, and it has not been repeated since. | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
@@ -145,15 +145,12 @@ same stream alone moves the result by more than the target.
 `make synth` synthesizes the full instance with the OpenROAD flow's Yosys
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
-at 450 MHz on the slow-corner libraries. One run gave 480,432 cells, of which
-53,102 are flip-flops, with eight `fakeram7_2048x39` and one
-`fakeram7_64x256`, and 91,659 um2 of area, of which 28,320 um2 are macros.
-The worst setup slack before placement is +545.4 ps, and no path fails.
-These figures predate the demodulator's wider window, the record writer's
-credit fix and the split of the context unit's register block, and the full
-instance was not synthesized again after them. The figures of each unit and
-of the largest submodules are given in the Tayberry-NEXT Engine Design
-Description, sections 5 and 6.4.
+at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
+487,667 cells, of which 53,464 are flip-flops, with eight `fakeram7_2048x39`
+and one `fakeram7_64x256`, and 92,657 um2 of area, of which 28,320 um2 are
+macros. The worst setup slack before placement is +578.5 ps, and no path
+fails. The figures of each unit and of the largest submodules are given in
+the Tayberry-NEXT Engine Design Description, sections 5 and 6.4.
 
 ## Layout
 
@@ -270,9 +267,9 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 258 jobs of the 85 top-level cases of an earlier run, before the memory-port and window edge cases were added | 0.05 dB, 0.3 degree | 0.0049 dB, 0.031 degree | `test-dtf-chirp_edges`, `test-dtf-ring_wrap` (worst cases) |
+| Bins within 40 dB of P, worst over the 277 jobs of the top-level cases other than the two window edge cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.031 degree | `test-dtf-chirp_edges`, `test-dtf-ring_wrap` (worst cases) |
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
-| Single reflections at -20, -40 and -60 dB, floor below P | 85 dB | 110.1 dB at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
+| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.1 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
 | Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Hann: every bin a zero result. Kaiser beta 13: 26.7 dB, and 0.394 dB off in the band. Missed (see known issues). | `test-dtf-il_edge_alone` |
 | Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 82.4 dB at -80 dB, 72.3 dB at -90 dB (and 0.142 dB, 0.861 degree off in the band). Missed (see known issues). | `test-dtf-il_edge_high` |
