@@ -2708,22 +2708,22 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
-Two runs of ``.ci/run`` were made on clean clones of one commit, with an
-empty HOME, side by side on one eight-core machine. The run restricted to
-two cores (``taskset -c 0,1``) ended with exit 0 after 2,660 s, and the run
-on the other six cores after 1,427 s. Both printed 212 passed and 1 failed in
-``make test`` (the listed isolation case), passed both coverage reports and
-28 of 28 proofs, and ended ``make mutants`` with 87 killed, 7 proved
-equivalent, 1 waived and 0 survived. Twelve of the distance-to-fault mutants
-were moved to unit benches after these runs, which only shortens the run.
+``.ci/run`` was run on a clean clone of main with an empty HOME, restricted
+to two cores (``taskset -c 0,1``), while synthesis and the gate-level tests
+ran on the other six cores. It ended with exit 0 after 4,996 s, about 36
+minutes for lint, elab, test and coverage, 6 for formal and 41 for mutants.
+It printed 295 passed and 6 failed in ``make test``, all six listed as known
+issues, passed both coverage reports and 28 of 28 proofs, and ended ``make
+mutants`` with 100 killed, 7 proved equivalent, 1 waived and 0 survived.
+Earlier runs on fewer cases took 2,660 s on two cores and 1,427 s on six.
+No run on eight cores was made on this tree.
 
-These runs predate later cases and rows. ``make test`` now holds 301 tests:
-82 unit-bench targets (57 of the engine, the model self-test included, and
-25 of the distance-to-fault engine) and 219 top-level cases (126 of the
-engine, of which 20 run on the four-instance build, and 93 of the
-distance-to-fault engine). ``make formal`` holds 28 entries, and
-``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and 30 of the
-distance-to-fault engine.
+``make test`` holds 301 tests: 82 unit-bench targets (57 of the engine, the
+model self-test included, and 25 of the distance-to-fault engine) and 219
+top-level cases (126 of the engine, of which 20 run on the four-instance
+build, and 93 of the distance-to-fault engine). ``make formal`` holds 28
+entries, and ``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and
+30 of the distance-to-fault engine.
 
 15.1 Shared Runs and Builds
 ---------------------------

@@ -133,7 +133,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also beside sweep starts on other contexts where the last sample is in lane 0. Up to 8 cycles at R = 16 when a sweep starts on another context shortly before the end of a point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (979), with 22 of 22 cover points, over its 126 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (311 of 312) and 99.76 % of branches (409 of 410), with 27 of 27 cover points, over its 93 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
-| Deliberate one-line faults | 30 per block, at most two waived | The result column of the mutant table records, of the engine's 78 rows, 73 killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). The last CI run of `make mutants` ended with 87 killed, 7 proved equivalent, 1 waived and 0 survived, before rows m97 to m109 were added and the synthesizer's rows were moved, and it has not been repeated since. | `make mutants` |
+| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). `make mutants` ended with 100 killed, 7 proved equivalent, 1 waived and 0 survived. | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -221,11 +221,13 @@ section 6.3).
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. Both passed on the netlist of section Synthesis.
-`make gate-reset` saw no unknown control output in 297 cycles, and `make
-gate-case` wrote 67 records without error in 61,112 cycles, with records and
-register reads byte-identical to those of the RTL run (Tayberry-NEXT
-Testbench, section 8). The case's build takes about 23 minutes and 7 GB.
+record checker as the RTL. On the netlist of section Synthesis, `make
+gate-reset` passed and saw no unknown control output in 297 cycles. `make
+gate-case` was not finished on that netlist. On the netlist of an earlier
+run, before the window, credit, register-split and synthesizer changes, it
+wrote 67 records without error in 61,112 cycles, with records and register
+reads byte-identical to those of the RTL run (Tayberry-NEXT Testbench,
+section 8). The case's build takes about 23 minutes and 7 GB.
 
 ## Distance-to-fault engine
 
@@ -288,10 +290,9 @@ given in the Tayberry-NEXT Engine Design Description, section 7.10.
 
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
-except for the cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` passed outside CI on earlier RTL and were
-not run again after the window, credit, register-split and synthesizer
-changes. `make pnr` has passed on the committed RTL for the scheduler, the
+except for the cases listed under known issues. `make synth` and `make
+gate-reset` passed outside CI on the committed RTL, and `make gate-case`
+only on earlier RTL. `make pnr` has passed on the committed RTL for the scheduler, the
 dB unit, the demodulator, the context unit and the vector unit's multiply-add
 block, and not for the synthesizer, the record writer and the vector unit
 (section Layout). A release must pass `make pnr` on its own RTL, so no
@@ -317,6 +318,13 @@ as a known issue and does not fail the run.
   18-bit LO and window coefficients also leave rounding spurs of up to -114
   dB (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
+- `bash .ci/run` on two cores (`taskset -c 0,1`) took 4,996 s, 83.3
+  minutes, with synthesis and the gate-level tests on the other six cores.
+  That is under the 90 minutes that CI allows, but above the aim of about 75
+  minutes that leaves room for the later companion block. The mutants took
+  41 minutes of it, because each row rebuilds its bench (Tayberry-NEXT
+  Signal-Path Verification Plan, section 15). No run on eight cores was
+  made on this tree.
 - `make pnr` has not passed for tnx_dds, tnx_dma and tnx_vec (section
   Layout). The synthesizer's and the record writer's layouts passed on
   earlier RTL and must be run again on the committed RTL. The vector unit
