@@ -98,14 +98,18 @@ module tnx_ctx_counters #(
             end
         end else begin
             for (c = 0; c < CONTEXTS; c = c + 1) begin
+                // An event in the cycle of a clear counts after the clear
                 if (clear_hit(c[CW-1:0], SEL_POINTS)) begin
                     points_reg[c] <= 32'd0;
+                    if (done_valid_reg && done_ctx_reg == c[CW-1:0]) points_reg[c] <= 32'd1;
                 end else if (done_valid_reg && done_ctx_reg == c[CW-1:0]) begin
                     points_reg[c] <= points_next;
                 end
 
                 if (clear_hit(c[CW-1:0], SEL_MARGIN)) begin
                     margin_reg[c] <= `TNX_MARGIN_MAX;
+                    if (margin_valid_reg && margin_ctx_reg == c[CW-1:0])
+                        margin_reg[c] <= margin_value_reg;
                 end else if (margin_valid_reg && margin_ctx_reg == c[CW-1:0] && margin_lower) begin
                     margin_reg[c] <= margin_value_reg;
                 end

@@ -785,7 +785,9 @@ module tb_ctx;
         return ($urandom_range(0, 1) == 0) ? race_focus : $urandom_range(0, CN - 1);
     endfunction
 
-    // Events, each logged with the cycle in which the unit samples it
+    // Events, each logged with the cycle in which the unit samples it. The
+    // points and margin counters register their events first, so those count,
+    // and meet a clear, one cycle later.
     always @(negedge clk) begin
         if (race_on && rst_n) begin
             int c;
@@ -813,7 +815,7 @@ module tb_ctx;
                 if (rec_err) begin
                     irq_log[CN+c].push_back(cycle);
                 end else begin
-                    race_log[4*c].push_back(cycle);
+                    race_log[4*c].push_back(cycle + 1);
                     if (rec_last && rec_irq) irq_log[c].push_back(cycle);
                 end
             end
@@ -824,7 +826,7 @@ module tb_ctx;
                 margin_valid = 1'b1;
                 margin_ctx   = 3'(c);
                 margin_value = 20'(v);
-                race_log[4*c+3].push_back(cycle);
+                race_log[4*c+3].push_back(cycle + 1);
                 race_val[4*c+3].push_back(v);
             end
         end else if (race_watch) begin
