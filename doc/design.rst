@@ -453,10 +453,10 @@ synthesizer.
 The vector unit is laid out in two steps. Its complex multiply-accumulate
 (``tnx_vec_cmac``, ``UNIT=vec_cmac``) is laid out first as a block of its own,
 with signals on M2 to M5 and power pins on M5 so that the straps of the parent
-on M6 can cross it. ``make pnr-vec`` runs ``make pnr-vec_cmac`` first,
-synthesizes the block as a black box and places it as a hard block from the
-abstract views that the flow writes of it (a LEF and a timing model per
-corner).
+on M6 can cross it. ``make pnr-vec`` synthesizes the block as a black box
+and places it as a hard block from the abstract views that ``make
+pnr-vec_cmac`` writes of it (a LEF and a timing model per corner). It refuses
+to start unless the block's layout passed from the current sources.
 
 The constraints apply to the instance and to every unit alike. They are
 listed in the following table.
@@ -492,6 +492,14 @@ and hold slack at each corner, the router's DRC count and the number of
 unrouted nets. A unit passes with every net routed, no DRC violation and no
 negative slack. A missing report or section fails the unit, and any failing
 unit makes the script exit non-zero.
+
+Every layout run of a unit starts from an empty work folder. It writes the
+commit and a checksum of every file the layout reads (``source.txt``, the
+block's own ``source.txt`` included for the vector unit) and the flow's exit
+status (``flow.status``) beside the reports. The script fails a unit whose
+flow failed or did not finish, or one of whose sources has changed since the
+run, and prints the commit of every unit. ``make pnr`` fails when any unit
+flow or the script fails.
 
 6.2 Unit Sizes
 --------------

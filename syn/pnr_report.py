@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import hashlib
 import json
 import re
 import sys
@@ -70,6 +71,40 @@ def run_time(log_dir):
     return total
 
 
+def read_source(unit_dir):
+    # Commit line, then one checksum line per file the layout read
+    path = unit_dir / "source.txt"
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("commit "):
+        raise ReportError(f"{path}: no commit line")
+    commit = lines[0].split()[1]
+    if len(lines) < 2:
+        raise ReportError(f"{path}: no source checksums")
+    for line in lines[1:]:
+        fields = line.split(None, 1)
+        if len(fields) != 2:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        digest, name = fields
+        source = Path(name)
+        if not source.is_file():
+            raise ReportError(f"{name} is gone since the layout")
+        if hashlib.sha256(source.read_bytes()).hexdigest() != digest:
+            raise ReportError(f"{name} changed since the layout")
+    local = " with local changes" if lines[0].endswith("with local changes") else ""
+    return commit[:12] + local
+
+
+def read_status(unit_dir):
+    path = unit_dir / "flow.status"
+    if not path.is_file():
+        raise ReportError(f"missing {path}, the flow did not finish")
+    status = path.read_text().strip()
+    if status != "0":
+        raise ReportError(f"flow exit status {status or 'unknown'}")
+
+
 def unit_row(work, unit):
     design = f"tnx_{unit}"
     logs = work / unit / "logs" / "asap7" / design / "base"
@@ -79,6 +114,8 @@ def unit_row(work, unit):
     if not size_file.is_file():
         raise ReportError(f"missing {size_file}")
     size = size_file.read_text().strip() or "unknown"
+    read_status(work / unit)
+    commit = read_source(work / unit)
 
     cells = read_json(logs / "6_report.json", "finish__design__instance__count")
     area = read_json(logs / "6_report.json", "finish__design__instance__area")
@@ -90,6 +127,7 @@ def unit_row(work, unit):
     return {
         "unit": unit,
         "size": size,
+        "commit": commit,
         "cells": int(cells),
         "area": float(area),
         "slacks": slacks,
@@ -107,7 +145,7 @@ def main():
 
     header = (f"{'unit':<8} {'size':<12} {'cells':>8} {'area um2':>10} "
               + " ".join(f"{c + ' ' + k:>9}" for c in CORNERS for k in CHECKS)
-              + f" {'drc':>5} {'unrouted':>8} {'minutes':>8}  result")
+              + f" {'drc':>5} {'unrouted':>8} {'minutes':>8}  result  commit")
     print(header)
 
     failed = 0
@@ -126,7 +164,7 @@ def main():
         print(f"{unit:<8} {row['size']:<12} {row['cells']:>8} {row['area']:>10.1f} "
               + " ".join(f"{slacks[(c, k)]:>9.1f}" for c in CORNERS for k in CHECKS)
               + f" {row['drc']:>5} {row['unrouted']:>8} {row['minutes']:>8.1f}  "
-              + ("pass" if clean else "FAIL"))
+              + ("pass" if clean else "FAIL") + f"  {row['commit']}")
 
     print("slack in ps")
     return 1 if failed else 0
