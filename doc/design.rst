@@ -813,9 +813,11 @@ Field                 Bits Value
 ===================== ==== ====================================================
 
 The engine's divider ``tnx_ctx_div`` forms the window step in 33 steps
-between the acceptance of the submit write and its OKAY response, about 36
-cycles. The job enters the queue with its step and length, and it starts in
-the cycle after it is queued or in the cycle after the end of the job before.
+between the acceptance of the submit write and its OKAY response, 36 cycles
+later. The job enters the queue with its step and length 34 cycles after the
+acceptance, which is its start when no job runs. The sequencer sees the start
+on ``o_job_start`` in the cycle after it is queued or in the cycle after the
+end of the job before.
 
 A register write takes effect in the cycle in which the later of its AW and
 W transfers is accepted. The half accepted first waits in a holding
@@ -836,10 +838,11 @@ the job. The register block then records a job that would end done as
 aborted, with the aborted interrupt bit, so an abort accepted before the end
 cycle never leaves a done result.
 
-STATUS[6:4] follows the pass of the sequencer, which reads 0 in the start
-cycle of a job and again in its end cycle, while the queue holds the job as
-running in both. STATUS gives pass 1 in the start cycle and pass 5 in the
-end cycle instead, so it shows a pass exactly while STATUS[0] is set.
+STATUS[6:4] follows the pass of the sequencer, which reads 0 in the cycle of
+``o_job_start`` and again in the end cycle of a job, while the queue holds the
+job as running in both. STATUS gives pass 1 in the cycle of ``o_job_start``
+and pass 5 in the end cycle instead, so it shows a pass exactly while
+STATUS[0] is set.
 
 7.2 Passes and Buffers
 ----------------------

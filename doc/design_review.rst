@@ -87,8 +87,8 @@ SR-2  A limit line is reloaded while a point  high     A line stays in use while
       of an aborted sweep that uses it is              limited by it holds a pipeline
       still in the pipeline                            credit
 SR-3  Only the candidate's deferrals count,   high     Every backlogged context passed over ``test-sched-deferral``
-      so a second conflicting context waits            for a conflict with a larger deficit
-      seven points                                     than the one served is counted
+      so a second conflicting context waits            for a conflict while ranked ahead of
+      seven points                                     the one served is counted
 SR-4  A bad list entry ends the sweep when    medium   The error travels with its entry and ``test-ctl_list_errors``,
       fetched, so the record count depends on          ends the sweep when it would become  ``test-ctx-list``
       memory timing                                    the head point

@@ -116,8 +116,9 @@ with A = 8190. ramp(n) = 0.5 - 0.5 cos(pi (n + 0.5) / R) for the ramp-up
 samples, 1 in settle and dwell, and ramp(S + D + R - 1 - n) over the ramp-down
 samples. dither(n) is triangular with a peak of one LSB, from generators
 restarted from a fixed seed at every point start, so a point's DAC words never
-depend on what ran before. The spurious-free dynamic range of the words in a
-dwell is at least 84 dBc.
+depend on what ran before. Each word lies within 1.75 LSB of A x ramp(n) x
+cos(2 pi phi(n) / 2^48), the dither included. The spurious-free dynamic range
+of the words in a dwell is at least 84 dBc.
 
 4.3 Capture
 -----------
@@ -250,16 +251,29 @@ cycle of the new value was raised in the cycle in which the write was
 accepted, and it carries the guard of the old settings. A claim that rises in
 any later cycle carries the guard of the new settings until the next write.
 A write accepted while a claim is up applies to the next claim, so a point
-keeps the guard of its claim on the sideband until its last sample. Two tones
-conflict when the absolute difference of their words is below the larger of
-their two guards. The active tone is valid from the cycle in which the point's
-first sample enters the synthesizer pipeline until its last ramp-down sample
-has left ``m_dac_data``. When the next point starts while the final
-near-zero ramp-down samples of the previous one are still in the pipeline,
-the active word switches to the new point.
+keeps the guard of its claim on the sideband until its last sample. Each
+GUARD_MIN or GUARD_BINS write holds back the next claim by up to 16 cycles
+after it is in force, while the guards of the head points are formed again. A
+claim that nothing else holds back rises at most 17 cycles after the cycle in
+which the write is in force. Two tones conflict when the absolute difference
+of their words is below the larger of their two guards. The active tone is
+valid from the cycle in which the point's first sample enters the synthesizer
+pipeline until its last ramp-down sample has left ``m_dac_data``. The active
+word switches to the next point in the cycle in which that point's first
+sample enters the synthesizer pipeline, nine cycles before it reaches
+``m_dac_data``, so up to the last nine cycles of the previous point, which at
+R = 16 include the end of its dwell, leave the DAC under the new word. A
+neighbour cannot bring a conflicting tone to its own DAC in that time, because
+its claim wins no earlier than SB_LAT cycles after the switch and its pipeline
+adds nine more.
 
-Every instance sees the others' outputs SB_LAT cycles late. With the default
-SB_LAT = 2 this is the instance's output register plus its input register.
+Every instance sees the others' outputs SB_LAT cycles late. The sideband
+inputs are wired straight to the other instances' outputs. SB_LAT, which is 2
+or more, counts the sending instance's output register and SB_LAT - 1 input
+registers of the receiving instance, and no register may sit between
+instances. A register on the wires with SB_LAT raised to match would make an
+instance judge its claims a cycle early, so it could play a tone whose claim
+lost.
 
 6.2 Claim Rules
 ---------------
@@ -272,12 +286,14 @@ An instance claims a tone before it plays it. The rules are the following.
 2. The claim loses if another instance was active with a conflicting tone at
    t, or had a conflicting claim up at both t - 1 and t, or raised a
    conflicting claim at t and has the lower index.
-3. A winning claim stays up until its tone is active. The active word rises in
-   the same cycle as the claim falls, or earlier.
+3. A winning claim stays up until its tone is active, or until a RING_TAIL
+   write takes its context's room. The active word rises in the same cycle as
+   the claim falls, or earlier.
 4. A claim that ends for any reason (lost and not urgent, withdrawn by an
-   abort, dropped when the enable clears, or replaced by another context's
-   claim) falls and stays low for at least one cycle before a new claim. The
-   word and guard never change while the claim is up.
+   abort, withdrawn when a RING_TAIL write takes its context's room, dropped
+   when the enable clears, or replaced by another context's claim) falls and
+   stays low for at least one cycle before a new claim. The word and guard
+   never change while the claim is up.
 5. An urgent claim stays up. It records which conflicting claims were ahead
    of it at evaluation and wins once none of those is still up without
    interruption and no conflicting active tone is visible. A claim that falls
@@ -337,8 +353,9 @@ points of 256 x w / W, where W is the sum of the weights.
 If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next backlogged context that does not conflict
 is claimed instead. A deferral is counted for the candidate and for every
-other backlogged context that was passed over for a conflict while holding a
-larger deficit than the selected one. A context is passed over only by a claim
+other backlogged context that was passed over for a conflict while ranked
+ahead of the selected one (a larger deficit, or an equal one and a lower
+index). A context is passed over only by a claim
 chosen while it is backlogged, and only if it stays backlogged until that
 claim's point is handed to the synthesizer. A context that returns to the
 backlog while a claim is up, urgent or not, is therefore not passed over by
@@ -370,6 +387,16 @@ SLVERR, and a read of a write-only register returns 0 with OKAY. Reserved
 bits read 0 and are ignored on write, and so are address bits [1:0]. A write
 to CAL_CTRL or LIM_CTRL that sets no action bit receives OKAY and has no
 effect.
+
+At the ports, the register block takes a read two cycles after the cycle in
+which the slave has taken the read address. A write other than a submit or an
+abort is accepted two cycles before its write response (``s_axil_bvalid``)
+rises and is in force from the cycle after its acceptance. A counter clear
+acts one cycle after its acceptance. A record's write response taken by the
+master (``m_axi_bvalid`` and ``m_axi_bready`` high) in cycle Y moves
+RING_HEAD and sets its interrupt bit and its error code in cycle Y + 1. Every
+rule of this document that names the cycle of an access or an event uses
+these cycles.
 
 7.2 Global Registers
 --------------------
@@ -470,7 +497,7 @@ Offset  Name           Access Reset      Fields
                                          last error code
 0x40    POINTS_DONE    RO/W   0          records written with OKAY
 0x44    DEFERRALS      RO/W   0          deferral events
-0x48    OVERFLOWS      RO/W   0          points that found the ring full
+0x48    OVERFLOWS      RO/W   0          head points without ring room
 0x4C    WORST_MARGIN   RO/W   0x7FFFF    smallest margin, sign-extended
 ======= ============== ====== ========== ====================================
 
@@ -501,23 +528,23 @@ context has no effect and receives OKAY.
 
 Writing CAL_CTRL[0] starts a load of the table at CAL_ADDR into the inactive
 bank, with the grid of CAL_F0, CAL_STEP and CAL_POINTS. The load is refused
-with SLVERR while a calibration load is running, while the inactive bank is
-in use (a running sweep is bound to it from its start, or a point bound to it
-is in flight),
-when CAL_POINTS is outside 2 to 1024, or when the step is zero. At load start
-the bank becomes invalid. When the last beat has been read the bank becomes
-valid and IRQ_STATUS[16] is set. A read error leaves the bank invalid and sets
-IRQ_STATUS[17]. Writing CAL_CTRL[1] makes the inactive bank the active one.
-A swap is refused with SLVERR while a load is running, and a write that sets
-both bits is refused. A swap never changes a sweep that has started.
+with SLVERR while a calibration load is running, while the inactive bank is in
+use (a running sweep is bound to it from its start, or a point bound to it
+while it was valid holds its pipeline credit), when CAL_POINTS is outside 2 to
+1024, or when the step is zero. At load start the bank becomes invalid. When
+the last beat has been read the bank becomes valid and IRQ_STATUS[16] is set.
+A read error leaves the bank invalid and sets IRQ_STATUS[17]. Writing
+CAL_CTRL[1] makes the inactive bank the active one. A swap is refused with
+SLVERR while a load is running, and a write that sets both bits is refused. A
+swap never changes a sweep that has started.
 
 Writing LIM_CTRL[8] loads line LIM_CTRL[3:0] from LIM_ADDR. The load is
-refused with SLVERR while a limit load is running or while the line is in
-use. A line is in use while an accepted descriptor, queued or running, names
-it with its limit enabled, or while a point limited by it is in flight. A
-line becomes invalid at its load start and valid when the load completes
-(IRQ_STATUS[18]). A read error leaves it invalid and sets IRQ_STATUS[19] and
-LIM_STATUS[17].
+refused with SLVERR while a limit load is running or while the line is in use.
+A line is in use while an accepted descriptor, queued or running, names it
+with its limit enabled, or while a point limited by it holds its pipeline
+credit. A line becomes invalid at its load start and valid when the load
+completes (IRQ_STATUS[18]), at most 18 cycles after its last beat is taken. A
+read error leaves it invalid and sets IRQ_STATUS[19] and LIM_STATUS[17].
 
 8 Descriptors
 =============
@@ -683,7 +710,8 @@ Bit Flag          Meaning
 1   deferred      the point was deferred at least once
 2   aborted       the point was cut by an abort
 3   no limit      the channel has no margin
-4   clamped       the calibration grid position was clamped
+4   clamped       the channel is corrected and its calibration grid position
+                  was clamped
 5   uncorrected   a channel to be corrected had no valid calibration bank
 6   zero          numerator or denominator was zero
 === ============= ==========================================================
@@ -696,12 +724,13 @@ Bit Flag          Meaning
 0   deferred      the point was deferred at least once
 1   aborted       the point was cut by an abort
 2   last          the last point of its sweep
-3   clamped       the calibration grid position was clamped
+3   clamped       a corrected channel of the point was clamped
 4   uncorrected   some channel of the point is uncorrected
 === ============= ==========================================================
 
-An aborted point has magnitude, phase and margin 0 on every channel, and the
-aborted and no-limit flags.
+An aborted point has magnitude, phase and margin 0 on every channel, and of
+the channel flags only aborted, no-limit and deferred, and of the point flags
+only deferred, aborted and last.
 
 10.2 Sequence Numbers
 ---------------------
@@ -729,8 +758,10 @@ write adds can be used from the cycle after. A write that puts the tail on
 the slot just past the head, and reads back in the cycle in which the head
 moves onto that slot because the record at the head is answered, leaves the
 ring empty in that cycle. It takes no room away, and the room of the old tail
-stays offered in that cycle. Each point that finds its ring full when it
-would have been selected is counted once in OVERFLOWS.
+stays offered in that cycle. Each head point that is ready while CTRL[0] is
+set and its ring has no room for it beyond the points in flight is counted
+once in OVERFLOWS, whether or not it would have been selected. A halted ring
+counts none.
 
 An error response on a record write halts the context: STATUS[4] is set, the
 head stays at the failed record, the error code is 14, the error interrupt is
@@ -782,6 +813,8 @@ tail write and head update                both take effect. Room that the
                                           after (section 10.3)
 status or counter read and an update      the read returns the earlier value
 counter clear and an event                the event is counted after the clear
+error code clear (STATUS write) and an    the code of the error stays
+error of the context
 interrupt clear and an event              the bit stays set
 global-setting write while points fly     SLVERR, no effect
 RAMP write and a submit                   serialized by the register port in
@@ -1069,7 +1102,7 @@ Offset  Name            Access Reset       Fields
 0x0D0   RESULT_SUBST    RO     0           [11:0] entries substituted
 0x0D4   RESULT_CLIP     RO     0           [11:0] entries clipped
 0x0D8   RESULT_WRITTEN  RO     0           [11:0] entries written
-0x0DC   RESULT_CYCLES   RO     0           [31:0] cycles from start to end
+0x0DC   RESULT_CYCLES   RO     0           [31:0] cycles between start and end
 ======= =============== ====== =========== ===================================
 
 Address bits above ``AXI_ADDR_W`` - 1 in
@@ -1141,9 +1174,11 @@ M - 1 and at least 64, so L runs from 64 to 4,096.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An accepted submit while no job runs starts its job, which then shows in
-STATUS[0]. A submit while a job runs makes its job wait (STATUS[1]), and the
-waiting job starts when the running one ends. A job starts at most 64 cycles
-after the OKAY response of its submit, or after the end of the job before it.
+STATUS[0]. A job submitted while none runs starts 34 cycles after the cycle
+in which the slave has taken the address and data of its submit. A submit
+while a job runs makes its job wait (STATUS[1]), and the waiting job starts
+when the running one ends. A job starts at most 64 cycles after the OKAY
+response of its submit, or after the end of the job before it.
 
 A job ends in one of the codes listed in the following table.
 
@@ -1165,16 +1200,16 @@ cycles after the later of its last write response, its last read response and
 the cause of its end.
 
 The result registers are listed in section 14.5.2. RESULT_CODE holds the end
-code and the job number. RESULT_WRITTEN counts the entries of the job's
-bursts that received OKAY, so it is M for a done job. RESULT_CYCLES counts the
-cycles from the job's start to its end. For a done job RESULT_PEAK,
-RESULT_PEAK_MAG and RESULT_FIRST give the peak bin, its magnitude code and the
-first bin (section 14.4.2), and RESULT_SUBST and RESULT_CLIP the counts of
-section 14.4.1. For any other end the peak fields read 0 and RESULT_FIRST
-reads none (bit 31 set, bin 0). For a write error RESULT_SUBST and RESULT_CLIP
-hold the full counts. For an abort or a read error they hold the counts of
-the entries prepared before the end, which depend on timing and never exceed
-the full counts.
+code and the job number. RESULT_WRITTEN counts the entries of the job's bursts
+that received OKAY, so it is M for a done job. RESULT_CYCLES counts the cycles
+after the job's start cycle and before its end cycle. For a done job
+RESULT_PEAK, RESULT_PEAK_MAG and RESULT_FIRST give the peak bin, its magnitude
+code and the first bin (section 14.4.2), and RESULT_SUBST and RESULT_CLIP the
+counts of section 14.4.1. For any other end the peak fields read 0 and
+RESULT_FIRST reads none (bit 31 set, bin 0). For a write error RESULT_SUBST
+and RESULT_CLIP hold the full counts. For an abort or a read error they hold
+the counts of the entries prepared before the end, which depend on timing and
+never exceed the full counts.
 
 14.6.3 Abort
 ~~~~~~~~~~~~

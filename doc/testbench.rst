@@ -61,12 +61,12 @@ are presented without skew in the first cycle in which ``rst_n`` is high.
 Every read is logged in ``regs.log``.
 
 ``rdwr`` drives AW, W and AR into one cycle without skew and raises BREADY
-and RREADY in the cycle after each address is taken. The write is accepted
-in the later of its AW and W transfers. A read taken in or before that cycle
-must return the old value, a read taken in or after the first cycle of the
-write response the new value, and one taken in between either value. The
-bench prints the cycles of every such access and fails the case when no read
-was taken in the cycle in which its write was accepted.
+and RREADY in the cycle after each address is taken. A read whose address is
+taken in or before the cycle of the later of the write's AW and W transfers
+must return the old value, one whose address is taken in or after the first
+cycle of the write response the new value, and one in between either value.
+The bench prints the cycles of every such access and fails the case when no
+read address was taken in the cycle of its write's later transfer.
 
 3.2 Memory Model
 ----------------
@@ -976,8 +976,9 @@ reset_cut_access   resets that cut a register write and read accepted and
 ``test-dtf-throughput`` runs N = 1,601 and M = 2,048 with reads answered
 after 64 cycles and no backpressure. It fails when both the cycles from the
 submit's B transfer to the last write response and RESULT_CYCLES exceed
-100,000, because each of them is an upper bound on the cycles from the job's
-start to its last write response.
+100,000. Only RESULT_CYCLES is an upper bound on the cycles from the job's
+start to its last write response, because a job starts at least two cycles
+before the B transfer of its submit.
 
 10.8 Limitations
 ----------------

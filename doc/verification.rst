@@ -2331,8 +2331,10 @@ record order word for word, and a point that lost a claim or was passed over
 as the candidate to carry the deferred flag. It reports, for information, the
 longest wait, which is the number of points from the first pass-over of a
 point to its own start, and the points passed over only on a tie with a lower
-index, which the counted rule of Interface Specification, section 6.3, leaves
-out.
+index. The counted rule of Interface Specification, section 6.3, includes
+those ties, but the replay above leaves them out, so the three-point bound is
+checked without them. The worst deferral with the ties counted is printed
+beside it and is not checked.
 
 12.2 Cases
 ----------
@@ -2812,8 +2814,11 @@ compares with SciPy's chirp-Z transform. The measured figures are listed at
 the end of this section with the make target that measured each. The
 throughput case (``test-dtf-throughput``) passes when the cycles from the
 submit's response to the last write response at the ports or RESULT_CYCLES is
-at most 100,000, because each is an upper bound on the cycles from the job's
-start to its last write response.
+at most 100,000. RESULT_CYCLES is an upper bound on the cycles from the job's
+start to its last write response, but the port figure is not, because a job
+starts at least two cycles before the B transfer of its submit (Interface
+Specification, section 14.6.2). A job a few cycles over the limit could
+therefore pass on the port figure.
 
 The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for
@@ -3558,11 +3563,11 @@ counts while ``counters`` passed.
 18.3 Limits
 -----------
 
-The clear cycles and the sweep start are read from inside the unit, because
-the specification ties them to no port. A clear that acted one cycle later
-but consistently would still pass. Reads are bounded from above only,
-because the specification gives no latency from an event to its counter. The
-race drives no calibration or limit load results and no list errors, so
-IRQ_STATUS bits 16 to 19 and list error bits are not raced, and a STATUS
-write that clears the error code is not raced against a new error, for which
-the specification gives no order.
+The clear cycles and the sweep start are read from inside the unit, not
+derived from its ports. A clear that acted one cycle later but consistently
+would still pass. Reads are bounded from above only, because the
+specification gives no latency from an event to its counter. The race drives
+no calibration or limit load results and no list errors, so IRQ_STATUS bits
+16 to 19 and list error bits are not raced, and a STATUS write that clears
+the error code is not raced against a new error, so this case does not check
+the rule of section 12 that the code of the error stays.
