@@ -130,7 +130,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Fairness at the top level from the record order, all eight contexts backlogged, three weight sets (about 820 windows of 256 each) | 2 points | 1.36, 1.01 and 0.00 points | `test-fair_weights_a`, `test-fair_weights_b`, `test-fair_weights_c` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also beside sweep starts on other contexts where the last sample is in lane 0. Up to 8 cycles at R = 16 when a sweep starts on another context shortly before the end of a point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also beside sweep starts on other contexts where the last sample is in lane 0. Up to 19 cycles at R = 16 when another context enters the backlog shortly before the end of a point, by its sweep start or its next point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (697) and 100.00 % of branches (979), with 22 of 22 cover points, over its 126 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (311 of 312) and 99.76 % of branches (409 of 410), with 27 of 27 cover points, over its 93 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 78 rows, 73 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). `make mutants` ended with 100 killed, 7 proved equivalent, 1 waived and 0 survived. | `make mutants` |
@@ -306,6 +306,11 @@ Every failing test, missed target and feature not yet built is listed here
 with its reason. A test listed below as failing is reported by `make test`
 as a known issue and does not fail the run.
 
+- The requirements ask for two companion blocks, each usable alone, and only
+  the distance-to-fault engine is built. The remote-unit synchronization
+  core, which phase-locks the far-end synthesizer over the cable for far-end
+  crosstalk and insertion loss, is not built, and the repository holds no
+  part of it.
 - ``test-quad_iso_ramp`` fails. One of its four -60 dB results moves by
   -0.0508 dB against the target of 0.05 dB. Over ten other plant noise seeds
   (`make iso-study`, Tayberry-NEXT Signal-Path Verification Plan, section
@@ -418,13 +423,17 @@ as a known issue and does not fail the run.
   phase of the points of context 1. Before the synthesizer's ready was moved to
   the last dwell cycle, every gap of that case was five cycles. The
   specification gives no exception for this. At SB_LAT = 3 four cycles
-  cannot be met without announcing a point that may still be cut. While
-  ``test-sig_dr1_aborts`` and ``test-sig_dr4_aborts`` fail on the gap, a
-  new failure of their other checks would not change the pass count, so
-  their logs must be read. The record checker checks the gap on one instance
-  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak` was
-  not run with the new checks. The scheduler bench's synthesizer model starts
-  a point two cycles too early, so `test-sched-fairness` reports 3 cycles.
+  cannot be met without announcing a point that may still be cut. There the
+  next point starts five cycles after the last sample at R = 16 with every
+  context backlogged, and one cycle from R = 32. These two figures were
+  derived by reading the RTL, and no make target measures them, because none
+  builds the whole engine at SB_LAT = 3. While ``test-sig_dr1_aborts`` and
+  ``test-sig_dr4_aborts`` fail on the gap, a new failure of their other
+  checks would not change the pass count, so their logs must be read. The
+  record checker checks the gap on one instance (Tayberry-NEXT Signal-Path
+  Verification Plan, section 2.5). `make soak` was not run with the new
+  checks. The scheduler bench's synthesizer model starts a point two cycles
+  too early, so `test-sched-fairness` reports 3 cycles.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
