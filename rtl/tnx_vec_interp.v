@@ -35,7 +35,14 @@ module tnx_vec_interp #(
     localparam TERM_W = `TNX_CAL_TERM_W;
     localparam STORE_W = 16;
     localparam TEXP_W = 6;
-    localparam GUARD_W = 8;
+    localparam RUN_W = 4;
+    localparam LEAD_W = TEXP_W + 1;
+
+    // With both terms normalized, twelve guard bits keep the smaller term
+    // exact up to a gap of 12. A larger gap leaves it below 2^-11 of its
+    // neighbour, too small to cancel the neighbour's share of at least 1/256,
+    // so the bits it loses stay below 1e-5 of the result.
+    localparam GUARD_W = 12;
     localparam WIDE_W = STORE_W + GUARD_W;
     localparam FRAC_W = 8;
     localparam SUM_W = WIDE_W + FRAC_W;
@@ -51,6 +58,8 @@ module tnx_vec_interp #(
     localparam [2:0] TERM_ET = 3'd2;
     localparam [2:0] TERM_N0 = 3'd3;
 
+    localparam integer RUN_TOP = STORE_W - 1;
+    localparam [RUN_W-1:0] RUN_MAX = RUN_TOP[RUN_W-1:0];
     localparam [SHIFT_W-1:0] SHIFT_MAX = WIDE_W;
     localparam [EXP_W-1:0] EXP_OFFSET = GUARD_W + FRAC_W;
 
@@ -116,85 +125,141 @@ module tnx_vec_interp #(
     assign o_busy = busy_reg;
 
     // ------------------------------------------------------------------------
-    // Stage 1: common exponent and shifts
+    // Stage 1: redundant sign bits of each term
     // ------------------------------------------------------------------------
-    wire signed [TEXP_W-1:0] exp_low = word_low[TERM_W-1-:TEXP_W];
-    wire signed [TEXP_W-1:0] exp_high = word_high[TERM_W-1-:TEXP_W];
-    wire signed [TEXP_W-1:0] exp_max = (exp_low > exp_high) ? exp_low : exp_high;
-    wire [TEXP_W:0] gap_low = {exp_max[TEXP_W-1], exp_max} - {exp_low[TEXP_W-1], exp_low};
-    wire [TEXP_W:0] gap_high = {exp_max[TEXP_W-1], exp_max} - {exp_high[TEXP_W-1], exp_high};
+    // Zero and minus one give STORE_W - 1.
+    function [RUN_W-1:0] sign_run;
+        input [STORE_W-1:0] value;
+        reg     [STORE_W-2:0] diff;
+        integer               j;
+        begin
+            diff     = value[STORE_W-2:0] ^ {(STORE_W - 1) {value[STORE_W-1]}};
+            sign_run = RUN_MAX;
+            for (j = 0; j < STORE_W - 1; j = j + 1) begin
+                if (diff[j]) begin
+                    sign_run = RUN_MAX - 1'b1 - j[RUN_W-1:0];
+                end
+            end
+        end
+    endfunction
 
-    reg align_valid_reg;
-    reg [TAG_W-1:0] align_tag_reg;
-    reg [WIDE_W-1:0] align_low_re_reg;
-    reg [WIDE_W-1:0] align_low_im_reg;
-    reg [WIDE_W-1:0] align_high_re_reg;
-    reg [WIDE_W-1:0] align_high_im_reg;
+    function [RUN_W-1:0] pair_run;
+        input [STORE_W-1:0] re;
+        input [STORE_W-1:0] im;
+        reg [RUN_W-1:0] run_re;
+        reg [RUN_W-1:0] run_im;
+        begin
+            run_re   = sign_run(re);
+            run_im   = sign_run(im);
+            pair_run = (run_re < run_im) ? run_re : run_im;
+        end
+    endfunction
+
+    wire [STORE_W-1:0] low_re = word_low[0+:STORE_W];
+    wire [STORE_W-1:0] low_im = word_low[STORE_W+:STORE_W];
+    wire [STORE_W-1:0] high_re = word_high[0+:STORE_W];
+    wire [STORE_W-1:0] high_im = word_high[STORE_W+:STORE_W];
+
+    reg                count_valid_reg;
+    reg  [  TAG_W-1:0] count_tag_reg;
+    reg  [STORE_W-1:0] count_low_re_reg;
+    reg  [STORE_W-1:0] count_low_im_reg;
+    reg  [STORE_W-1:0] count_high_re_reg;
+    reg  [STORE_W-1:0] count_high_im_reg;
+    reg  [ TEXP_W-1:0] count_exp_low_reg;
+    reg  [ TEXP_W-1:0] count_exp_high_reg;
+    reg  [  RUN_W-1:0] count_run_low_reg;
+    reg  [  RUN_W-1:0] count_run_high_reg;
+    reg                count_zero_low_reg;
+    reg                count_zero_high_reg;
+    reg  [ FRAC_W-1:0] count_frac_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            count_valid_reg <= 1'b0;
+        end else begin
+            count_valid_reg <= busy_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        count_tag_reg       <= issue_tag;
+        count_low_re_reg    <= low_re;
+        count_low_im_reg    <= low_im;
+        count_high_re_reg   <= high_re;
+        count_high_im_reg   <= high_im;
+        count_exp_low_reg   <= word_low[TERM_W-1-:TEXP_W];
+        count_exp_high_reg  <= word_high[TERM_W-1-:TEXP_W];
+        count_run_low_reg   <= pair_run(low_re, low_im);
+        count_run_high_reg  <= pair_run(high_re, high_im);
+        count_zero_low_reg  <= (low_re == {STORE_W{1'b0}}) && (low_im == {STORE_W{1'b0}});
+        count_zero_high_reg <= (high_re == {STORE_W{1'b0}}) && (high_im == {STORE_W{1'b0}});
+        count_frac_reg      <= frac_reg;
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 2: normalize both terms, common exponent
+    // ------------------------------------------------------------------------
+    // The format does not require normalized mantissas, so the exponents are
+    // compared after normalization. A zero term never sets the exponent,
+    // whatever its stored exponent, because it would push its neighbour out
+    // of range.
+    wire signed [LEAD_W-1:0] lead_low = {
+        count_exp_low_reg[TEXP_W-1], count_exp_low_reg
+    } - {{(LEAD_W - RUN_W) {1'b0}}, count_run_low_reg};
+    wire signed [LEAD_W-1:0] lead_high = {
+        count_exp_high_reg[TEXP_W-1], count_exp_high_reg
+    } - {{(LEAD_W - RUN_W) {1'b0}}, count_run_high_reg};
+    wire signed [LEAD_W:0] lead_diff = {lead_low[LEAD_W-1], lead_low} - {lead_high[LEAD_W-1], lead_high};
+    wire signed [LEAD_W:0] lead_diff_neg = {lead_high[LEAD_W-1], lead_high} - {lead_low[LEAD_W-1], lead_low};
+    wire low_leads = count_zero_high_reg || (!count_zero_low_reg && !lead_diff[LEAD_W]);
+
+    function [SHIFT_W-1:0] shift_cap;
+        input [LEAD_W:0] gap;
+        begin
+            shift_cap = (gap > {{(LEAD_W + 1 - SHIFT_W) {1'b0}}, SHIFT_MAX}) ? SHIFT_MAX : gap[SHIFT_W-1:0];
+        end
+    endfunction
+
+    reg               align_valid_reg;
+    reg [  TAG_W-1:0] align_tag_reg;
+    reg [ WIDE_W-1:0] align_low_re_reg;
+    reg [ WIDE_W-1:0] align_low_im_reg;
+    reg [ WIDE_W-1:0] align_high_re_reg;
+    reg [ WIDE_W-1:0] align_high_im_reg;
     reg [SHIFT_W-1:0] align_gap_low_reg;
     reg [SHIFT_W-1:0] align_gap_high_reg;
-    reg [TEXP_W-1:0] align_exp_reg;
-    reg [FRAC_W-1:0] align_frac_reg;
+    reg [ LEAD_W-1:0] align_exp_reg;
+    reg [ FRAC_W-1:0] align_frac_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             align_valid_reg <= 1'b0;
         end else begin
-            align_valid_reg <= busy_reg;
+            align_valid_reg <= count_valid_reg;
         end
     end
 
     always @(posedge clk) begin
-        align_tag_reg      <= issue_tag;
-        align_low_re_reg   <= {word_low[0+:STORE_W], {GUARD_W{1'b0}}};
-        align_low_im_reg   <= {word_low[STORE_W+:STORE_W], {GUARD_W{1'b0}}};
-        align_high_re_reg  <= {word_high[0+:STORE_W], {GUARD_W{1'b0}}};
-        align_high_im_reg  <= {word_high[STORE_W+:STORE_W], {GUARD_W{1'b0}}};
-        align_gap_low_reg  <= (gap_low > {2'b00, SHIFT_MAX}) ? SHIFT_MAX : gap_low[SHIFT_W-1:0];
-        align_gap_high_reg <= (gap_high > {2'b00, SHIFT_MAX}) ? SHIFT_MAX : gap_high[SHIFT_W-1:0];
-        align_exp_reg      <= exp_max;
-        align_frac_reg     <= frac_reg;
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 2: shift by whole bytes
-    // ------------------------------------------------------------------------
-    reg              coarse_valid_reg;
-    reg [ TAG_W-1:0] coarse_tag_reg;
-    reg [WIDE_W-1:0] coarse_low_re_reg;
-    reg [WIDE_W-1:0] coarse_low_im_reg;
-    reg [WIDE_W-1:0] coarse_high_re_reg;
-    reg [WIDE_W-1:0] coarse_high_im_reg;
-    reg [       2:0] coarse_gap_low_reg;
-    reg [       2:0] coarse_gap_high_reg;
-    reg [TEXP_W-1:0] coarse_exp_reg;
-    reg [FRAC_W-1:0] coarse_frac_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            coarse_valid_reg <= 1'b0;
+        align_tag_reg     <= count_tag_reg;
+        align_low_re_reg  <= {count_low_re_reg << count_run_low_reg, {GUARD_W{1'b0}}};
+        align_low_im_reg  <= {count_low_im_reg << count_run_low_reg, {GUARD_W{1'b0}}};
+        align_high_re_reg <= {count_high_re_reg << count_run_high_reg, {GUARD_W{1'b0}}};
+        align_high_im_reg <= {count_high_im_reg << count_run_high_reg, {GUARD_W{1'b0}}};
+        align_frac_reg    <= count_frac_reg;
+        if (low_leads) begin
+            align_exp_reg      <= lead_low;
+            align_gap_low_reg  <= {SHIFT_W{1'b0}};
+            align_gap_high_reg <= shift_cap(lead_diff);
         end else begin
-            coarse_valid_reg <= align_valid_reg;
+            align_exp_reg      <= lead_high;
+            align_gap_low_reg  <= shift_cap(lead_diff_neg);
+            align_gap_high_reg <= {SHIFT_W{1'b0}};
         end
     end
 
-    always @(posedge clk) begin
-        coarse_tag_reg <= align_tag_reg;
-        coarse_low_re_reg <= $signed(align_low_re_reg) >>> {align_gap_low_reg[SHIFT_W-1:3], 3'b000};
-        coarse_low_im_reg <= $signed(align_low_im_reg) >>> {align_gap_low_reg[SHIFT_W-1:3], 3'b000};
-        coarse_high_re_reg <= $signed(
-            align_high_re_reg
-        ) >>> {align_gap_high_reg[SHIFT_W-1:3], 3'b000};
-        coarse_high_im_reg <= $signed(
-            align_high_im_reg
-        ) >>> {align_gap_high_reg[SHIFT_W-1:3], 3'b000};
-        coarse_gap_low_reg <= align_gap_low_reg[2:0];
-        coarse_gap_high_reg <= align_gap_high_reg[2:0];
-        coarse_exp_reg <= align_exp_reg;
-        coarse_frac_reg <= align_frac_reg;
-    end
-
     // ------------------------------------------------------------------------
-    // Stage 3: shift by bits
+    // Stage 3: align the smaller term
     // ------------------------------------------------------------------------
     reg              fine_valid_reg;
     reg [ TAG_W-1:0] fine_tag_reg;
@@ -202,25 +267,25 @@ module tnx_vec_interp #(
     reg [WIDE_W-1:0] fine_low_im_reg;
     reg [WIDE_W-1:0] fine_high_re_reg;
     reg [WIDE_W-1:0] fine_high_im_reg;
-    reg [TEXP_W-1:0] fine_exp_reg;
+    reg [LEAD_W-1:0] fine_exp_reg;
     reg [FRAC_W-1:0] fine_frac_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             fine_valid_reg <= 1'b0;
         end else begin
-            fine_valid_reg <= coarse_valid_reg;
+            fine_valid_reg <= align_valid_reg;
         end
     end
 
     always @(posedge clk) begin
-        fine_tag_reg     <= coarse_tag_reg;
-        fine_low_re_reg  <= $signed(coarse_low_re_reg) >>> coarse_gap_low_reg;
-        fine_low_im_reg  <= $signed(coarse_low_im_reg) >>> coarse_gap_low_reg;
-        fine_high_re_reg <= $signed(coarse_high_re_reg) >>> coarse_gap_high_reg;
-        fine_high_im_reg <= $signed(coarse_high_im_reg) >>> coarse_gap_high_reg;
-        fine_exp_reg     <= coarse_exp_reg;
-        fine_frac_reg    <= coarse_frac_reg;
+        fine_tag_reg     <= align_tag_reg;
+        fine_low_re_reg  <= $signed(align_low_re_reg) >>> align_gap_low_reg;
+        fine_low_im_reg  <= $signed(align_low_im_reg) >>> align_gap_low_reg;
+        fine_high_re_reg <= $signed(align_high_re_reg) >>> align_gap_high_reg;
+        fine_high_im_reg <= $signed(align_high_im_reg) >>> align_gap_high_reg;
+        fine_exp_reg     <= align_exp_reg;
+        fine_frac_reg    <= align_frac_reg;
     end
 
     // ------------------------------------------------------------------------
@@ -232,7 +297,7 @@ module tnx_vec_interp #(
     reg [WIDE_W-1:0] slope_base_im_reg;
     reg [  WIDE_W:0] slope_re_reg;
     reg [  WIDE_W:0] slope_im_reg;
-    reg [TEXP_W-1:0] slope_exp_reg;
+    reg [LEAD_W-1:0] slope_exp_reg;
     reg [FRAC_W-1:0] slope_frac_reg;
 
     always @(posedge clk) begin
@@ -260,9 +325,13 @@ module tnx_vec_interp #(
     reg [ TAG_W-1:0] step_tag_reg;
     reg [WIDE_W-1:0] step_base_re_reg;
     reg [WIDE_W-1:0] step_base_im_reg;
+    reg [LEAD_W-1:0] step_exp_reg;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Stage 6 drops the top two product bits.
     reg [ SUM_W+1:0] step_re_reg;
     reg [ SUM_W+1:0] step_im_reg;
-    reg [TEXP_W-1:0] step_exp_reg;
+    // verilator lint_on UNUSEDSIGNAL
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -282,20 +351,13 @@ module tnx_vec_interp #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 6: base + step, exact in 32 bits
+    // Stage 6: base + step
     // ------------------------------------------------------------------------
-    wire [SUM_W+1:0] base_re_wide = {
-        {2{step_base_re_reg[WIDE_W-1]}}, step_base_re_reg, {FRAC_W{1'b0}}
-    };
-    wire [SUM_W+1:0] base_im_wide = {
-        {2{step_base_im_reg[WIDE_W-1]}}, step_base_im_reg, {FRAC_W{1'b0}}
-    };
-    // verilator lint_off UNUSEDSIGNAL
-    // The interpolated value lies between the two aligned entries, so it
-    // always fits in 32 bits and the top two bits are dropped.
-    wire [SUM_W+1:0] sum_re = base_re_wide + step_re_reg;
-    wire [SUM_W+1:0] sum_im = base_im_wide + step_im_reg;
-    // verilator lint_on UNUSEDSIGNAL
+    // The base has no bits below the fraction, so only the upper WIDE_W bits
+    // are added. The interpolated value lies between the two aligned terms,
+    // so it fits in SUM_W bits and the carry out is dropped.
+    wire [WIDE_W-1:0] sum_re_high = step_base_re_reg + step_re_reg[FRAC_W+:WIDE_W];
+    wire [WIDE_W-1:0] sum_im_high = step_base_im_reg + step_im_reg[FRAC_W+:WIDE_W];
 
     reg sum_valid_reg;
     reg [TAG_W-1:0] sum_tag_reg;
@@ -313,9 +375,9 @@ module tnx_vec_interp #(
 
     always @(posedge clk) begin
         sum_tag_reg <= step_tag_reg;
-        sum_re_reg  <= sum_re[SUM_W-1:0];
-        sum_im_reg  <= sum_im[SUM_W-1:0];
-        sum_exp_reg <= {{(EXP_W - TEXP_W) {step_exp_reg[TEXP_W-1]}}, step_exp_reg} - EXP_OFFSET;
+        sum_re_reg  <= {sum_re_high, step_re_reg[FRAC_W-1:0]};
+        sum_im_reg  <= {sum_im_high, step_im_reg[FRAC_W-1:0]};
+        sum_exp_reg <= {{(EXP_W - LEAD_W) {step_exp_reg[LEAD_W-1]}}, step_exp_reg} - EXP_OFFSET;
     end
 
     // ------------------------------------------------------------------------

@@ -94,7 +94,7 @@ module tnx_m34_miter #(
     // The proof script replaces the four slope products with free values.
     // They are tied here only where both copies multiply the same operands,
     // which every multiplier satisfies. Without the cut the solver must show
-    // two 25 by 9 bit multipliers equal bit by bit and does not finish.
+    // two 29 by 9 bit multipliers equal bit by bit and does not finish.
     reg same_re_reg = 1'b0;
     reg same_im_reg = 1'b0;
 
@@ -143,20 +143,22 @@ module tnx_m34_miter #(
             end
 
             // Interpolation stages
+            assert (`SAME(count_valid_reg));
+            if (gold.count_valid_reg) begin
+                assert (`SAME(count_tag_reg) && `SAME(count_frac_reg));
+                assert (`SAME(count_low_re_reg) && `SAME(count_low_im_reg));
+                assert (`SAME(count_high_re_reg) && `SAME(count_high_im_reg));
+                assert (`SAME(count_exp_low_reg) && `SAME(count_exp_high_reg));
+                assert (`SAME(count_run_low_reg) && `SAME(count_run_high_reg));
+                assert (`SAME(count_zero_low_reg) && `SAME(count_zero_high_reg));
+            end
+
             assert (`SAME(align_valid_reg));
             if (gold.align_valid_reg) begin
                 assert (`SAME(align_tag_reg) && `SAME(align_exp_reg) && `SAME(align_frac_reg));
                 assert (`SAME(align_low_re_reg) && `SAME(align_low_im_reg));
                 assert (`SAME(align_high_re_reg) && `SAME(align_high_im_reg));
                 assert (`SAME(align_gap_low_reg) && `SAME(align_gap_high_reg));
-            end
-
-            assert (`SAME(coarse_valid_reg));
-            if (gold.coarse_valid_reg) begin
-                assert (`SAME(coarse_tag_reg) && `SAME(coarse_exp_reg) && `SAME(coarse_frac_reg));
-                assert (`SAME(coarse_low_re_reg) && `SAME(coarse_low_im_reg));
-                assert (`SAME(coarse_high_re_reg) && `SAME(coarse_high_im_reg));
-                assert (`SAME(coarse_gap_low_reg) && `SAME(coarse_gap_high_reg));
             end
 
             assert (`SAME(fine_valid_reg));

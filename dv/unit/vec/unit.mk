@@ -12,7 +12,8 @@ VEC_BIN      := $(VEC_DIR)/vec_obj/tb_vec
 VEC_STAMP    := $(VEC_DIR)/vec_build.status
 
 # vec: every uncorrected case, checked exactly
-# vec-cal: correction on a 1,024-point grid, clamping, throughput
+# vec-cal: correction on a 1,024-point grid, clamping, throughput, and
+# neighbouring terms of unlike exponents, zero terms and short tables
 # vec-load: loads with backpressure, read errors and points running beside
 VEC_CASES    := vec vec-cal vec-load
 

@@ -209,9 +209,11 @@ def random_point(writer, rng, gap, bank_valid=0):
                  bank_valid=bank_valid, aborted=aborted, ovr=ovr)
 
 
-def measured_point(writer, rng, gap, grid, table_variant, bank, kind=None, fcw=None, bank_valid=1):
+def measured_point(writer, rng, gap, grid, table_variant, bank, kind=None, fcw=None, bank_valid=1,
+                   instance=None, mask=None):
     """A point of a known reflection or coupling seen through the bridge."""
-    instance = int(rng.integers(0, 4))
+    if instance is None:
+        instance = int(rng.integers(0, 4))
     if kind is None:
         kind = int(rng.integers(0, 2))
     if fcw is None:
@@ -232,9 +234,10 @@ def measured_point(writer, rng, gap, grid, table_variant, bank, kind=None, fcw=N
                 raw = 10 ** (-float(rng.uniform(20, 70)) / 20) * np.exp(1j * float(rng.uniform(-math.pi, math.pi)))
             values += list(acc_of(a * raw))
     else:
-        mask = int(rng.integers(1, 16)) & ~(1 << instance)
-        if mask == 0:
-            mask = 1 << ((instance + 1) % 4)
+        if mask is None:
+            mask = int(rng.integers(1, 16)) & ~(1 << instance)
+            if mask == 0:
+                mask = 1 << ((instance + 1) % 4)
         for ch in range(1, CHN):
             coupling = 10 ** (-float(rng.uniform(25, 70)) / 20) * np.exp(1j * float(rng.uniform(-math.pi, math.pi)))
             values += list(acc_of(a * terms[3 + ch - 1] * coupling))
@@ -349,7 +352,95 @@ def scenario_cal(rng, points, memory):
     for fcw in edge_frequencies(grid2, rng):
         for kind in (KIND_RL, KIND_NEXT):
             measured_point(writer, rng, 0, grid2, 5, 1, kind=kind, fcw=fcw)
+
+    term_cases(writer, rng, memory, loads)
     return writer, loads
+
+
+# ----------------------------------------------------------------------------
+# Neighbouring terms of unlike exponents
+# ----------------------------------------------------------------------------
+TERM_F0 = 0x100000000000
+TERM_STEP = 0x10000000000
+
+
+def ordinary_term(rng):
+    """A normalized term between 0 and -40 dB."""
+    level = 10 ** (-float(rng.uniform(0, 40)) / 20)
+    return quantize_term(level * np.exp(1j * float(rng.uniform(-math.pi, math.pi))))
+
+
+def sparse_term(rng):
+    """A term of 2^-6 to 2^3 written with 1 to 15 significant mantissa bits."""
+    value = 2.0 ** float(rng.uniform(-6, 3)) * np.exp(1j * float(rng.uniform(-math.pi, math.pi)))
+    bits = int(rng.integers(1, 16))
+    exp = math.floor(math.log2(max(abs(value.real), abs(value.imag)))) - (bits - 1)
+    re = int(np.clip(round(value.real / 2.0 ** exp), -32768, 32767))
+    im = int(np.clip(round(value.imag / 2.0 ** exp), -32768, 32767))
+    return re, im, exp
+
+
+def fcw_at(grid, k, frac):
+    """The smallest tuning word at grid position k and fraction frac / 256."""
+    x = 256 * k + frac
+    fcw = grid.f0 - (-(x << (grid.shift + 23)) // grid.mant)
+    assert grid.position(fcw)[:2] == (k, frac)
+    return fcw
+
+
+def load_table(writer, memory, rng, loads, bank, grid, table):
+    addr = memory.place(table, rng)
+    writer.lines.append("Q")
+    writer.lines.append(grid.command(bank))
+    writer.lines.append(f"L {bank:x} {addr:x} {grid.points:x} {NO_ERROR:x}")
+    writer.lines.append("W")
+    loads.append((bank, addr, grid.points, NO_ERROR))
+
+
+def term_cases(writer, rng, memory, loads):
+    """Zero terms stored with a large exponent, tables whose last points are
+    zero, and mantissas of few significant bits."""
+    grid = Grid(TERM_F0, TERM_STEP, 6)
+    for n, zero_exp in enumerate((29, 28, 1, 2, 3, 4, 5)):
+        bank = n % 2
+        words = [[term_word(*ordinary_term(rng)) for _ in range(TERMS)] for _ in range(grid.points)]
+        words[4] = [term_word(0, 0, zero_exp)] * TERMS
+        load_table(writer, memory, rng, loads, bank, grid, Table(words))
+        fcws = [int(rng.integers(grid.f0 + 3 * grid.step, grid.f0 + 5 * grid.step)) for _ in range(36)]
+        fcws += [grid.f0 + 4 * grid.step, fcw_at(grid, 4, 0), fcw_at(grid, 3, 255), fcw_at(grid, 4, 1)]
+        for fcw in fcws:
+            for kind in (KIND_RL, KIND_NEXT):
+                measured_point(writer, rng, 0, grid, 0, bank, kind=kind, fcw=fcw)
+
+    # A table written for fewer points than the grid reads zeros, exponent 0
+    short = Grid(fcw_of(10e6), (fcw_of(700e6) - fcw_of(10e6)) // 63, 64)
+    table = Table.for_grid(short, 6)
+    filled = 40
+    table.words[filled:] = [[0] * TERMS for _ in range(short.points - filled)]
+    load_table(writer, memory, rng, loads, 1, short, table)
+    edge = short.f0 + (filled - 2) * short.step
+    fcws = [int(rng.integers(edge, edge + 4 * short.step)) for _ in range(40)]
+    fcws += [int(rng.integers(short.f0, short.f0 + (short.points - 1) * short.step)) for _ in range(20)]
+    fcws += [fcw_at(short, filled - 1, 1), fcw_at(short, filled - 1, 128), fcw_at(short, filled - 1, 255)]
+    for fcw in fcws:
+        for kind in (KIND_RL, KIND_NEXT):
+            measured_point(writer, rng, 0, short, 6, 1, kind=kind, fcw=fcw)
+
+    # N_1 of (-32768 + 32767j) x 2^-22 at point 6 and (5 - 7j) x 2^-5 at 7
+    sparse = Grid(TERM_F0, TERM_STEP, 8)
+    words = [[term_word(*sparse_term(rng)) for _ in range(TERMS)] for _ in range(sparse.points)]
+    words[6][4] = term_word(-32768, 32767, -22)
+    words[7][4] = term_word(5, -7, -5)
+    load_table(writer, memory, rng, loads, 0, sparse, Table(words))
+    last = sparse.f0 + (sparse.points - 1) * sparse.step
+    for _ in range(80):
+        fcw = int(rng.integers(sparse.f0, last))
+        for kind in (KIND_RL, KIND_NEXT):
+            measured_point(writer, rng, 0, sparse, 0, 0, kind=kind, fcw=fcw)
+    for instance in (0, 2, 3):
+        for mask in (0x2, 0xF & ~(1 << instance)):
+            measured_point(writer, rng, 0, sparse, 0, 0, kind=KIND_NEXT, fcw=fcw_at(sparse, 6, 10),
+                           instance=instance, mask=mask)
 
 
 def scenario_load(rng, points, memory):
@@ -498,7 +589,8 @@ def expected_point(point, banks):
             else:
                 num = b
                 den = a * terms[3 + ch - 1]
-            ratios[ch] = num / den
+            # A zero numerator or denominator has no ratio, and tnx_db flags it
+            ratios[ch] = num / den if num != 0 and den != 0 else None
             parts[ch] = (num, den)
     chflags = []
     for ch in range(CHN):
@@ -526,6 +618,8 @@ def exact_ratio(num, den):
 
 
 def ratio_error(got, want):
+    if want == 0 and got == 0:
+        return 0.0, 0.0
     if want == 0 or got == 0:
         return float("inf"), float("inf")
     quotient = got / want
@@ -541,6 +635,7 @@ def check(stim, out, result, memory_path, scenario):
     # Replay the commands: a load that succeeds replaces the bank's table
     grids = {}
     banks = {}
+    tables = {}
     points = {}
     loads = []
     for raw in open(stim, encoding="ascii"):
@@ -567,9 +662,11 @@ def check(stim, out, result, memory_path, scenario):
             loads.append(error == NO_ERROR or error >= count * 4)
             if error == NO_ERROR or error >= count * 4:
                 banks[bank] = (grid, table)
+                tables[bank] = len(loads) - 1
         elif parts[0] == "P":
             point = parse_point(parts[1:])
             point["expected"] = expected_point(point, banks)
+            point["table"] = tables.get(point["bank"], -1)
             points[point["tag"]] = point
 
     errors = []
@@ -612,6 +709,7 @@ def check(stim, out, result, memory_path, scenario):
     # tnx_vec output
     worst_vec_mag = 0.0
     worst_vec_phase = 0.0
+    worst_by_table = {}
     corrected_channels = 0
     clamped_points = 0
     if [r[0] for r in vec_seen] != sorted(points):
@@ -638,8 +736,10 @@ def check(stim, out, result, memory_path, scenario):
                 errors.append(f"point {tag} ch {ch}: flags {flags:x}, expected {exp['chflags'][ch]:x}")
             if ch in exp["ratios"]:
                 corrected_channels += 1
-                got = bfp_value(num) / bfp_value(den) if bfp_value(den) != 0 else 0
-                mag_err, phase_err = ratio_error(got, exp["ratios"][ch])
+                mag_err, phase_err = 0.0, 0.0
+                if exp["ratios"][ch] is not None:
+                    got = bfp_value(num) / bfp_value(den) if bfp_value(den) != 0 else 0
+                    mag_err, phase_err = ratio_error(got, exp["ratios"][ch])
                 want_num, want_den = exp["parts"][ch]
                 for got_part, want_part in ((bfp_value(num), want_num), (bfp_value(den), want_den)):
                     part_mag, part_phase = ratio_error(got_part, want_part)
@@ -647,6 +747,10 @@ def check(stim, out, result, memory_path, scenario):
                     phase_err = max(phase_err, part_phase)
                 worst_vec_mag = max(worst_vec_mag, mag_err)
                 worst_vec_phase = max(worst_vec_phase, phase_err)
+                seen = worst_by_table.setdefault(point["table"], [0, 0.0, 0.0])
+                seen[0] += 1
+                seen[1] = max(seen[1], mag_err)
+                seen[2] = max(seen[2], phase_err)
                 if mag_err > VEC_MAG_DB or phase_err > VEC_PHASE_DEG:
                     errors.append(f"point {tag} ch {ch}: corrected error {mag_err:.5f} dB {phase_err:.5f} deg")
                 continue
@@ -673,7 +777,7 @@ def check(stim, out, result, memory_path, scenario):
             phase = record[3 + 3 * ch]
             if ch in exp["ratios"]:
                 ratio = exp["ratios"][ch]
-                db, turn = exact_ratio(ratio, 1.0 + 0j)
+                db, turn = (None, None) if ratio is None else exact_ratio(ratio, 1.0 + 0j)
             elif ch == 0:
                 db, turn = exact_ratio(a, complex(point["dwell"] * KFS, 0))
             else:
@@ -713,16 +817,20 @@ def check(stim, out, result, memory_path, scenario):
         f"worst magnitude error through tnx_db: {worst_mag:.5f} dB (budget {MAG_BUDGET_DB:.3f} dB)",
         f"worst phase error through tnx_db: {worst_phase:.5f} degree (budget {PHASE_BUDGET_DEG:.2f} degree)",
     ]
+    for number in sorted(worst_by_table):
+        count, mag_err, phase_err = worst_by_table[number]
+        lines.append(f"table {number}: {count} corrected channels, worst {mag_err:.6f} dB, {phase_err:.6f} degree")
     if rate is not None:
         lines.append(f"throughput: one point per {rate:.1f} cycles (target {RATE_CYCLES})")
     if load_seen:
         lines.append(f"loads: {len(load_seen)} results for {len(loads)} loads")
     if stalls_while_running is not None:
         lines.append(f"beats held back by point reads during the concurrent load: {stalls_while_running}")
+    summary = len(lines)
     lines += errors[:40]
     with open(result, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
-    print("\n".join(lines[:12]))
+    print("\n".join(lines[:summary + 10]))
     return 0 if status == "PASS" else 1
 
 
