@@ -370,9 +370,9 @@ def ordinary_term(rng):
     return quantize_term(level * np.exp(1j * float(rng.uniform(-math.pi, math.pi))))
 
 
-def sparse_term(rng):
-    """A term of 2^-6 to 2^3 written with 1 to 15 significant mantissa bits."""
-    value = 2.0 ** float(rng.uniform(-6, 3)) * np.exp(1j * float(rng.uniform(-math.pi, math.pi)))
+def sparse_term(rng, low=-6, high=3):
+    """A term of 2^low to 2^high written with 1 to 15 significant mantissa bits."""
+    value = 2.0 ** float(rng.uniform(low, high)) * np.exp(1j * float(rng.uniform(-math.pi, math.pi)))
     bits = int(rng.integers(1, 16))
     exp = math.floor(math.log2(max(abs(value.real), abs(value.imag)))) - (bits - 1)
     re = int(np.clip(round(value.real / 2.0 ** exp), -32768, 32767))
@@ -441,6 +441,34 @@ def term_cases(writer, rng, memory, loads):
         for mask in (0x2, 0xF & ~(1 << instance)):
             measured_point(writer, rng, 0, sparse, 0, 0, kind=KIND_NEXT, fcw=fcw_at(sparse, 6, 10),
                            instance=instance, mask=mask)
+
+    # Neighbours up to 2^24 apart, each with 1 to 15 significant bits
+    words = [[term_word(*sparse_term(rng, -16, 8)) for _ in range(TERMS)] for _ in range(sparse.points)]
+    load_table(writer, memory, rng, loads, 1, sparse, Table(words))
+    for _ in range(100):
+        fcw = int(rng.integers(sparse.f0, last))
+        for kind in (KIND_RL, KIND_NEXT):
+            measured_point(writer, rng, 0, sparse, 0, 1, kind=kind, fcw=fcw)
+
+    # Near-cancelling neighbours nine exponents apart: a term of about 2^14
+    # beside one of about -2^15 x 2^-9, so that fraction 255/256 from the
+    # first, or 1/256 from the second, leaves about 2^-2 of the first
+    # term's mantissa unit
+    words = []
+    for k in range(sparse.points):
+        point = []
+        for _ in range(TERMS):
+            im = int(rng.integers(-200, 201))
+            if k % 2 == 0:
+                point.append(term_word(16384 + int(rng.integers(0, 64)), im, -12))
+            else:
+                point.append(term_word(-32767 + int(rng.integers(0, 64)), -2 * im, -21))
+        words.append(point)
+    load_table(writer, memory, rng, loads, 0, sparse, Table(words))
+    for k in range(sparse.points - 1):
+        for frac in (255, 1, 254, 2, 128):
+            for kind in (KIND_RL, KIND_NEXT):
+                measured_point(writer, rng, 0, sparse, 0, 0, kind=kind, fcw=fcw_at(sparse, k, frac))
 
 
 def scenario_load(rng, points, memory):
