@@ -238,7 +238,11 @@ unnormalized mantissa keeps full accuracy.
 ``tnx_vec`` holds up to three points, each from acceptance until ``tnx_db``
 takes it. A point's grid position takes ten pipeline stages, its
 interpolation one shared interpolator and its correction a twelve-stage
-complex multiply-add. A point read of entries k and k + 1 takes the seven
+complex multiply-add. The interpolator normalizes both terms of a pair by
+their redundant sign bits before it aligns them, and a zero term never sets
+the common exponent, so a stored term needs no normalized mantissa. The
+smaller term is then shifted with twelve guard bits. A point read of entries
+k and k + 1 takes the seven
 calibration RAMs for two cycles, during which ``s_rd_ready`` is low. A load
 ends on its beat count rather than on ``s_rd_last``, its done or error pulse
 follows the last beat by one cycle, and a load start while a load runs is
