@@ -220,6 +220,12 @@ Command                                         Action
 ``awstall CYCLES``                              AWREADY low, background
 ``waitrec INST CTX N TIMEOUT``                  wait for N OKAY records in the ring
 ``waitirq INST TIMEOUT``                        wait for ``irq`` high
+``waitdac INST F P DELAY TIMEOUT``              wait for a point of tuning word F and start
+                                                phase P to start on the DAC, and return DELAY
+                                                cycles after its first sample
+``topup MASK LEVEL``                            read STATUS of every context in MASK and submit
+                                                its staged descriptor where the context is not
+                                                halted and has fewer than LEVEL queued
 ``trace dac|adc|sideband on|off``               DAC, ADC or sideband trace
 ``end``                                         optional end of the commands
 =============================================== ==============================================
@@ -228,11 +234,24 @@ Values in parentheses are the defaults. A new ``axierr`` window replaces the
 earlier one of its kind, and ``rdbeat`` is of the read kind. A new
 ``axierrcount`` replaces the earlier count of its kind on the current
 instance, and a count runs on across resets. ``waitrec`` counts the OKAY
-records seen since the ring was last written or reset. ``poll``, ``waitrec``
-and ``waitirq`` fail when TIMEOUT cycles pass. The whole file is parsed before
-the first cycle, and an unknown command, a wrong number of arguments or an
-unparsable value fails the case at once. A case ends 1,000 cycles after its
-last command.
+records seen since the ring was last written or reset. ``poll``,
+``waitrec``, ``waitirq`` and ``waitdac`` fail when TIMEOUT cycles pass. The
+whole file is parsed before the first cycle, and an unknown command, a wrong
+number of arguments or an unparsable value fails the case at once. A case
+ends 1,000 cycles after its last command.
+
+``waitdac`` compares the DAC words of the instance, for every start cycle
+from the command on, with the first R + 48 samples of the point's stimulus
+(Interface Specification, section 4.2, without dither) to within 3 LSB, as
+the record checker places points. R is that of the last RAMP write answered
+OKAY. A start is taken once its samples lie two cycles back, so the command
+returns no earlier than R / 4 + 14 cycles after the first sample, and it
+writes the first sample cycle and the return cycle into ``points.log``.
+
+``topup`` makes one STATUS read per context, logged as a ``rd`` is, and a
+submit by DESC7 with the staged word. Only the host submits, so a queue read
+below LEVEL can only drain before the write, and the submit must be answered
+OKAY. LEVEL is 1 to 4.
 
 5 Logs
 ======
@@ -261,6 +280,9 @@ File             Line
 ``irq.log``      ``<cycle> <inst> <level>`` for every instance in cycle 0 and
                  in every cycle in which its ``irq`` changed, for the whole
                  case
+``points.log``   ``P <inst> <first> <cycle> <F> <P>`` per point found by
+                 ``waitdac``, with the cycle of its first sample and the cycle
+                 in which the command returned
 ``sim.log``      simulator output, closing with the verdict
 ``check.log``    output of the record checker, where it exists
 ================ ================================================================

@@ -61,8 +61,12 @@ shown by the following commands:
   than the model holds unstarted, in which case the oldest of them have
   started,
 - an abort or an accepted ring base or size write of the context,
+- a ``waitdac`` of a point of the context, which was selected before its
+  first sample, so its sweep has started and every earlier sweep has ended,
+  and its sweep has ended too when the point is its last,
 - once every earlier sweep of the context is known to have ended, the next
-  ``wait``, ``poll``, ``waitrec`` or ``waitirq`` (a ``wait 0`` excepted).
+  ``wait``, ``poll``, ``waitrec``, ``waitirq`` or ``waitdac`` (a ``wait 0``
+  excepted).
 
 The Interface Specification (section 8.3) bounds the start after a submit to
 an idle context by 1,147 cycles after the submit's response, and section 14
@@ -74,6 +78,14 @@ have ended when a ``waitrec`` count covers every record it can write, when
 STATUS shows it neither queued nor running, or at an abort or accepted ring
 write of the context. A STATUS read that shows a sweep still queued restarts its list with
 the bank active at that read, because the sweep can only start later.
+
+A sweep is surely queued at the selection of the last point of the sweep
+ahead of it when it was submitted before the first enable since the reset,
+because no point is selected before that, or when a STATUS read after its
+submit showed it still queued. Such a sweep starts at that selection
+(Interface Specification, section 5.3), which the checks of sections 2.1,
+2.5 and 12.1 use. ``topup`` submits are replayed from the STATUS reads in
+``regs.log``, so the model of a case that uses it is built from the logs.
 
 The model and checker are NumPy only. SciPy is not needed, because the truth
 is evaluated directly on the capture samples rather than through freqz.
@@ -141,6 +153,13 @@ counters              POINTS_DONE, DEFERRALS, OVERFLOWS, WORST_MARGIN and
 sweep start           a STATUS read taken more than 1,147 cycles after the
                       response of a submit to an idle context no longer
                       counts that descriptor as queued (section 14)
+queued start          a STATUS read counts no more queued descriptors than
+                      the context accepted after its newest sweep that had
+                      surely started by the last logged event before the
+                      read. A sweep has started once one of its points is
+                      on the DAC (trace or ``waitdac``), and a surely
+                      queued sweep (section 1) once the last point of the
+                      sweep ahead of it is
 point timeline        with the DAC trace, the start rules of Interface
                       Specification, section 4.1, zero samples between
                       points and the ramp down of every cut point (section
@@ -351,8 +370,12 @@ make the quiet-sample rule stricter.
 A point is taken as surely ready when it is the next point of a linear sweep
 whose previous point started no later than the previous point of the gap, on
 a ring whose tail was never written and whose records up to that point fit
-in size - 1 slots. List sweeps are left out, because their reads may hold a
-point back. The next-start rule is also left out where the enable may have
+in size - 1 slots. The first point of a surely queued linear sweep (section
+1) counts in the same way after the last point of the sweep ahead of it,
+because the sweep starts at that point's selection. The Interface
+Specification does not say when the first point of a started sweep is
+ready, and the check takes it as ready from the start. List sweeps are left
+out, because their reads may hold a point back. The next-start rule is also left out where the enable may have
 been low (from a reset to the first point after the first write that sets
 it, and between the reads around a write that clears it and those around the
 next write that sets it), within 32 cycles after the reads around an abort
@@ -526,6 +549,24 @@ ctl_gap_sweep_start      60 back-to-back points of context 0 at R 16 with S + D
                          so sweep starts fall at every phase of its points
 ctl_gap_sweep_start_even the same with S + D of 320, so the last sample of
                          every point is in lane 3
+ctl_gap_queued_r16       three rounds of five linear sweeps of one to three
+                         points on context 0 at R 16, the first running and
+                         four queued with the enable low, with S of 64 to 99,
+                         D of 256 to 400 and the last sample in every lane. The
+                         first point of every queued sweep counts in the
+                         next-start rule of section 2.5
+ctl_gap_queued_r32       the same at R 32
+ctl_queued_bind          banks 0 and 1 valid with E_T of 1 and 0.5. Context 0
+                         runs two points of D 4,000 with an RL sweep queued
+                         behind them, and contexts 1 to 7 submit open-standard
+                         sweeps of two or three points about 250 cycles before
+                         its last point is selected. 20 cycles after the first
+                         sample of that point (``waitdac``) STATUS of context 0
+                         is read and the banks are swapped. The read must show
+                         none queued (queued start, section 2.1), and the
+                         second sweep must keep the bank active at its submit
+                         (``bound``)
+ctl_queued_bind_alone    the same with contexts 1 to 7 idle
 ctl_cut_ramp             two-point sweeps whose second point is aborted in its
                          ramp up, settle or dwell at R 1,024, in its settle or
                          dwell at R 64 and in its dwell at R 16, against the
@@ -843,8 +884,14 @@ back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start_even,
 sig_dr1_aborts and sig_dr4_aborts still fail it, by up to 8, 6 and 19 cycles,
 where another context enters the backlog shortly before the last dwell cycle
 of a point, because the scheduler makes no choice until the new head has been
-scanned for conflicts. The three are listed as known issues. In
-ctl_halt_credits only the gaps of context 0 before the first dropped record
+scanned for conflicts. The three are listed as known issues. On the
+committed RTL ctl_gap_queued_r16 and ctl_gap_queued_r32 fail it as well,
+because the first point of a queued sweep of two or three points starts 7 to
+27 cycles (R 16) and 6 to 25 cycles (R 32) after the last sample of the sweep
+ahead of it. ctl_queued_bind fails, because its STATUS read still shows the
+second sweep queued and the sweep binds the bank swapped in after the read.
+ctl_queued_bind_alone passes, and its STATUS read shows the second sweep
+started. In ctl_halt_credits only the gaps of context 0 before the first dropped record
 count, so a credit lost after a halt still fails the case only if it stops a
 sweep from ending.
 
@@ -2299,14 +2346,18 @@ Directive                   Check
                             the deferred flags described below
 =========================== ====================================================
 
-Both require that every sweep of the instance is queued before the enable,
-that no context is aborted and that every context writes all of its points,
-and they fail otherwise. The deferral check also fails without
-``sideband.log``.
+Both take every context as backlogged from the enable until its last point
+is selected, which holds when its sweeps are queued before the enable or
+each is surely queued (section 1) before the sweep ahead of it ends. The
+deferral replay does not check this. Both require that no context is
+aborted and that every context writes all of its points, and they fail
+otherwise. The deferral check also fails without ``sideband.log``.
 
 The share is measured over every window of 256 consecutive records that
-ends no later than the first record that is the last point of its context,
-because every context is backlogged up to that selection. In each window the
+ends no later than the first record of a context that is the last point of
+a sweep with no linear sweep surely queued behind it, because every context
+is backlogged up to that selection. A surely queued sweep starts at that
+selection, and its first point is taken as ready then. In each window the
 count of every context is compared with 256 x w / W. A case with fewer than
 256 such records fails.
 
@@ -2355,6 +2406,9 @@ fair_weights_a     1     weights 12 5 8 2 2 13 9 10
 fair_weights_b     1     weights 13 13 13 2 3 1 15 13, W and B backpressure of
                          20 %, response latency 2 to 24 cycles
 fair_weights_c     1     weights 1 and 15 alternating
+fair_queued_topup  1     weights 14 10 6 12 12 10 5 14, each context repeating
+                         one sweep of two to four points from a queue topped
+                         up every 50 cycles
 fair_defer_equal   4     instance 0 with eight contexts of weight 4 against three
                          neighbours, each of one context, sweeping across its
                          bands with points of D = 256, 1,024 and 4,096
@@ -2367,6 +2421,11 @@ Every point has a guard of eight bins at D = 256 (56.25 MHz), the larger of
 any pair, so each neighbour blocks about 112 MHz of the 800 MHz band. The
 four-instance cases turn on the DAC trace as well, so the checks of section
 2.4 apply to them.
+
+In fair_queued_topup every context has its sweep running and three or four
+copies queued before the enable. ``topup 0xff 4`` then runs 1,300 times with
+waits of 50 cycles, so each context is read about every 100 cycles and kept
+at four queued, and its sweep boundaries fall inside the measured span.
 
 12.3 Results
 ------------
@@ -2385,6 +2444,11 @@ test-fair_weights_b        PASS   1,085 points backlogged, 830 windows, worst
                                   points against 7.01)
 test-fair_weights_c        PASS   1,073 points backlogged, 818 windows, worst
                                   deviation 0.00 points
+test-fair_queued_topup     FAIL   1,473 points backlogged, 1,218 windows,
+                                  worst deviation 3.18 points (context 7, 40
+                                  points against 43.18). The deferral replay
+                                  finds 1,130 points passed over and a worst
+                                  deferral of 6 points
 test-fair_defer_equal      PASS   instance 0 of 576 points, 117 passed over,
                                   worst deferral 3 points, longest wait 5
                                   points, 153 passed on a tie
@@ -2696,8 +2760,11 @@ passes the bound by a few cycles is found only by the assertion.
 
 A descriptor queued behind a running sweep starts through the same engine, by
 the same count within 1,148 cycles after the first cycle in which STATUS[0] of
-the context is low. The Interface Specification gives no bound for that start,
-and neither check covers it. The model's bank window after a submit is
+the context is low. The Interface Specification, section 5.3, starts it when
+the sweep ahead of it ends, that is at the selection of that sweep's last
+point. The bound assertions do not cover that start, and the record checker
+checks it only on STATUS reads taken after the first DAC sample of that
+point (queued start, section 2.1). The model's bank window after a submit is
 described in section 1.
 
 15 Continuous Integration

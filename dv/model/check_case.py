@@ -17,6 +17,7 @@ import cal_checks  # noqa: E402
 import fair_checks  # noqa: E402
 import irq_checks  # noqa: E402
 import quad_checks  # noqa: E402
+import queue_checks  # noqa: E402
 import timeline_checks  # noqa: E402
 import tnx_model as tm  # noqa: E402
 
@@ -155,6 +156,22 @@ def parse_regs(path):
     return reads
 
 
+def parse_point_waits(path):
+    """Point starts found by waitdac, as (inst, first sample cycle, return cycle, F, P)."""
+    waits = []
+    if not os.path.exists(path):
+        raise CheckFailure(f"missing {path}, needed for waitdac")
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split()
+            if not words:
+                continue
+            if words[0] != "P" or len(words) != 6:
+                raise CheckFailure(f"points.log line {number} unparsed")
+            waits.append((int(words[1]), int(words[2]), int(words[3]), int(words[4], 16), int(words[5], 16)))
+    return waits
+
+
 class DenseTrace:
     """Samples of a trace on an absolute cycle grid with a presence mask."""
 
@@ -244,14 +261,14 @@ class Checker:
     # Top level
     # -------------------------------------------------------------------------
     def run(self):
-        self.model = tm.CaseModel(self.case_path)
+        self.reads = parse_regs(os.path.join(self.out_dir, "regs.log"))
+        self.model = tm.CaseModel(self.case_path, self.reads)
         for text in self.model.errors:
             self.fail(f"case: {text}")
         records_path = os.path.join(self.out_dir, "records.log")
         if not os.path.exists(records_path):
             raise CheckFailure(f"missing {records_path}")
         self.records, self.resets = parse_records(records_path)
-        self.reads = parse_regs(os.path.join(self.out_dir, "regs.log"))
         dac_path = os.path.join(self.out_dir, "dac.log")
         adc_path = os.path.join(self.out_dir, "adc.log")
         self.dac = parse_dac(dac_path) if os.path.exists(dac_path) else {}
@@ -302,6 +319,7 @@ class Checker:
         irq_checks.check_irq_falls(self)
         timeline_checks.report(self)
         self.check_start_bound()
+        queue_checks.check_queued_status(self)
         for number, words in self.model.directives:
             self.directive(number, words)
 
@@ -324,9 +342,32 @@ class Checker:
             events.append((command.index, cycle))
             self.reset_cycles[command.index] = cycle
 
+        # A waitdac returns in the cycle that points.log gives, and the reads
+        # after it are taken later
+        waits = [c for c in commands if c.op == "waitdac"]
+        self.point_waits = parse_point_waits(os.path.join(self.out_dir, "points.log")) if waits else []
+        if len(self.point_waits) != len(waits):
+            raise CheckFailure(f"points.log holds {len(self.point_waits)} lines for {len(waits)} waitdac commands")
+        for command, (inst, t0, cycle, fcw, phase) in zip(waits, self.point_waits):
+            if inst != tm.parse_number(command.args[0]) or fcw != tm.parse_number(command.args[1]) & (tm.FCW_MOD - 1):
+                raise CheckFailure(f"points.log line for line {command.line} names another point")
+            events.append((command.index, cycle))
+
         position = 0
         self.read_command = {}
         for command in commands:
+            if command.op == "topup":
+                mask = tm.parse_number(command.args[0])
+                for ctx in [c for c in range(tm.CONTEXTS) if mask >> c & 1]:
+                    if position >= len(self.reads):
+                        raise CheckFailure(f"regs.log ends before the reads of line {command.line}")
+                    inst, cycle, raddr, data, okay = self.reads[position]
+                    if raddr != tm.context_register(ctx, tm.CR_STATUS) or inst != command.inst:
+                        raise CheckFailure(f"regs.log read {position + 1} does not match line {command.line}")
+                    self.read_command[position] = command.index
+                    events.append((command.index, cycle))
+                    position += 1
+                continue
             if command.op in ("rd", "rdlog", "resetrd", "poll", "rdwr"):
                 addr_arg = command.args[{"resetrd": 1, "rdwr": 2}.get(command.op, 0)]
                 addr = tm.parse_number(addr_arg)
@@ -1371,6 +1412,12 @@ class Checker:
                                       f"{high + START_BOUND}, leaving at most {entry[1]} later submits queued")
                     if data & 0xF == 0:
                         idle[key] = True
+                    if op == "topup" and data & STATUS_HALTED == 0 and (data >> 1) & 7 < tm.parse_number(args[1]):
+                        for entry in armed.get(key, []):
+                            entry[1] += 1
+                        if idle.get(key, True):
+                            armed.setdefault(key, []).append([command.index, 0])
+                        idle[key] = False
                 last_event = cycle
         if checked:
             self.notes.append(f"start bound: {checked} STATUS reads taken over {START_BOUND} cycles after "

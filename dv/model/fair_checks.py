@@ -94,6 +94,28 @@ def play_order(checker, epoch, inst, where):
 # =============================================================================
 # Weighted share over windows of 256 points
 # =============================================================================
+def backlog_end(order, ctx):
+    """Position of the first record of the context after which its backlog
+    is not known, the last point of a sweep with no sweep queued behind it
+    for sure. A sweep queued at the selection of that point starts with it,
+    and its first point is taken as ready then."""
+    end = None
+    for position, record in enumerate(order):
+        if record.ctx != ctx:
+            continue
+        end = position
+        point = record.point
+        if not point.last:
+            continue
+        group = getattr(record, "group", None)
+        sweeps = group.sweeps if group is not None else [point.sweep]
+        following = next((k + 1 for k, s in enumerate(sweeps) if s is point.sweep), len(sweeps))
+        if following >= len(sweeps) or not sweeps[following].queued_sure \
+                or sweeps[following].descriptor.list_mode:
+            return position
+    return end
+
+
 def fairness(checker, number, words):
     """#@ fairness INST: every context within two points of 256 w / W in every backlogged window."""
     inst = int(words[0], 0)
@@ -103,7 +125,7 @@ def fairness(checker, number, words):
         order, weights, last = play_order(checker, epoch, inst, where)
         if order is None:
             continue
-        span = min(last.values()) + 1
+        span = min(backlog_end(order, ctx) for ctx in weights) + 1
         total = sum(weights.values())
         windows = span - WINDOW + 1
         if windows <= 0:

@@ -100,6 +100,52 @@ def fairness(name, title, seed, weights, stress=False):
 
 
 # =============================================================================
+# Fairness with queued sweeps topped up
+# =============================================================================
+# Every context repeats one sweep of two to four points, with three or four
+# more queued behind it, and topup submits it again wherever a STATUS read
+# shows fewer than four queued. A queued sweep starts with the selection of
+# the last point ahead of it, so every context stays backlogged across its
+# sweep boundaries.
+TOPUP_ROUNDS = 1300
+TOPUP_WAIT   = 50
+
+
+def topped_up(name, title, seed, weights):
+    timeout = 110 * TOPUP_ROUNDS + 100000
+    case = FairCase(name, title, seed, timeout, 1)
+    rng = random.Random(seed)
+    case.add("#@ fairness 0")
+    case.add("#@ deferral 0")
+    quad.own_pair_plant(case, (0,))
+    case.globals(0, ramp_log2=RAMP_LOG2)
+    case.rings(0, range(CONTEXTS))
+    case.add("trace sideband on")
+
+    case.blank(f"weights {' '.join(str(w) for w in weights)}, a sweep running and three or four queued "
+               f"before the enable")
+    for ctx in range(CONTEXTS):
+        f_start, f_stop = band(ctx, rng)
+        case.send(0, ctx, f_start=f_start, f_stop=f_stop, points=rng.randrange(2, 5), dwell=DWELL,
+                  settle=SETTLE, weight=weights[ctx], phase=rng.randrange(65536))
+        case.add(f"poll 0x{gen_cases.ctx_reg(ctx, tm.CR_STATUS):04x} 0x1 0xf 2000", "first sweep running")
+        for _ in range(rng.randrange(3, 5)):
+            case.wr(gen_cases.ctx_reg(ctx, tm.CR_DESC7), SETTLE)
+    case.add(f"wait {READY_WAIT}", "first points ready")
+    case.start(0)
+
+    case.blank(f"top up every {TOPUP_WAIT} cycles")
+    for _ in range(TOPUP_ROUNDS):
+        case.add(f"topup 0x{(1 << CONTEXTS) - 1:02x} {tm.QUEUE_DEPTH}")
+        case.add(f"wait {TOPUP_WAIT}")
+    case.wait_idle(0, range(CONTEXTS), 100000)
+    case.add(f"wait {READY_WAIT}", "last records answered")
+    case.add("trace sideband off")
+    case.report(0, range(CONTEXTS))
+    return case.write()
+
+
+# =============================================================================
 # Deferral on four instances
 # =============================================================================
 # Every instance plays points of D = 256, whose guard (eight bins, 56.25 MHz)
@@ -171,6 +217,8 @@ GENERATORS = [
                      random_weights(702), stress=True),
     lambda: fairness("fair_weights_c", "random weights of 1 and 15 only", 703,
                      random_weights(703, (1, 15))),
+    lambda: topped_up("fair_queued_topup", "random weights with queued sweeps topped up", 704,
+                      random_weights(704)),
     lambda: deferral("fair_defer_equal", "equal weights against three conflicting neighbours", 711, 0,
                      [4] * CONTEXTS),
     lambda: deferral("fair_defer_weights", "random weights against three conflicting neighbours", 712, 0,

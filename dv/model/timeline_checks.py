@@ -162,19 +162,44 @@ def overlaps(spans, first, last):
     return any(low <= last and (high is None or high >= first) for low, high in spans)
 
 
+def queued_prior(record):
+    """The sweep ahead of the record's sweep when the record is the first
+    point of a sweep that was surely queued at the selection of that
+    sweep's last point, and so started then (Interface Specification,
+    section 5.3). Otherwise None."""
+    group = getattr(record, "group", None)
+    sweep = record.point.sweep
+    if group is None or not sweep.queued_sure:
+        return None
+    position = next((k for k, s in enumerate(group.sweeps) if s is sweep), 0)
+    if position == 0:
+        return None
+    prior = group.sweeps[position - 1]
+    if prior.error or not prior.points or not prior.points[-1].last:
+        return None
+    return prior
+
+
 def waiting_context(placed, position, index):
     """A record of another point, played after the gap, whose sweep had its
     previous point placed at or before the start of the point that ends
-    the gap. Its context then had a ready point through that point. Only
-    linear sweeps count, because list reads may hold a point back, and only
-    rings that can never fill before it."""
+    the gap. Its context then had a ready point through that point. The
+    first point of a queued sweep counts after the last point of the sweep
+    ahead of it. Only linear sweeps count, because list reads may hold a
+    point back, and only rings that can never fill before it."""
     previous = placed[position]
     for later in placed[position + 1:]:
         point = later.point
         sweep = point.sweep
-        if sweep is None or sweep.descriptor.list_mode or point.index == 0:
+        if sweep is None or sweep.descriptor.list_mode:
             continue
-        before = index["points"].get((id(sweep), point.index - 1))
+        if point.index == 0:
+            prior = queued_prior(later)
+            if prior is None:
+                continue
+            before = index["points"].get((id(prior), len(prior.points) - 1))
+        else:
+            before = index["points"].get((id(sweep), point.index - 1))
         if before is None or before.t0 > previous.t0:
             continue
         ring = sweep.ring

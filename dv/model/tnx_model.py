@@ -171,6 +171,7 @@ class Command:
     text: str
     index: int = 0
     inst: int = 0
+    read_data: list = field(default_factory=list)
 
 
 def parse_number(token):
@@ -478,6 +479,7 @@ class Sweep:
     submit_bank: object = None
     settings: list = field(default_factory=list)
     may_play: bool = True
+    queued_sure: bool = False
 
     @property
     def most_records(self):
@@ -833,6 +835,7 @@ class InstanceState:
         self.settings = [Settings(-1)]
         self.ring_counter = ring_counter
         self.counted_write_error = False
+        self.enabled_once = False
         for context in self.contexts:
             context.ring.ident = next(ring_counter)
 
@@ -862,8 +865,10 @@ class ModelError(Exception):
 # Case replay
 # =============================================================================
 class CaseModel:
-    def __init__(self, path):
+    def __init__(self, path, reads=None):
         self.path = path
+        self.reads = reads
+        self.read_position = 0
         self.commands, self.directives = parse_case(path)
         self.instances = 1
         self.plant = Plant()
@@ -904,6 +909,7 @@ class CaseModel:
         for command in self.commands:
             op, args = command.op, command.args
             command.inst = inst
+            command.read_data = self.logged_reads(command)
             if op == "ninst":
                 if command.index != 0:
                     self.error(command, "ninst must be the first command")
@@ -911,8 +917,10 @@ class CaseModel:
                 self.seed = parse_number(args[0])
             elif op in ("timeout", "end", "rdlog"):
                 pass
-            elif op in ("wait", "waitrec", "waitirq", "poll", "rd"):
+            elif op in ("wait", "waitrec", "waitirq", "poll", "rd", "waitdac"):
                 self.observe(epoch, inst, command)
+            elif op == "topup":
+                self.topup(epoch, inst, command, active_read_errors)
             elif op == "inst":
                 inst = parse_number(args[0])
                 if inst >= self.instances:
@@ -994,6 +1002,7 @@ class CaseModel:
             return
         if addr == REG_CTRL:
             state.enable = data & 1
+            state.enabled_once |= bool(state.enable)
             if state.enable:
                 for context in state.contexts:
                     for sweep in context.sweeps:
@@ -1092,7 +1101,9 @@ class CaseModel:
     # every swap adds the newly active bank to the sweep's candidates.
     def observe(self, epoch, inst, command):
         op, args = command.op, command.args
-        if op == "waitrec":
+        if op == "waitdac":
+            self.point_started(epoch, command)
+        elif op == "waitrec":
             target = parse_number(args[0])
             if target < len(epoch.instances):
                 context = epoch.instances[target].contexts[parse_number(args[1]) % CONTEXTS]
@@ -1114,6 +1125,70 @@ class CaseModel:
         for state in epoch.instances:
             for context in state.contexts:
                 self.time_passed(context)
+
+    def point_started(self, epoch, command):
+        """A point seen on the DAC has been selected, so every earlier sweep of
+        its context has ended, its own sweep has started, and the sweep ends
+        with it when it is the last point."""
+        target, fcw, phase = (parse_number(a) for a in command.args[:3])
+        if target >= len(epoch.instances):
+            return
+        for context in epoch.instances[target].contexts:
+            for sweep in context.sweeps:
+                if sweep.ended:
+                    continue
+                point = next((p for p in sweep.points if p.fcw == fcw and p.phase == phase), None)
+                if point is None:
+                    continue
+                for earlier in context.sweeps:
+                    if earlier is sweep:
+                        break
+                    earlier.window_open = False
+                    earlier.ended = True
+                sweep.window_open = False
+                sweep.ended = point.last
+                command.found_point = point
+                return
+        self.error(command, f"waitdac names no point of a sweep that can still play (F 0x{fcw:012x})")
+
+    def logged_reads(self, command):
+        """Data of the register reads of a command, taken in order from the
+        register log where the model was given one."""
+        op, args = command.op, command.args
+        if self.reads is None or op not in ("rd", "rdlog", "resetrd", "poll", "rdwr", "topup"):
+            return []
+        if op == "topup":
+            mask = parse_number(args[0])
+            addrs = [context_register(c, CR_STATUS) for c in range(CONTEXTS) if mask >> c & 1]
+        else:
+            addrs = [parse_number(args[{"resetrd": 1, "rdwr": 2}.get(op, 0)])]
+        found = []
+        for addr in addrs:
+            while self.read_position < len(self.reads):
+                data, raddr = self.reads[self.read_position][3], self.reads[self.read_position][2]
+                if raddr != addr:
+                    break
+                self.read_position += 1
+                found.append(data)
+                if op != "poll" or data & parse_number(args[2]) == parse_number(args[1]) & parse_number(args[2]):
+                    break
+        return found
+
+    def topup(self, epoch, inst, command, read_errors):
+        """Submits the staged descriptor to every context of the mask whose
+        STATUS read shows it not halted and below the queue level."""
+        state = epoch.instances[inst]
+        mask, level = parse_number(command.args[0]), parse_number(command.args[1])
+        contexts = [c for c in range(CONTEXTS) if mask >> c & 1]
+        if len(command.read_data) != len(contexts):
+            self.error(command, "topup needs the STATUS reads of the register log")
+            return
+        for ctx, data in zip(contexts, command.read_data):
+            context = state.contexts[ctx]
+            self.status_seen(state, context, data, 0xFFFFFFFF)
+            if data & 0x10 == 0 and (data >> 1) & 7 < level:
+                self.register_write(epoch, inst, command, context_register(ctx, CR_DESC7),
+                                    context.staging[7], "okay", read_errors)
 
     def records_seen(self, context, count):
         before = 0
@@ -1137,6 +1212,7 @@ class CaseModel:
 
         # Still queued at the read, so only banks active from now on count
         for sweep in live[started:]:
+            sweep.queued_sure = True
             sweep.window_open = True
             sweep.banks = [state.banks[state.active_bank]]
         if mask & 1:
@@ -1240,6 +1316,10 @@ class CaseModel:
         sweep.submit_bank = bank
         sweep.settings = state.settings
         sweep.may_play = bool(state.enable)
+
+        # Nothing has been selected since the reset, so the sweep is queued
+        # before the last point of the one ahead of it is selected
+        sweep.queued_sure = not state.enabled_once
 
         # A case may change the plant between sweeps (calibration standards)
         sweep.plant = self.plant.copy()

@@ -12,6 +12,8 @@ localparam bit [7:0]  CR_RING_BASE_LO = 8'h20;
 localparam bit [7:0]  CR_RING_BASE_HI = 8'h24;
 localparam bit [7:0]  CR_RING_SIZE    = 8'h28;
 localparam bit [7:0]  CR_DESC7        = 8'h1C;
+localparam bit [7:0]  CR_STATUS       = 8'h38;
+localparam bit [15:0] GR_RAMP         = 16'h000C;
 localparam bit [15:0] GR_IRQ_STATUS   = 16'h0020;
 localparam bit [15:0] GR_IRQ_ENABLE   = 16'h0024;
 localparam bit [15:0] GR_CAL_ADDR_LO  = 16'h0040;
@@ -28,6 +30,16 @@ localparam int        LIMIT_BYTES     = 512;
 localparam int        LIST_ENTRY_BYTES = 8;
 localparam int        RING_SIZE_RESET = 4;
 localparam int        TAP_MAX         = 256;
+localparam int        QUEUE_DEPTH     = 4;
+localparam int        RAMP_RESET      = 4;
+
+// Point start search of waitdac, as the record checker places points
+localparam int        MATCH_STEADY    = 48;
+localparam real       MATCH_LSB       = 3.0;
+localparam real       DAC_FULL        = 8190.0;
+localparam real       PI              = 3.14159265358979323846;
+localparam real       FCW_SCALE       = 281474976710656.0;
+localparam longint unsigned FCW_MASK  = 64'h0000_FFFF_FFFF_FFFF;
 
 // ----------------------------------------------------------------------------
 // Case state
@@ -51,6 +63,7 @@ bit [31:0]  shadow_cal_points [MAX_INST];
 bit [31:0]  shadow_lim_lo  [MAX_INST];
 bit [31:0]  shadow_lim_hi  [MAX_INST];
 bit [31:0]  shadow_irq_enable [MAX_INST];
+bit [31:0]  shadow_ramp    [MAX_INST];
 longint unsigned irq_due [MAX_INST];
 int         overlap_commands = 0;
 int         overlap_same_cycle = 0;
@@ -69,6 +82,7 @@ function automatic void reset_shadows();
         shadow_lim_lo[i]     = '0;
         shadow_lim_hi[i]     = '0;
         shadow_irq_enable[i] = '0;
+        shadow_ramp[i]       = RAMP_RESET;
         irq_due[i]           = 0;
     end
     read_windows_clear();
@@ -229,6 +243,10 @@ function automatic bit check_syntax(case_line_t entry);
             good = count >= 2 && count <= 4;
         "poll", "waitrec":
             good = count == 4;
+        "waitdac":
+            good = count == 5;
+        "topup":
+            good = count == 2;
         "rdwr":
             good = count == 5 || count == 6;
         "mem", "mem64", "ovr", "axibp", "axilat", "waitirq", "trace", "axierrcount":
@@ -270,6 +288,14 @@ function automatic bit check_syntax(case_line_t entry);
         if (name == "trace" && n == 2) word_good = word inside {"on", "off"};
         if (!word_good) begin
             tb_error($sformatf("%s:%0d: cannot parse '%s'", case_path, entry.number, word));
+            return 1'b0;
+        end
+    end
+    if (name == "topup") begin
+        void'(parse_number(entry.words[2], number));
+        if (number == 0 || number > 64'(QUEUE_DEPTH)) begin
+            tb_error($sformatf("%s:%0d: topup needs a queue level of 1 to %0d", case_path, entry.number,
+                               QUEUE_DEPTH));
             return 1'b0;
         end
     end
@@ -377,6 +403,7 @@ function automatic void note_register_write(int inst, bit [15:0] address, bit [3
         GR_LIM_ADDR_LO: shadow_lim_lo[inst] = data;
         GR_LIM_ADDR_HI: shadow_lim_hi[inst] = data;
         GR_IRQ_ENABLE:  shadow_irq_enable[inst] = data;
+        GR_RAMP:        shadow_ramp[inst] = data;
         default:        ;
     endcase
     if (address < CTX_BASE || address >= CTX_BASE + 16'(CTX_N) * CTX_STRIDE) return;
@@ -412,6 +439,34 @@ task automatic apply_reset(int cycles);
     repeat (cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
 endtask
+
+// ----------------------------------------------------------------------------
+// Point start on the DAC
+// ----------------------------------------------------------------------------
+int  points_fd = 0;
+real dac_template [];
+
+// First R + 48 samples of a point by the stimulus formula, without dither
+function automatic void dac_template_build(longint unsigned fcw, longint unsigned start_phase, int ramp);
+    dac_template = new [ramp + MATCH_STEADY];
+    foreach (dac_template[n]) begin
+        longint unsigned phase;
+        real             gain;
+        phase = ((start_phase << 32) + 64'(n) * fcw) & FCW_MASK;
+        gain  = (n < ramp) ? 0.5 - 0.5 * $cos(PI * (real'(n) + 0.5) / real'(ramp)) : 1.0;
+        dac_template[n] = DAC_FULL * gain * $cos(2.0 * PI * real'(phase) / FCW_SCALE);
+    end
+endfunction
+
+function automatic bit dac_fits(int inst, longint unsigned start_cycle);
+    foreach (dac_template[n]) begin
+        real error;
+        error = real'(u_plant.dac_history[inst][int'((start_cycle * 4 + 64'(n)) % 64'(HIST_LEN))])
+              - dac_template[n];
+        if (error > MATCH_LSB || error < -MATCH_LSB) return 1'b0;
+    end
+    return 1'b1;
+endfunction
 
 // ----------------------------------------------------------------------------
 // Commands
@@ -713,6 +768,72 @@ task automatic run_command(case_line_t entry);
                 end
             end
         end
+
+        // Start cycles are tried from the cycle of the command on, each once
+        // its samples lie two cycles back, clear of the plant's update at
+        // the same edge
+        "waitdac": begin
+            longint unsigned fcw;
+            longint unsigned start_phase;
+            longint unsigned delay;
+            longint unsigned candidate;
+            bit              hit;
+            inst        = int'(number_at(entry, 1));
+            fcw         = number_at(entry, 2) & FCW_MASK;
+            start_phase = number_at(entry, 3) & 64'hFFFF;
+            delay       = number_at(entry, 4);
+            limit       = number_at(entry, 5);
+            start       = cycle;
+            candidate   = cycle;
+            hit         = 1'b0;
+            if (inst >= NINST) begin
+                tb_error($sformatf("%s: instance %0d is not built", where, inst));
+            end else begin
+                dac_template_build(fcw, start_phase, 1 << shadow_ramp[inst][3:0]);
+                forever begin
+                    while (!hit && 4 * candidate + 64'(dac_template.size()) <= 4 * (cycle - 1)) begin
+                        if (dac_fits(inst, candidate)) hit = 1'b1;
+                        else candidate++;
+                    end
+                    if (hit) break;
+                    if (cycle - start >= limit) begin
+                        tb_error($sformatf("%s: no point of F %012h P %04h on the DAC of inst %0d in %0d cycles",
+                                           where, fcw, start_phase, inst, limit));
+                        break;
+                    end
+                    @(posedge clk);
+                end
+                if (hit) begin
+                    while (cycle < candidate + delay) @(posedge clk);
+                    if (points_fd == 0) points_fd = $fopen({out_dir, "/points.log"}, "w");
+                    $fdisplay(points_fd, "P %0d %0d %0d %012h %04h", inst, candidate, cycle, fcw,
+                              start_phase);
+                end
+            end
+        end
+
+        // Only the host submits, so a queue seen below the level can only
+        // drain before the submit and the submit is accepted
+        "topup": begin
+            bit [7:0] contexts;
+            contexts = 8'(number_at(entry, 1));
+            for (int c = 0; c < CTX_N; c++) begin
+                if (!contexts[c]) continue;
+                address = CTX_BASE + CTX_STRIDE * 16'(c) + 16'(CR_STATUS);
+                host_read(current_inst, address, data, resp);
+                if (resp != RESP_OKAY) begin
+                    tb_error($sformatf("%s: read %04h answered %s", where, address, resp_text(resp)));
+                    continue;
+                end
+                if (data[4] || 64'(data[3:1]) >= number_at(entry, 2)) continue;
+                address = CTX_BASE + CTX_STRIDE * 16'(c) + 16'(CR_DESC7);
+                host_write(current_inst, address, shadow_desc[current_inst][c][DESC_WORDS-1], 1'b0, resp);
+                if (resp != RESP_OKAY)
+                    tb_error($sformatf("%s: submit to ctx %0d after STATUS %08h answered %s", where, c,
+                                       data, resp_text(resp)));
+            end
+        end
+
         "waitirq": begin
             inst  = int'(number_at(entry, 1));
             limit = number_at(entry, 2);

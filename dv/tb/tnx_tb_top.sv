@@ -415,6 +415,7 @@ module tnx_tb_top
         if (sideband_fd != 0) $fclose(sideband_fd);
         if (errors_fd != 0) $fclose(errors_fd);
         if (irq_fd != 0) $fclose(irq_fd);
+        if (points_fd != 0) $fclose(points_fd);
         if (error_count == 0) begin
             $display("PASS");
             $fflush();

@@ -1,0 +1,2787 @@
+# fair_queued_topup: random weights with queued sweeps topped up
+seed 704
+timeout 243000
+reset
+#@ fairness 0
+#@ deferral 0
+fir 0 0 64 0.8 0.04 -0.02
+fir 0 1 64 0.3 -0.06 0.03
+wr 0x000c 0x00000004                         # R = 16
+wr 0x0010 0x00000040                         # LAT = 64
+wr 0x1020 0x10000000
+wr 0x1024 0x00000000
+wr 0x1028 0x0000000c
+wr 0x1120 0x10100000
+wr 0x1124 0x00000000
+wr 0x1128 0x0000000c
+wr 0x1220 0x10200000
+wr 0x1224 0x00000000
+wr 0x1228 0x0000000c
+wr 0x1320 0x10300000
+wr 0x1324 0x00000000
+wr 0x1328 0x0000000c
+wr 0x1420 0x10400000
+wr 0x1424 0x00000000
+wr 0x1428 0x0000000c
+wr 0x1520 0x10500000
+wr 0x1524 0x00000000
+wr 0x1528 0x0000000c
+wr 0x1620 0x10600000
+wr 0x1624 0x00000000
+wr 0x1628 0x0000000c
+wr 0x1720 0x10700000
+wr 0x1724 0x00000000
+wr 0x1728 0x0000000c
+trace sideband on
+
+# weights 14 10 6 12 12 10 5 14, a sweep running and three or four queued before the enable
+wr 0x1000 0x0e000100
+wr 0x1004 0x00039c2f
+wr 0x1008 0xe38e38e4
+wr 0x100c 0x00000e38
+wr 0x1010 0xe81b4e82
+wr 0x1014 0x000001b4
+wr 0x1018 0x00000100
+wr 0x101c 0x00000040
+poll 0x1038 0x1 0xf 2000                     # first sweep running
+wr 0x101c 0x00000040
+wr 0x101c 0x00000040
+wr 0x101c 0x00000040
+wr 0x101c 0x00000040
+wr 0x1100 0x0a000100
+wr 0x1104 0x0002a5e2
+wr 0x1108 0x91a2b3c5
+wr 0x110c 0x00000f80
+wr 0x1110 0x8d159e27
+wr 0x1114 0x00001c04
+wr 0x1118 0x00000100
+wr 0x111c 0x00000040
+poll 0x1138 0x1 0xf 2000                     # first sweep running
+wr 0x111c 0x00000040
+wr 0x111c 0x00000040
+wr 0x111c 0x00000040
+wr 0x111c 0x00000040
+wr 0x1200 0x06000100
+wr 0x1204 0x00025421
+wr 0x1208 0x369d036a
+wr 0x120c 0x000029d0
+wr 0x1210 0x3b2a1908
+wr 0x1214 0x00001d4c
+wr 0x1218 0x00000100
+wr 0x121c 0x00000040
+poll 0x1238 0x1 0xf 2000                     # first sweep running
+wr 0x121c 0x00000040
+wr 0x121c 0x00000040
+wr 0x121c 0x00000040
+wr 0x121c 0x00000040
+wr 0x1300 0x0c000100
+wr 0x1304 0x00046260
+wr 0x1308 0xe4b17e4b
+wr 0x130c 0x00002b17
+wr 0x1310 0xe02468ad
+wr 0x1314 0x0000379b
+wr 0x1318 0x00000100
+wr 0x131c 0x00000040
+poll 0x1338 0x1 0xf 2000                     # first sweep running
+wr 0x131c 0x00000040
+wr 0x131c 0x00000040
+wr 0x131c 0x00000040
+wr 0x1400 0x0c000100
+wr 0x1404 0x0004c978
+wr 0x1408 0x89abcdf0
+wr 0x140c 0x00004567
+wr 0x1410 0x8e38e38e
+wr 0x1414 0x000038e3
+wr 0x1418 0x00000100
+wr 0x141c 0x00000040
+poll 0x1438 0x1 0xf 2000                     # first sweep running
+wr 0x141c 0x00000040
+wr 0x141c 0x00000040
+wr 0x141c 0x00000040
+wr 0x141c 0x00000040
+wr 0x1500 0x0a000100
+wr 0x1504 0x0003d3ec
+wr 0x1508 0x37c048d1
+wr 0x150c 0x000046af
+wr 0x1510 0x33333333
+wr 0x1514 0x00005333
+wr 0x1518 0x00000100
+wr 0x151c 0x00000040
+poll 0x1538 0x1 0xf 2000                     # first sweep running
+wr 0x151c 0x00000040
+wr 0x151c 0x00000040
+wr 0x151c 0x00000040
+wr 0x151c 0x00000040
+wr 0x1600 0x05000100
+wr 0x1604 0x00030c59
+wr 0x1608 0xdcba9876
+wr 0x160c 0x000060fe
+wr 0x1610 0xe147ae14
+wr 0x1614 0x0000547a
+wr 0x1618 0x00000100
+wr 0x161c 0x00000040
+poll 0x1638 0x1 0xf 2000                     # first sweep running
+wr 0x161c 0x00000040
+wr 0x161c 0x00000040
+wr 0x161c 0x00000040
+wr 0x161c 0x00000040
+wr 0x1700 0x0e000100
+wr 0x1704 0x00035286
+wr 0x1708 0x8acf1358
+wr 0x170c 0x00006246
+wr 0x1710 0x8641fdb9
+wr 0x1714 0x00006eca
+wr 0x1718 0x00000100
+wr 0x171c 0x00000040
+poll 0x1738 0x1 0xf 2000                     # first sweep running
+wr 0x171c 0x00000040
+wr 0x171c 0x00000040
+wr 0x171c 0x00000040
+wr 0x171c 0x00000040
+wait 2000                                    # first points ready
+wr 0x0004 0x00000001                         # enable
+
+# top up every 50 cycles
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+topup 0xff 4
+wait 50
+poll 0x1038 0x0 0xf 100000                   # ctx 0 idle
+poll 0x1138 0x0 0xf 100000                   # ctx 1 idle
+poll 0x1238 0x0 0xf 100000                   # ctx 2 idle
+poll 0x1338 0x0 0xf 100000                   # ctx 3 idle
+poll 0x1438 0x0 0xf 100000                   # ctx 4 idle
+poll 0x1538 0x0 0xf 100000                   # ctx 5 idle
+poll 0x1638 0x0 0xf 100000                   # ctx 6 idle
+poll 0x1738 0x0 0xf 100000                   # ctx 7 idle
+wait 2000                                    # last records answered
+trace sideband off
+rdlog 0x1040
+rdlog 0x1044
+rdlog 0x1048
+rdlog 0x102c
+rdlog 0x1140
+rdlog 0x1144
+rdlog 0x1148
+rdlog 0x112c
+rdlog 0x1240
+rdlog 0x1244
+rdlog 0x1248
+rdlog 0x122c
+rdlog 0x1340
+rdlog 0x1344
+rdlog 0x1348
+rdlog 0x132c
+rdlog 0x1440
+rdlog 0x1444
+rdlog 0x1448
+rdlog 0x142c
+rdlog 0x1540
+rdlog 0x1544
+rdlog 0x1548
+rdlog 0x152c
+rdlog 0x1640
+rdlog 0x1644
+rdlog 0x1648
+rdlog 0x162c
+rdlog 0x1740
+rdlog 0x1744
+rdlog 0x1748
+rdlog 0x172c
+end
