@@ -2955,14 +2955,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 93 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 96 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 73 cases listed in the following table are written by
+The 76 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3043,6 +3043,19 @@ full_scale              N 2,048 at the +6 dB full scale: every entry in phase, s
                         half turn, entries at 1.5 times full scale that are
                         clipped, and alternating entries with small phase offsets
                         at the band edge under Kaiser beta 13
+chirp_half_n2           CHIRP_B 0x80000000 (b of minus one half), N 2, M 2,048 (L
+                        4,096), Hann window, CHIRP_A 0, PHASE_G0 0xEA7449B6,
+                        PHASE_G1 0x6399A254, LOSS_START -321 and two random
+                        entries (sections 14.4.1 and 14.4.3)
+chirp_half_n21          b of minus one half, N 21, M 1,501. A Hann job with a
+                        reflection of 0.5 on bin 700 and one 86 dB below it on
+                        bin 701, which leaves the odd bins 88 dB below P after
+                        entry rounding, and a Kaiser beta 6 job of random
+                        coefficients
+chirp_half_windows      ten jobs of N 2 to 64 and M 63 to 2,048 with random
+                        CHIRP_A, PHASE_G0 and PHASE_G1: every window at b of minus
+                        one half, then CHIRP_B at 0x80000001 and 0x7FFFFFFF, with
+                        random coefficients or two reflections on or between bins
 ring_wrap               four rings of 2, 16, 64 and 256 entries that wrap at the
                         ring end, cross a 4 KB page and start in the upper half of
                         a 16-byte line (section 14.7.1)

@@ -434,6 +434,69 @@ def case_edges():
     case.save()
 
 
+def random_words(rng):
+    return tuple(int(rng.integers(0, 1 << 32)) for _ in range(3))
+
+
+def case_half_turn_chirp():
+    half = 0x80000000
+
+    # Two entries, Hann window, the output span of the largest transform
+    case = Case("chirp_half_n2", "CHIRP_B at minus one half, N 2, M 2048, Hann", seed=2002,
+                timeout=4 * job_cycles(2, 2048) + 20000)
+    values = fields(2, 2048, 1, a=0, b=half, g=(0xEA7449B6, 0x6399A254), loss_start=-321,
+                    threshold=-30 * 1024)
+    run_job(case, values, random_gains(case.rng, 2, -6, 0))
+    case.save()
+
+    # N 21: a reflection on an even bin and one 86 dB below it on the odd bin beside it
+    n, m = 21, 1501
+    case = Case("chirp_half_n21", "CHIRP_B at minus one half, N 21, M 1501", seed=2021,
+                timeout=8 * job_cycles(n, m) + 20000)
+    rng = case.rng
+    a, g0, g1 = random_words(rng)
+    values = fields(n, m, 1, a=a, b=half, g=(g0, g1), threshold=-30 * 1024)
+    run_job(case, values, reflections(n, a, half, [(0.5, 700), (0.5 * 10.0 ** (-86 / 20.0), 701)]))
+    a, g0, g1 = random_words(rng)
+    values = fields(n, m, 2, a=a, b=half, g=(g0, g1), out_addr=OUT_BASE + OUT_STEP,
+                    threshold=-20 * 1024)
+    run_job(case, values, random_gains(rng, n, -40, 6))
+    case.save()
+
+    # Every window at minus one half, then CHIRP_B one step to either side of the half turn.
+    # Reflections on bins leave the bins of the other parity far below P, and reflections
+    # between bins leave every bin there.
+    jobs = [
+        # window  CHIRP_B     N   M     entries
+        (0,       half,       2,  2048, "random"),
+        (1,       half,       64, 2000, "on bins"),
+        (2,       half,       37, 1200, "random"),
+        (3,       half,       9,  700,  "on bins"),
+        (3,       half,       50, 63,   "random"),
+        (1,       half,       40, 1500, "between"),
+        (1,       half + 1,   31, 2048, "on bins"),
+        (1,       half + 1,   31, 2048, "between"),
+        (2,       half - 1,   17, 1900, "random"),
+        (0,       half - 1,   60, 1024, "between"),
+    ]
+    case = Case("chirp_half_windows", "CHIRP_B at and beside one half turn, every window, small N",
+                seed=2064, timeout=sum(4 * job_cycles(n, m) for _, _, n, m, _ in jobs) + 20000)
+    rng = case.rng
+    for index, (window, b, n, m, kind) in enumerate(jobs):
+        a, g0, g1 = random_words(rng)
+        values = fields(n, m, window, a=a, b=b, g=(g0, g1), out_addr=OUT_BASE + index * OUT_STEP,
+                        threshold=-30 * 1024)
+        if kind == "random":
+            gains = random_gains(rng, n, -40, 6)
+        else:
+            positions = [int(rng.integers(0, m)) for _ in range(2)]
+            if kind == "between":
+                positions = [position + rng.uniform(0.1, 0.9) for position in positions]
+            gains = reflections(n, a, b, [(0.6, positions[0]), (0.01, positions[1])])
+        run_job(case, values, gains)
+    case.save()
+
+
 def case_input_level_edges():
     n, m = 2048, 2048
     b = bin_word(2048)
@@ -1402,6 +1465,7 @@ def main():
     case_accuracy_review()
     case_limits()
     case_edges()
+    case_half_turn_chirp()
     case_input_level_edges()
     case_input_layout()
     case_queue()
