@@ -570,11 +570,11 @@ wr 0x1210 0x2d82d82e
 wr 0x1214 0x000002d8
 wr 0x1218 0x00001000
 wr 0x121c 0x00000400
-wait 50
+wait 1000                                    # submit-to-start bound
 rd 0x0060 0x31 0x31                          # bank 1 active, both in use
 
 # swap and load of bank 1 while point 0 of context 2 is claimed and not yet taken
-wait 16284
+wait 15334
 rd 0x0060 0x31 0x31                          # bank 1 still active
 wr 0x005c 0x00000002                         # swap banks
 wr 0x005c 0x00000001 slverr                  # bank 1 bound to the started sweep
