@@ -806,6 +806,12 @@ ctl_ring_max             a ring of 65,536 records 1 KB below the 4 GB line, made
                          slot past the head, 0xFFFF and behind the head), and a
                          ring of 16 records 512 bytes below the 8 GB line whose
                          writes cross that line and wrap back below it
+ctl_ring_resize          RING_SIZE writes of an idle context whose ring holds
+                         records: a ring of 512 with head 63 made a ring of 16,
+                         one of 128 with head 31 made a ring of 32, then 16
+                         grown to 1,024 and 32 shrunk to 16 while the other
+                         context runs. Each write restarts head and tail at 0,
+                         and the records after it fill the new ring from slot 0
 ctl_ring_wrap_blocks     rings of 32, 64, 256, 1,024 and 65,536 records with the
                          head in the last block of 16 and the tail in the first,
                          while memory answers after 300 cycles. Each tail write

@@ -455,9 +455,12 @@ module tnx_dma_checker #(
 
             // A credit is never offered beyond the room left by the points in
             // flight, counted with the head as it stands. Size and tail settle
-            // for a few cycles after a restart of an idle ring.
+            // for a few cycles after a restart of an idle ring. The restart
+            // cycle itself is left out, because settle is armed from the
+            // pulse one cycle late while the head and the registered credit
+            // still belong to the old ring.
             a_credit_room: assert property (
-                o_ring_credit[g] && (settle == 0) |-> (int'(room) > inflight));
+                o_ring_credit[g] && (settle == 0) && !i_ring_reset[g] |-> (int'(room) > inflight));
 
             // Records handed over and not yet discarded or answered
             int            pending;

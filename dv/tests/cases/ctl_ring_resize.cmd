@@ -1,0 +1,87 @@
+# ctl_ring_resize: RING_SIZE writes of an idle context whose ring holds records
+seed 67
+timeout 400000
+
+# Context 0: ring of 512 records, context 1: ring of 128
+wr 0x1020 0x00200000
+wr 0x1028 9
+wr 0x1120 0x00240000
+wr 0x1128 7
+wr 0x0004 1
+
+# Context 0: 63 points, head 63
+wr 0x1000 0x01000100
+wr 0x1004 0x003F0000
+wr 0x1008 0xE38E38E3
+wr 0x100C 0x00000E38
+wr 0x1010 0xC71C71C7
+wr 0x1014 0x00001C71
+wr 0x1018 256
+wr 0x101C 64
+waitrec 0 0 63 200000
+poll 0x1038 0x00000000 0x0000000F 20000
+wait 20
+rd 0x102C 63
+rd 0x1040 63
+
+# Ring of 16 records, head and tail back to 0
+wr 0x1028 4
+rd 0x1028 4
+rd 0x102C 0
+rd 0x1030 0
+wait 200
+
+# Twelve points on the new ring
+wr 0x1004 0x000C0000
+wr 0x101C 64
+waitrec 0 0 12 100000
+poll 0x1038 0x00000000 0x0000000F 20000
+wait 20
+rd 0x102C 12
+rd 0x1040 75
+
+# Context 1: 31 points, head 31
+wr 0x1100 0x01000100
+wr 0x1104 0x001F0000
+wr 0x1108 0x55555555
+wr 0x110C 0x00001555
+wr 0x1110 0x8E38E38E
+wr 0x1114 0x000038E3
+wr 0x1118 256
+wr 0x111C 64
+waitrec 0 1 31 100000
+poll 0x1138 0x00000000 0x0000000F 20000
+wait 20
+rd 0x112C 31
+
+# Ring of 32 records, then 20 points on it
+wr 0x1128 5
+rd 0x112C 0
+wait 200
+wr 0x1104 0x00140000
+wr 0x111C 64
+waitrec 0 1 20 100000
+poll 0x1138 0x00000000 0x0000000F 20000
+wait 20
+rd 0x112C 20
+
+# Context 0 grows from 16 to 1,024 records with head 12, and context 1
+# shrinks back to 16 with head 20 while context 0 runs
+wr 0x1028 10
+rd 0x102C 0
+wr 0x1004 0x00140000
+wr 0x101C 64
+wr 0x1128 4
+rd 0x112C 0
+wr 0x1104 0x000A0000
+wr 0x111C 64
+waitrec 0 0 20 100000
+waitrec 0 1 10 100000
+poll 0x1038 0x00000000 0x0000000F 20000
+poll 0x1138 0x00000000 0x0000000F 20000
+wait 20
+rd 0x102C 20
+rd 0x112C 10
+rd 0x1040 95
+rd 0x1140 61
+end
