@@ -60,6 +60,21 @@ RREADY rises one to three cycles after the response is due. A write of ``resetwr
 are presented without skew in the first cycle in which ``rst_n`` is high.
 Every read is logged in ``regs.log``.
 
+The timed commands ``bwr``, ``dacwr``, ``dacrd`` and ``wrrd`` present
+their access without skew in a planned cycle and fail the case when it is
+not taken in exactly that cycle, for a write by both AW and W. ``bwr`` arms
+the memory model to hold the next record response of the named context
+once it is due. With the response held, the bench plans the cycle in which
+the response goes out (BVALID high, taken by the master in that cycle) and
+the cycle OFFSET later in which the write is taken, and the case fails when
+the master takes the response in any other cycle. ``dacwr`` and ``dacrd``
+count OFFSET from the first cycle after the command starts in which the
+instance's DAC word is nonzero, which is the first sample of a point that
+starts from silence with its start phase near 0. ``wrrd`` takes a write and
+then a read whose AR is taken LEAD cycles after the write, or before it for
+a negative LEAD. Every timed access is logged in ``timed.log`` and in
+``sim.log``, and a timed read also in ``regs.log``.
+
 ``rdwr`` drives AW, W and AR into one cycle without skew and raises BREADY
 and RREADY in the cycle after each address is taken. A read whose address is
 taken in or before the cycle of the later of the write's AW and W transfers
@@ -105,7 +120,9 @@ Backpressure is set per channel in percent. For AW, W and AR it is the share
 of cycles in which the ready is low. For B and R it is the share of cycles in
 which a due response is held back, and a response once valid is held until it
 is taken. ``awstall`` forces AWREADY low from the second cycle after the
-command for the given number of cycles, on every instance.
+command for the given number of cycles, on every instance. A response held
+for ``bwr`` goes out in its planned cycle whatever the B backpressure, and
+the responses behind it wait for it.
 
 3.3 Plant
 ---------
@@ -218,6 +235,15 @@ Command                                         Action
 ``axierrresp slverr|decerr``                    response of later errors (slverr)
 ``axireorder keep|burst|beat``                  read order across IDs (keep)
 ``awstall CYCLES``                              AWREADY low, background
+``bwr CTX OFFSET ADDR DATA [okay|slverr]``       write taken OFFSET cycles (-16 to 16) after the
+                                                cycle in which the next record response of CTX
+                                                is taken (section 3.1)
+``dacwr OFFSET ADDR DATA [okay|slverr]``        write taken OFFSET cycles (at least 1) after the
+                                                first nonzero DAC word
+``dacrd OFFSET ADDR``                           read taken OFFSET cycles after the first nonzero
+                                                DAC word, logged only
+``wrrd LEAD WADDR WDATA RADDR``                 write, OKAY, and a read taken LEAD cycles (-16 to
+                                                16) after it, logged only
 ``waitrec INST CTX N TIMEOUT``                  wait for N OKAY records in the ring
 ``waitirq INST TIMEOUT``                        wait for ``irq`` high
 ``waitdac INST F P DELAY TIMEOUT``              wait for a point of tuning word F and start
@@ -283,6 +309,12 @@ File             Line
 ``points.log``   ``P <inst> <first> <cycle> <F> <P>`` per point found by
                  ``waitdac``, with the cycle of its first sample and the cycle
                  in which the command returned
+``timed.log``    ``<kind> <inst> <reference> <taken> <addr> <data> <resp>``
+                 per timed access, where kind is ``BW``, ``DW``, ``DR`` or
+                 ``PR`` for ``bwr``, ``dacwr``, ``dacrd`` and ``wrrd``, the
+                 reference is the cycle of the record response, of the first
+                 nonzero DAC word or of the write, and data is the read data
+                 or the written value
 ``sim.log``      simulator output, closing with the verdict
 ``check.log``    output of the record checker, where it exists
 ================ ================================================================

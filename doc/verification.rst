@@ -194,7 +194,10 @@ halt rule bounds them by count, order and the next submit only.
 Counter reads are compared with a window, because a record completes a few
 cycles before its OKAY is counted. The lower bound counts records completed
 32 cycles before the read, and the upper bound those completed by the read.
-A counter clear is placed between the reads logged before and after it.
+A counter clear is placed between the reads logged before and after it,
+except a clear taken in a known cycle (section 2.7). A read paired with a
+clear of its own counter (``wrrd``) may return either side of the clear and
+is judged only by section 2.7.
 
 WORST_MARGIN counts a point when its values are computed (Interface
 Specification, section 7.3), so the margins of records answered with an
@@ -407,6 +410,43 @@ IRQ_ENABLE write therefore checks the fall of ``irq``. The bench checks the
 other direction: ``irq`` high in the cycle after a read with an enabled bit
 set. A case with such a read and no ``irq.log`` fails.
 
+2.7 Counter Clears in Known Cycles
+----------------------------------
+
+A counter clear and an event of the same counter that meet in one cycle of
+the register block must keep the event (Interface Specification, sections
+7.3 and 12). The checks of this section run in ``dv/model/counter_checks.py``
+on the accesses of ``timed.log`` (Tayberry-NEXT Testbench, section 3.1). They
+use the register port cycles listed in the following table, where the slave
+has taken the AW and W of the clear in cycle T and the master the record's
+OKAY response in cycle Y.
+
+======================= ====================================================
+Event                   Cycle of the register block
+======================= ====================================================
+clear                   T + 2
+response in POINTS_DONE Y + 1, so the clear keeps the record when T < Y
+======================= ====================================================
+
+A POINTS_DONE read after a clear taken by ``bwr`` or ``dacwr`` counts
+exactly the OKAY records whose response came after cycle T, within the
+upper bound of section 2.1. The record response of ``bwr`` is planned by
+the bench, so such a read is exact.
+
+The margin update of a point has no cycle at the ports, so the
+``#@ worstmeet INST CTX`` directive finds it from reads. Reads of
+WORST_MARGIN taken a known number of cycles after the first DAC word of a
+point (``dacrd``, after a clear while the context is idle) give the first
+offset U at which the margin shows. Reads taken a known number of cycles
+after a clear of it (``wrrd``, with the margin of the previous point in
+place) give the first lead C at which the clear shows. Each set must change
+once, between two adjacent offsets that were both tried. Both reads go
+through the same read path, so a clear taken at DAC start + U - C meets the
+update, and clears taken by ``dacwr`` must keep the margin exactly at
+offsets up to U - C, where one of them must lie. Every trial runs the same
+point alone, and its record is the first of the context after its DAC
+start.
+
 3 Top-Level Cases
 =================
 
@@ -567,6 +607,17 @@ ctl_queued_bind          banks 0 and 1 valid with E_T of 1 and 0.5. Context 0
                          second sweep must keep the bank active at its submit
                          (``bound``)
 ctl_queued_bind_alone    the same with contexts 1 to 7 idle
+ctl_clear_points_meet    POINTS_DONE of contexts 0 and 5 cleared with its AW and
+                         W taken 3, 2 and 1 cycles before the OKAY response of a
+                         one-point sweep's record, in its cycle and one after
+                         (``bwr``), three times more one cycle before and in
+                         its cycle. The record must count after every clear
+                         taken before the response (section 2.7)
+ctl_clear_worst_meet     WORST_MARGIN of a limited point read 175 to 225 cycles
+                         after its first DAC word and 2 cycles before to 6 after
+                         a clear, then cleared 175 to 225 cycles after the DAC
+                         word. The clears up to the one that meets the margin
+                         update must keep the margin (``worstmeet``)
 ctl_cut_ramp             two-point sweeps whose second point is aborted in its
                          ramp up, settle or dwell at R 1,024, in its settle or
                          dwell at R 64 and in its dwell at R 16, against the
@@ -881,6 +932,9 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
                          OKAY, and a ring base write of the idle context and a
                          RAMP write must both be accepted
 ======================== ========================================================
+
+ctl_clear_points_meet and ctl_clear_worst_meet are written by
+``dv/model/gen_meet_cases.py``.
 
 The next-start rule of section 2.5 checks the gap between a point's last
 sample and the next start in every one-instance case with the DAC trace.

@@ -14,6 +14,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cal_checks  # noqa: E402
+import counter_checks  # noqa: E402
 import fair_checks  # noqa: E402
 import irq_checks  # noqa: E402
 import quad_checks  # noqa: E402
@@ -279,6 +280,7 @@ class Checker:
             self.fail("case enables the adc trace but adc.log is missing")
 
         self.map_timeline()
+        counter_checks.load_timed(self)
         self.resolve_counted_errors()
         self.forced_streams = {tm.parse_number(c.args[0]) for c in self.model.ovr_commands}
         for record_epoch, record in self.records:
@@ -368,8 +370,8 @@ class Checker:
                     events.append((command.index, cycle))
                     position += 1
                 continue
-            if command.op in ("rd", "rdlog", "resetrd", "poll", "rdwr"):
-                addr_arg = command.args[{"resetrd": 1, "rdwr": 2}.get(command.op, 0)]
+            if command.op in ("rd", "rdlog", "resetrd", "poll", "rdwr", "dacrd", "wrrd"):
+                addr_arg = command.args[{"resetrd": 1, "rdwr": 2, "dacrd": 1, "wrrd": 3}.get(command.op, 0)]
                 addr = tm.parse_number(addr_arg)
                 while True:
                     if position >= len(self.reads):
@@ -1185,6 +1187,10 @@ class Checker:
             epoch = self.epoch_of_command(command_index)
             context = epoch.instances[inst].contexts[ctx]
             records = okay_by_ctx.get((epoch.index, inst, ctx), [])
+            # A read paired with a clear of its own counter may see either side
+            # of it, and the timed checks judge it
+            if command_index in context.counter_clears.get(offset, []):
+                continue
             clears = [c for c in context.counter_clears.get(offset, []) if c < command_index]
             floor_low, floor_high = (self.bracket(clears[-1]) if clears
                                      else (self.epoch_start(epoch), self.epoch_start(epoch)))
@@ -1193,6 +1199,8 @@ class Checker:
             maybe = [r for r in records if floor_low <= r.cycle <= cycle]
             name = f"read of 0x{addr:04x} at cycle {cycle} (line {commands[command_index].line})"
             if offset == tm.CR_POINTS_DONE:
+                sure, maybe = counter_checks.points_window(self, records, clears[-1] if clears else None,
+                                                           floor_low, floor_high, cycle - READ_SLACK, cycle)
                 low = sum(1 for r in sure if r.okay)
                 high = sum(1 for r in maybe if r.okay)
                 if not low <= data <= high:
@@ -1626,6 +1634,12 @@ class Checker:
             handler(self, number, words[1:])
         elif words[0] in fair_checks.DIRECTIVES:
             handler, count = fair_checks.DIRECTIVES[words[0]]
+            if len(words) - 1 != count:
+                self.fail(f"line {number}: directive {words[0]} takes {count} arguments")
+                return
+            handler(self, number, words[1:])
+        elif words[0] in counter_checks.DIRECTIVES:
+            handler, count = counter_checks.DIRECTIVES[words[0]]
             if len(words) - 1 != count:
                 self.fail(f"line {number}: directive {words[0]} takes {count} arguments")
                 return

@@ -936,6 +936,18 @@ class CaseModel:
                 response = args[2].lower() if len(args) > 2 else "okay"
                 self.register_write(epoch, inst, command, parse_number(args[0]),
                                     parse_number(args[1]), response, active_read_errors)
+            elif op in ("bwr", "dacwr"):
+                # A timed write waits on the design before it is presented
+                at = 2 if op == "bwr" else 1
+                response = args[at + 2].lower() if len(args) > at + 2 else "okay"
+                self.observe(epoch, inst, command)
+                self.register_write(epoch, inst, command, parse_number(args[at]),
+                                    parse_number(args[at + 1]), response, active_read_errors)
+            elif op == "dacrd":
+                self.observe(epoch, inst, command)
+            elif op == "wrrd":
+                self.register_write(epoch, inst, command, parse_number(args[1]),
+                                    parse_number(args[2]), "okay", active_read_errors)
             elif op == "rdwr":
                 # The write of an overlapped access must be answered OKAY
                 self.register_write(epoch, inst, command, parse_number(args[0]),

@@ -71,6 +71,7 @@ module tnx_tb_axi_mem
         wburst_t         payload;
         bit [1:0]        resp;
         longint unsigned due;
+        bit              held;
     } wresp_t;
 
     typedef struct {
@@ -188,6 +189,7 @@ module tnx_tb_axi_mem
             r_sending  = 0;
             b_last_due = 0;
             r_last_due = 0;
+            hold_state[INDEX] = HOLD_OFF;
             s_axi_awready <= 1'b0;
             s_axi_wready  <= 1'b0;
             s_axi_bvalid  <= 1'b0;
@@ -230,7 +232,13 @@ module tnx_tb_axi_mem
                     write_error_count[INDEX]--;
                     if (write_error_count[INDEX] == 0) response.resp = error_resp;
                 end
-                response.due = due_cycle(b_last_due, CHAN_B);
+                response.due  = due_cycle(b_last_due, CHAN_B);
+                response.held = 1'b0;
+                if (hold_state[INDEX] == HOLD_ARMED && response.request.beats == RECORD_BEATS
+                    && int'(response.payload.data[0][98:96]) == hold_ctx[INDEX]) begin
+                    response.held     = 1'b1;
+                    hold_state[INDEX] = HOLD_MARKED;
+                end
                 b_queue.push_back(response);
             end
 
@@ -238,6 +246,10 @@ module tnx_tb_axi_mem
             b_free = !s_axi_bvalid;
             if (s_axi_bvalid && s_axi_bready) begin
                 response = b_queue.pop_front();
+                if (response.held) begin
+                    hold_state[INDEX] = HOLD_TAKEN;
+                    hold_taken[INDEX] = cycle;
+                end
                 if (response.resp == RESP_OKAY)
                     foreach (response.payload.data[b])
                         memory_write((response.request.address >> 4) + 64'(b),
@@ -247,7 +259,19 @@ module tnx_tb_axi_mem
                                  response.resp, response.payload.data);
                 b_free = 1'b1;
             end
-            if (b_free) begin
+            // A held response goes out exactly in its release cycle,
+            // without backpressure
+            if (b_free && b_queue.size() > 0 && b_queue[0].held) begin
+                if (hold_state[INDEX] == HOLD_MARKED && b_queue[0].due <= cycle)
+                    hold_state[INDEX] = HOLD_WAITING;
+                if (hold_state[INDEX] == HOLD_RELEASED && cycle + 1 >= hold_release[INDEX]) begin
+                    s_axi_bvalid <= 1'b1;
+                    s_axi_bid    <= response_id(bid_mode, b_queue[0].request.id);
+                    s_axi_bresp  <= b_queue[0].resp;
+                end else begin
+                    s_axi_bvalid <= 1'b0;
+                end
+            end else if (b_free) begin
                 if (b_queue.size() > 0 && b_queue[0].due <= cycle
                     && !rng_percent(port_rng[INDEX], backpressure[CHAN_B])) begin
                     s_axi_bvalid <= 1'b1;

@@ -241,6 +241,81 @@ module tnx_tb_axil_master
                       read_resp);
     endtask
 
+    // ------------------------------------------------------------------------
+    // Write and read in a chosen cycle
+    // ------------------------------------------------------------------------
+    // The valids go out without skew into the cycle that starts at the entry
+    // edge, and the cycle of the handshake is returned, for a write the
+    // later of AW and W. The ready of the response rises once it is due.
+    task automatic write_timed(input bit [15:0] address, input bit [31:0] data,
+                               output bit [1:0] resp, output longint unsigned taken);
+        bit aw_done;
+        bit w_done;
+        bit b_done;
+
+        aw_done = 1'b0;
+        w_done  = 1'b0;
+        b_done  = 1'b0;
+        taken   = 0;
+        m_axil_awvalid <= 1'b1;
+        m_axil_awaddr  <= address;
+        m_axil_wvalid  <= 1'b1;
+        m_axil_wdata   <= data;
+        m_axil_wstrb   <= 4'hF;
+        while (!b_done) begin
+            @(posedge clk);
+
+            if (aw_done && w_done && m_axil_bvalid && m_axil_bready) begin
+                resp   = m_axil_bresp;
+                b_done = 1'b1;
+                m_axil_bready <= 1'b0;
+            end
+            if (m_axil_awvalid && m_axil_awready) begin
+                aw_done = 1'b1;
+                taken   = (cycle > taken) ? cycle : taken;
+                m_axil_awvalid <= 1'b0;
+            end
+            if (m_axil_wvalid && m_axil_wready) begin
+                w_done = 1'b1;
+                taken  = (cycle > taken) ? cycle : taken;
+                m_axil_wvalid <= 1'b0;
+            end
+            if (aw_done && w_done && !b_done) m_axil_bready <= 1'b1;
+        end
+    endtask
+
+    task automatic read_timed(input bit [15:0] address, output bit [31:0] data_out,
+                              output bit [1:0] resp_out, output longint unsigned taken);
+        bit ar_done;
+        bit r_done;
+
+        ar_done = 1'b0;
+        r_done  = 1'b0;
+        taken   = 0;
+        m_axil_arvalid <= 1'b1;
+        m_axil_araddr  <= address;
+        while (!r_done) begin
+            @(posedge clk);
+
+            if (ar_done && m_axil_rvalid && m_axil_rready) begin
+                data_out = m_axil_rdata;
+                resp_out = m_axil_rresp;
+                r_done   = 1'b1;
+                m_axil_rready <= 1'b0;
+            end
+            if (m_axil_arvalid && m_axil_arready) begin
+                ar_done = 1'b1;
+                taken   = cycle;
+                m_axil_arvalid <= 1'b0;
+            end
+            if (ar_done && !r_done) m_axil_rready <= 1'b1;
+        end
+
+        read_count++;
+        if (regs_fd != 0)
+            $fdisplay(regs_fd, "R %0d %0d %04h %08h %0d", INDEX, cycle, address, data_out, resp_out);
+    endtask
+
     function automatic string resp_name(bit [1:0] resp);
         case (resp)
             RESP_OKAY:   return "OKAY";

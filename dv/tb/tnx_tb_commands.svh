@@ -40,6 +40,7 @@ localparam real       DAC_FULL        = 8190.0;
 localparam real       PI              = 3.14159265358979323846;
 localparam real       FCW_SCALE       = 281474976710656.0;
 localparam longint unsigned FCW_MASK  = 64'h0000_FFFF_FFFF_FFFF;
+localparam int        TIMED_OFFSET_MAX = 16;
 
 // ----------------------------------------------------------------------------
 // Case state
@@ -117,6 +118,17 @@ function automatic bit parse_number(string text, output longint unsigned value);
         if (text[n] < "0" || text[n] > "9") return 1'b0;
         value = value * 10 + 64'(text[n] - "0");
     end
+    return 1'b1;
+endfunction
+
+function automatic bit parse_offset(string text, output int value);
+    longint unsigned magnitude;
+    bit              negative;
+    value    = 0;
+    negative = text.len() > 1 && text[0] == "-";
+    if (!parse_number(negative ? text.substr(1, text.len() - 1) : text, magnitude)) return 1'b0;
+    if (magnitude > 64'd1000000) return 1'b0;
+    value = negative ? -int'(magnitude) : int'(magnitude);
     return 1'b1;
 endfunction
 
@@ -225,6 +237,7 @@ function automatic bit check_syntax(case_line_t entry);
     longint unsigned number;
     bit [127:0]      wide;
     real             tap;
+    int              offset;
 
     name  = entry.words[0];
     count = entry.words.size() - 1;
@@ -249,6 +262,14 @@ function automatic bit check_syntax(case_line_t entry);
             good = count == 2;
         "rdwr":
             good = count == 5 || count == 6;
+        "bwr":
+            good = count == 4 || count == 5;
+        "dacwr":
+            good = count == 3 || count == 4;
+        "dacrd":
+            good = count == 2;
+        "wrrd":
+            good = count == 4;
         "mem", "mem64", "ovr", "axibp", "axilat", "waitirq", "trace", "axierrcount":
             good = count == 2;
         "axierrresp", "axireorder":
@@ -276,6 +297,8 @@ function automatic bit check_syntax(case_line_t entry);
         word      = entry.words[n];
         word_good = parse_number(word, number);
         if (is_resp(word) && (name == "wr" || name == "rd" || name == "resetwr")) word_good = 1'b1;
+        if (is_resp(word) && ((name == "bwr" && n == 5) || (name == "dacwr" && n == 4))) word_good = 1'b1;
+        if ((name == "bwr" && n == 2) || (name == "wrrd" && n == 1)) word_good = parse_offset(word, offset);
         if (name == "mem" && n == 2) word_good = parse_wide_hex(word, 32, wide);
         if (name == "mem64" && n == 2) word_good = parse_wide_hex(word, 16, wide);
         if ((name == "fir" && n >= 4) || name == "noise") word_good = parse_real(word, tap);
@@ -298,6 +321,16 @@ function automatic bit check_syntax(case_line_t entry);
                                QUEUE_DEPTH));
             return 1'b0;
         end
+    end
+    if ((name == "bwr" || name == "wrrd") && (offset < -TIMED_OFFSET_MAX || offset > TIMED_OFFSET_MAX)) begin
+        tb_error($sformatf("%s:%0d: offset outside -%0d to %0d", case_path, entry.number,
+                           TIMED_OFFSET_MAX, TIMED_OFFSET_MAX));
+        return 1'b0;
+    end
+    if ((name == "dacwr" || name == "dacrd") && parse_number(entry.words[1], number) && number < 1) begin
+        tb_error($sformatf("%s:%0d: offset from the first DAC word must be at least 1", case_path,
+                           entry.number));
+        return 1'b0;
     end
     if (name == "axierr" && (entry.words[1] == "off") != (count == 1)) begin
         tb_error($sformatf("%s:%0d: malformed axierr", case_path, entry.number));
@@ -371,6 +404,28 @@ task automatic host_overlap(int inst, bit [15:0] write_address, bit [31:0] write
                                             response_rise);
     endcase
     if (write_resp == RESP_OKAY) note_register_write(inst, write_address, write_data);
+endtask
+
+task automatic host_write_timed(int inst, bit [15:0] address, bit [31:0] data,
+                                output bit [1:0] resp, output longint unsigned taken);
+    note_read_start(inst, address, data);
+    case (inst)
+        0:       slot[0].u_host.write_timed(address, data, resp, taken);
+        1:       slot[1].u_host.write_timed(address, data, resp, taken);
+        2:       slot[2].u_host.write_timed(address, data, resp, taken);
+        default: slot[3].u_host.write_timed(address, data, resp, taken);
+    endcase
+    if (resp == RESP_OKAY) note_register_write(inst, address, data);
+endtask
+
+task automatic host_read_timed(int inst, bit [15:0] address, output bit [31:0] data,
+                               output bit [1:0] resp, output longint unsigned taken);
+    case (inst)
+        0:       slot[0].u_host.read_timed(address, data, resp, taken);
+        1:       slot[1].u_host.read_timed(address, data, resp, taken);
+        2:       slot[2].u_host.read_timed(address, data, resp, taken);
+        default: slot[3].u_host.read_timed(address, data, resp, taken);
+    endcase
 endtask
 
 task automatic host_read(int inst, bit [15:0] address, output bit [31:0] data,
@@ -467,6 +522,121 @@ function automatic bit dac_fits(int inst, longint unsigned start_cycle);
     end
     return 1'b1;
 endfunction
+// Accesses in a chosen cycle
+// ----------------------------------------------------------------------------
+// The access is presented in the planned cycle and must be taken there, so a
+// case names its offsets exactly. Each access is logged in timed.log with
+// its reference cycle and the cycle in which it was taken.
+task automatic timed_access(int inst, bit is_write, bit [15:0] address, bit [31:0] data,
+                            bit [1:0] exp_resp, longint unsigned planned, string where,
+                            output longint unsigned taken, output bit [31:0] read_data,
+                            output bit [1:0] resp);
+    if (cycle + 1 > planned)
+        tb_error($sformatf("%s: planned cycle %0d already passed", where, planned));
+    while (cycle + 1 < planned) @(posedge clk);
+    if (is_write) begin
+        host_write_timed(inst, address, data, resp, taken);
+        read_data = data;
+        if (resp != exp_resp)
+            tb_error($sformatf("%s: write %04h = %08h answered %s, expected %s", where, address, data,
+                               resp_text(resp), resp_text(exp_resp)));
+    end else begin
+        host_read_timed(inst, address, read_data, resp, taken);
+    end
+    if (taken != planned)
+        tb_error($sformatf("%s: access at %04h taken in cycle %0d, planned for %0d", where, address,
+                           taken, planned));
+endtask
+
+function automatic void timed_log(string kind, int inst, longint unsigned reference,
+                                  longint unsigned taken, bit [15:0] address, bit [31:0] data,
+                                  bit [1:0] resp);
+    if (timed_fd == 0) timed_fd = $fopen({out_dir, "/timed.log"}, "w");
+    if (timed_fd != 0)
+        $fdisplay(timed_fd, "%s %0d %0d %0d %04h %08h %0d", kind, inst, reference, taken, address,
+                  data, resp);
+    $display("%s inst %0d: reference cycle %0d, access %04h taken in %0d (offset %0d), data %08h",
+             kind, inst, reference, address, taken, longint'(taken) - longint'(reference), data);
+endfunction
+
+// The next record response of the context is held at the memory port until
+// both cycles are planned, then goes out in its own planned cycle.
+task automatic near_response(int inst, int ctx, int offset, bit [15:0] address, bit [31:0] data,
+                             bit [1:0] exp_resp, string where);
+    longint unsigned response_plan;
+    longint unsigned access_plan;
+    longint unsigned taken;
+    bit [31:0]       read_data;
+    bit [1:0]        resp;
+
+    if (inst >= NINST || ctx >= CTX_N) begin
+        tb_error($sformatf("%s: no context %0d in instance %0d", where, ctx, inst));
+        return;
+    end
+    hold_ctx[inst]   = ctx;
+    hold_state[inst] = HOLD_ARMED;
+    while (hold_state[inst] != HOLD_WAITING) @(posedge clk);
+
+    response_plan       = cycle + 3 + 64'((offset < 0) ? -offset : 0);
+    access_plan         = response_plan + 64'(longint'(offset));
+    hold_release[inst]  = response_plan;
+    hold_state[inst]    = HOLD_RELEASED;
+    timed_access(inst, 1'b1, address, data, exp_resp, access_plan, where, taken, read_data, resp);
+    while (hold_state[inst] != HOLD_TAKEN) @(posedge clk);
+    hold_state[inst] = HOLD_OFF;
+    if (hold_taken[inst] != response_plan)
+        tb_error($sformatf("%s: record response taken in cycle %0d, planned for %0d", where,
+                           hold_taken[inst], response_plan));
+    timed_log("BW", inst, hold_taken[inst], taken, address, data, resp);
+endtask
+
+// The first nonzero DAC word after the command starts is the reference
+task automatic after_dac(int inst, int offset, bit is_write, bit [15:0] address,
+                         bit [31:0] data, bit [1:0] exp_resp, string where);
+    longint unsigned first;
+    longint unsigned taken;
+    bit [31:0]       read_data;
+    bit [1:0]        resp;
+
+    if (inst >= NINST) begin
+        tb_error($sformatf("%s: instance %0d is not built", where, inst));
+        return;
+    end
+    @(posedge clk);
+    while (dac_data[inst] == '0) @(posedge clk);
+    first = cycle;
+    timed_access(inst, is_write, address, data, exp_resp, first + 64'(offset), where, taken,
+                 read_data, resp);
+    timed_log(is_write ? "DW" : "DR", inst, first, taken, address, read_data, resp);
+endtask
+
+// A write and a read whose AR is taken LEAD cycles after the write. The
+// read is logged against the write's cycle.
+task automatic write_then_read(int inst, int lead, bit [15:0] write_address, bit [31:0] write_data,
+                               bit [15:0] read_address, string where);
+    longint unsigned write_plan;
+    longint unsigned read_plan;
+    longint unsigned write_taken;
+    longint unsigned read_taken;
+    bit [31:0]       read_data;
+    bit [31:0]       unused;
+    bit [1:0]        write_resp;
+    bit [1:0]        read_resp;
+
+    if (inst >= NINST) begin
+        tb_error($sformatf("%s: instance %0d is not built", where, inst));
+        return;
+    end
+    write_plan = cycle + 2 + 64'((lead < 0) ? -lead : 0);
+    read_plan  = write_plan + 64'(longint'(lead));
+    fork
+        timed_access(inst, 1'b1, write_address, write_data, RESP_OKAY, write_plan, where,
+                     write_taken, unused, write_resp);
+        timed_access(inst, 1'b0, read_address, '0, RESP_OKAY, read_plan, where, read_taken,
+                     read_data, read_resp);
+    join
+    timed_log("PR", inst, write_taken, read_taken, read_address, read_data, read_resp);
+endtask
 
 // ----------------------------------------------------------------------------
 // Commands
@@ -609,6 +779,27 @@ task automatic run_command(case_line_t entry);
                           $sformatf("write %04h taken in %0d, response up in %0d, ", address,
                                     write_taken, response_rise),
                           $sformatf("old %08h new %08h mask %08h", old_value, new_value, mask)});
+        end
+        "bwr": begin
+            int offset;
+            void'(parse_offset(entry.words[2], offset));
+            exp_resp = RESP_OKAY;
+            if (count == 5) void'(parse_resp(entry.words[5], exp_resp));
+            near_response(current_inst, int'(number_at(entry, 1)), offset, 16'(number_at(entry, 3)),
+                          32'(number_at(entry, 4)), exp_resp, where);
+        end
+        "wrrd": begin
+            int lead;
+            void'(parse_offset(entry.words[1], lead));
+            write_then_read(current_inst, lead, 16'(number_at(entry, 2)), 32'(number_at(entry, 3)),
+                            16'(number_at(entry, 4)), where);
+        end
+        "dacwr", "dacrd": begin
+            exp_resp = RESP_OKAY;
+            if (count == 4) void'(parse_resp(entry.words[4], exp_resp));
+            after_dac(current_inst, int'(number_at(entry, 1)), name == "dacwr",
+                      16'(number_at(entry, 2)), (name == "dacwr") ? 32'(number_at(entry, 3)) : '0,
+                      exp_resp, where);
         end
         "poll": begin
             address  = 16'(number_at(entry, 1));

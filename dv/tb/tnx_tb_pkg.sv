@@ -42,6 +42,7 @@ package tnx_tb_pkg;
     int              dac_fd        = 0;
     int              adc_fd        = 0;
     int              sideband_fd   = 0;
+    int              timed_fd      = 0;
     bit              trace_dac     = 1'b0;
     bit              trace_adc     = 1'b0;
     bit              trace_sideband = 1'b0;
@@ -171,6 +172,22 @@ package tnx_tb_pkg;
     longint unsigned read_overtakes    = 0;
     longint unsigned read_interleaves  = 0;
     int              errors_fd         = 0;
+
+    // A record response held back for the timed register commands. It is
+    // armed for the next record of hold_ctx, marked when that burst pairs
+    // with its address, waits once it is due, goes out in cycle
+    // hold_release and is taken by the master in cycle hold_taken.
+    localparam int   HOLD_OFF          = 0;
+    localparam int   HOLD_ARMED        = 1;
+    localparam int   HOLD_MARKED       = 2;
+    localparam int   HOLD_WAITING      = 3;
+    localparam int   HOLD_RELEASED     = 4;
+    localparam int   HOLD_TAKEN        = 5;
+
+    int              hold_state   [MAX_INST] = '{default: HOLD_OFF};
+    int              hold_ctx     [MAX_INST] = '{default: 0};
+    longint unsigned hold_release [MAX_INST] = '{default: 0};
+    longint unsigned hold_taken   [MAX_INST] = '{default: 0};
 
     function automatic bit window_hit(longint unsigned address, int beats,
                                       longint unsigned low, longint unsigned high);

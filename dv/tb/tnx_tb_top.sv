@@ -416,6 +416,7 @@ module tnx_tb_top
         if (errors_fd != 0) $fclose(errors_fd);
         if (irq_fd != 0) $fclose(irq_fd);
         if (points_fd != 0) $fclose(points_fd);
+        if (timed_fd != 0) $fclose(timed_fd);
         if (error_count == 0) begin
             $display("PASS");
             $fflush();

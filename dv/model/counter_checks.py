@@ -1,0 +1,197 @@
+# =============================================================================
+# counter_checks.py
+# Counter clears and reads taken in known cycles
+# =============================================================================
+
+import os
+from dataclasses import dataclass
+
+import tnx_model as tm
+
+# -----------------------------------------------------------------------------
+# Register port cycles
+# -----------------------------------------------------------------------------
+# The register block takes a write two cycles after the slave has taken both
+# its AW and W, and it counts a record response taken by the master in cycle
+# Y in cycle Y + 1. An event that the register block meets in the cycle in
+# which it takes a clear is counted after the clear, so a clear keeps the
+# response exactly when its AW and W were taken before cycle Y.
+WRITE_DELAY = 2
+COUNT_DELAY = 1
+
+TIMED_KINDS = {"bwr": "BW", "dacwr": "DW", "dacrd": "DR", "wrrd": "PR"}
+TIMED_ADDRESS = {"bwr": 2, "dacwr": 1, "dacrd": 1, "wrrd": 3}
+
+
+@dataclass
+class TimedAccess:
+    kind: str
+    inst: int
+    reference: int
+    taken: int
+    addr: int
+    data: int
+    okay: bool
+
+    @property
+    def write(self):
+        return self.kind in ("BW", "DW")
+
+    @property
+    def offset(self):
+        return self.taken - self.reference
+
+
+# =============================================================================
+# Log
+# =============================================================================
+def load_timed(checker):
+    """Gives every timed command of the case its line of timed.log."""
+    checker.timed = {}
+    commands = [c for c in checker.model.commands if c.op in TIMED_KINDS]
+    path = os.path.join(checker.out_dir, "timed.log")
+    lines = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, raw in enumerate(handle, 1):
+                words = raw.split()
+                if not words:
+                    continue
+                if len(words) != 7 or words[0] not in TIMED_KINDS.values():
+                    checker.fail(f"timed.log line {number} unparsed")
+                    return
+                lines.append(TimedAccess(words[0], int(words[1]), int(words[2]), int(words[3]),
+                                         int(words[4], 16), int(words[5], 16), words[6] == "0"))
+    elif commands:
+        checker.fail("the case has timed accesses but timed.log is missing")
+        return
+    if len(lines) != len(commands):
+        checker.fail(f"timed.log holds {len(lines)} accesses for {len(commands)} timed commands")
+        return
+    for command, access in zip(commands, lines):
+        addr = tm.parse_number(command.args[TIMED_ADDRESS[command.op]]) & ~3
+        if access.kind != TIMED_KINDS[command.op] or access.inst != command.inst or access.addr != addr:
+            checker.fail(f"timed.log access {access.kind} at {access.addr:04x} does not match line {command.line}")
+            return
+        checker.timed[command.index] = access
+
+
+# =============================================================================
+# POINTS_DONE
+# =============================================================================
+def points_window(checker, records, clear_index, floor_low, floor_high, sure_to, maybe_to):
+    """Records that surely and possibly count in a POINTS_DONE read. A timed
+    clear keeps exactly the responses taken after its own cycle."""
+    sure_from, maybe_from = floor_high + 1, floor_low
+    clear = checker.timed.get(clear_index) if clear_index is not None else None
+    if clear is not None and clear.write:
+        sure_from = maybe_from = clear.taken + WRITE_DELAY - COUNT_DELAY
+    sure = [r for r in records if sure_from <= r.cycle <= sure_to]
+    maybe = [r for r in records if maybe_from <= r.cycle <= maybe_to]
+    return sure, maybe
+
+
+# =============================================================================
+# WORST_MARGIN against the margin of a point
+# =============================================================================
+def first_record_after(records, cycle):
+    return next((r for r in records if r.cycle > cycle), None)
+
+
+def record_margin(record):
+    margins = [m for (_, _, m, f) in record.channels if not f & tm.CHF_NOLIMIT]
+    return min(margins) if margins else None
+
+
+def switch_offset(checker, number, what, trials):
+    """The smallest offset at which a trial sees its change, where every
+    trial below it must not and a trial one below it must exist."""
+    seen = sorted(o for o, s in trials if s)
+    unseen = sorted(o for o, s in trials if not s)
+    if not seen or not unseen:
+        checker.fail(f"line {number}: the {what} never see the change, or always see it")
+        return None
+    if unseen[-1] >= seen[0]:
+        checker.fail(f"line {number}: a {what[:-1]} at offset {unseen[-1]} misses the change that one at "
+                     f"offset {seen[0]} sees")
+        return None
+    if unseen[-1] != seen[0] - 1:
+        checker.fail(f"line {number}: the {what} leave offsets {unseen[-1]} to {seen[0]} untried")
+        return None
+    return seen[0]
+
+
+def worst_meet_directive(checker, number, args):
+    """WORST_MARGIN of a context is read a known number of cycles after the
+    first DAC word of its point, which places the margin update in the
+    register port's reads, and read a known number of cycles after a clear,
+    which places the clear there. Clears timed from the DAC word must then
+    keep the margin exactly when the register block takes them in or before
+    the cycle of the update, and one of them must meet it."""
+    inst, ctx = int(args[0], 0), int(args[1], 0)
+    address = tm.context_register(ctx, tm.CR_WORST_MARGIN)
+    records = sorted((r for _, r in checker.records if r.inst == inst and r.beats == 4 and r.ctx == ctx
+                      and r.point is not None), key=lambda r: r.cycle)
+    plain_reads = sorted((checker.read_command[p], data) for p, (i, _, a, data, _) in enumerate(checker.reads)
+                         if i == inst and a == address and checker.read_command[p] not in checker.timed)
+    probes, pairs, clears = [], [], []
+    for index, access in sorted(checker.timed.items()):
+        command = checker.model.commands[index]
+        if access.inst != inst or access.addr != address:
+            continue
+        if access.kind == "PR":
+            record = next((r for r in reversed(records) if r.cycle < access.reference), None)
+        elif access.kind in ("DR", "DW"):
+            record = first_record_after(records, access.reference)
+        else:
+            continue
+        margin = record_margin(record) if record is not None else None
+        if margin is None:
+            checker.fail(f"line {command.line}: no limited record of ctx {ctx} for the timed access")
+            continue
+        if access.kind == "DW":
+            later = [data for i, data in plain_reads if i > index]
+            if not later:
+                checker.fail(f"line {command.line}: no read of WORST_MARGIN after the clear")
+                continue
+            value = tm.signed(later[0], 32)
+        else:
+            value = tm.signed(access.data, 32)
+        if value not in (margin, tm.MARGIN_MAX):
+            checker.fail(f"line {command.line}: WORST_MARGIN {value}, neither the point's margin {margin} "
+                         f"nor 0x{tm.MARGIN_MAX:x}")
+            continue
+        if access.kind == "DR":
+            probes.append((access.offset, value == margin))
+        elif access.kind == "PR":
+            pairs.append((access.offset, value == tm.MARGIN_MAX))
+        else:
+            clears.append((access.offset, value == margin, command.line))
+
+    if not probes or not pairs or not clears:
+        checker.fail(f"line {number}: worstmeet needs reads after the DAC word, reads after a clear and "
+                     f"clears after the DAC word, all of WORST_MARGIN of ctx {ctx}")
+        return
+    update_read = switch_offset(checker, number, "reads after the DAC word", probes)
+    clear_read = switch_offset(checker, number, "reads after a clear", pairs)
+    if update_read is None or clear_read is None:
+        return
+
+    # Whatever the read latency, a clear taken clear_read cycles before the
+    # first read that sees it acts in the cycle in which an update seen
+    # first by the same read acts
+    meet = update_read - clear_read
+    for offset, kept, line in clears:
+        if kept != (offset <= meet):
+            outcome = "kept" if kept else "cleared"
+            checker.fail(f"line {line}: clear taken at DAC start + {offset} and the margin update met by a "
+                         f"clear at + {meet}: the margin was {outcome}")
+    if not any(offset == meet for offset, _, _ in clears):
+        checker.fail(f"line {number}: no clear meets the margin update (DAC start + {meet})")
+    checker.notes.append(f"worstmeet: margin first read at DAC start + {update_read}, a clear first read "
+                         f"{clear_read} cycles after it, so a clear at + {meet} meets the update; "
+                         f"{len(clears)} clears from + {min(o for o, _, _ in clears)} to "
+                         f"+ {max(o for o, _, _ in clears)} checked")
+
+
+DIRECTIVES = {"worstmeet": (worst_meet_directive, 2)}

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_meet_cases.py
+# Writes the counter clear cases timed against their events
+# =============================================================================
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import tnx_calflow as cf  # noqa: E402
+import tnx_model as tm  # noqa: E402
+from gen_cases import Case, ctx_reg, mhz  # noqa: E402
+from gen_cal_cases import (calibration_grid, calibration_load, calibration_swap,  # noqa: E402
+                           calibration_wait, identity_terms, limit_load, limit_wait, memory_image)
+
+# -----------------------------------------------------------------------------
+# Case layout
+# -----------------------------------------------------------------------------
+CAL_TABLE    = 0x0600_0000
+LIMIT_TABLE  = 0x0700_0000
+LIMIT_LINE   = 2
+LIMIT_LEVEL  = 2048
+LATENCY      = 64
+POINT_DWELL  = 256
+POINT_SETTLE = 64
+WEIGHT       = 1 << 24
+MASK_OWN     = 1 << 8
+LIMIT_ON     = 1 << 14
+
+# Clears and reads of POINTS_DONE around the record response in cycle Y.
+# The register block takes a clear two cycles after its AW and W and counts
+# the response in Y + 1, so a clear taken before Y keeps the record.
+POINTS_OFFSETS  = (-3, -2, -1, 0, 1)
+POINTS_REPEATS  = (-1, -1, 0)
+
+# WORST_MARGIN reads and clears counted from the first DAC word of the
+# point, and reads counted from a clear. The span holds the margin update
+# of the point, about 200 cycles after its first DAC word, with room on
+# either side, so a design with other pipeline latency still meets it.
+WORST_OFFSETS   = range(175, 226)
+WORST_LEADS     = range(-2, 7)
+
+
+def staging(case, ctx, word0, fcw):
+    """Descriptor words 0 to 6 of a one-point sweep; a DESC7 write submits."""
+    words = [word0, 1 << 16, fcw & 0xFFFFFFFF, fcw >> 32, fcw & 0xFFFFFFFF, fcw >> 32, POINT_DWELL]
+    for i, word in enumerate(words):
+        case.wr(ctx_reg(ctx, 4 * i), word)
+
+
+def submit(case, ctx):
+    case.wr(ctx_reg(ctx, tm.CR_DESC7), POINT_SETTLE, comment=f"ctx {ctx}: one point")
+
+
+def settle_down(case, ctx, records=None):
+    """The context is idle once its last point is selected, so a case that
+    needs the record written waits for it as well."""
+    if records is not None:
+        case.add(f"waitrec 0 {ctx} {records} 20000")
+    case.idle(ctx, 20000)
+    case.add("wait 20")
+
+
+# =============================================================================
+# POINTS_DONE
+# =============================================================================
+def ctl_clear_points_meet():
+    case = Case("ctl_clear_points_meet", "POINTS_DONE clears taken beside the response of a record")
+    case.setup(seed=73, timeout=400000, latency=LATENCY)
+    for ctx in (0, 5):
+        case.ring(ctx, size_log2=8)
+    case.enable()
+    staging(case, 0, WEIGHT | MASK_OWN, mhz(100))
+    staging(case, 5, WEIGHT | MASK_OWN, mhz(330))
+    points_done = {ctx: ctx_reg(ctx, tm.CR_POINTS_DONE) for ctx in (0, 5)}
+
+    trials = [(0, offset) for offset in POINTS_OFFSETS + POINTS_REPEATS]
+    trials += [(5, offset) for offset in POINTS_OFFSETS]
+    for ctx, offset in trials:
+        kept = offset < 0
+        case.blank(f"ctx {ctx}: clear taken at Y {offset:+d}, the record "
+                   + ("counts after it" if kept else "is cleared"))
+        case.wr(points_done[ctx], 0)
+        case.add(f"rd 0x{points_done[ctx]:04x} 0x0")
+        submit(case, ctx)
+        case.add(f"bwr {ctx} {offset} 0x{points_done[ctx]:04x} 0x0")
+        settle_down(case, ctx)
+        case.add(f"rd 0x{points_done[ctx]:04x} 0x{int(kept):x}")
+
+    return case.write()
+
+
+# =============================================================================
+# WORST_MARGIN
+# =============================================================================
+def ctl_clear_worst_meet():
+    case = Case("ctl_clear_worst_meet", "WORST_MARGIN clears taken beside the margin update of a point")
+    case.setup(seed=79, timeout=900000, latency=LATENCY)
+    case.fir(0, 0, LATENCY, [0.8, 0.05, -0.02])
+    case.fir(0, 1, LATENCY, [0.3, -0.06, 0.02])
+
+    case.blank("identity terms over the whole band and a flat limit line")
+    table = [identity_terms(), identity_terms()]
+    memory_image(case, cf.table_lines(CAL_TABLE, [cf.point_block(t) for t in table]))
+    memory_image(case, cf.limit_lines(LIMIT_TABLE, [LIMIT_LEVEL] * 128))
+    calibration_grid(case, CAL_TABLE, 0, tm.FCW_MAX, len(table))
+    calibration_load(case)
+    calibration_wait(case)
+    calibration_swap(case)
+    limit_load(case, LIMIT_LINE, LIMIT_TABLE)
+    limit_wait(case)
+    case.ring(0, size_log2=10)
+    case.enable()
+    staging(case, 0, WEIGHT | MASK_OWN | LIMIT_ON | (LIMIT_LINE << 16), mhz(120))
+    worst = ctx_reg(0, tm.CR_WORST_MARGIN)
+
+    # Each read of the first pass finds the margin of its point in place,
+    # and a read paired with a clear of it follows
+    records = 0
+    leads = list(WORST_LEADS)
+    case.blank("reads that find the cycle of the margin update, and of a clear")
+    for n, offset in enumerate(WORST_OFFSETS):
+        records += 1
+        case.wr(worst, 0)
+        submit(case, 0)
+        case.add(f"dacrd {offset} 0x{worst:04x}")
+        settle_down(case, 0, records)
+        case.add(f"rdlog 0x{worst:04x}")
+        if n < len(leads):
+            case.add(f"wrrd {leads[n]} 0x{worst:04x} 0x0 0x{worst:04x}")
+
+    case.blank("clears taken across the margin update")
+    for offset in WORST_OFFSETS:
+        records += 1
+        case.wr(worst, 0)
+        submit(case, 0)
+        case.add(f"dacwr {offset} 0x{worst:04x} 0x0")
+        settle_down(case, 0, records)
+        case.add(f"rdlog 0x{worst:04x}")
+    case.lines.append("#@ worstmeet 0 0")
+    return case.write()
+
+
+# =============================================================================
+# Main
+# =============================================================================
+GENERATORS = [ctl_clear_points_meet, ctl_clear_worst_meet]
+
+
+def main():
+    for generator in GENERATORS:
+        print(os.path.relpath(generator()))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
