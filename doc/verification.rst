@@ -25,14 +25,16 @@ path delay and LAT, and demodulates it in double precision with the Kaiser
 window. This gives the true accumulators, including window leakage of the
 negative-frequency image. The channel pairs, the calibration interpolation and
 the limit interpolation of Interface Specification, sections 5.1, 5.3 and 5.4,
-are then applied exactly as written. Only the own pair's stimulus is modelled,
-so a plant impulse response must fit within the settle time minus the ramp.
-Where another instance has a path into a stream that a channel uses, the
-channel is still compared with the truth while the own path is the stronger
-one, on the assumption that the other tone is far outside the guard. A channel
-whose streams carry more of another instance than of its own pair is not
-compared, and the zero flag of a channel without an own path is then left
-open.
+are then applied exactly as written. A term with zero mantissas is zero
+whatever its exponent, and a corrected pair whose interpolated terms make
+its numerator or denominator exactly zero is predicted as the zero result.
+Only the own pair's stimulus is modelled, so a plant impulse response must
+fit within the settle time minus the ramp. Where another instance has a path
+into a stream that a channel uses, the channel is still compared with the
+truth while the own path is the stronger one, on the assumption that the
+other tone is far outside the guard. A channel whose streams carry more of
+another instance than of its own pair is not compared, and the zero flag of
+a channel without an own path is then left open.
 
 The global settings R, LAT, GUARD_MIN and GUARD_BINS are read when a point
 is selected, not when its sweep is submitted. The model keeps every accepted
@@ -1354,6 +1356,23 @@ cal_line_release    five lines, each held by one way a sweep can end (its last
                     record write halt and an abort with points in flight).
                     Once the context is idle, LIM_INUSE reads 0 for the line
                     and a load of it is accepted
+cal_terms_zero_e29  a six-point grid (f0 0x100000000000, step 0x10000000000)
+                    whose point 4 holds every term as re = im = 0 with
+                    exponent 29 between ordinary terms, RL and NEXT list
+                    sweeps of D 1,024 and S 128 at 28 tuning words between
+                    points 3 and 5, among them fractions 1/256 and 255/256
+                    of both intervals and the first word at position 4,
+                    whose corrected channels are the zero result
+cal_terms_zero_e28  the same with exponent 28
+cal_terms_zero_e1_5 the same in six rounds of new tables, with exponents 1
+                    to 5 and one round of mixed exponents
+cal_terms_short     the grid of six points with only points 0 to 3 written,
+                    so points 4 and 5 read as zero words with exponent 0
+cal_terms_unnorm    eight grid points whose terms have magnitudes 2^-6 to 2^3
+                    with mantissas of 1 to 15 significant bits, N_1 of
+                    (-32768 + 32767j) x 2^-22 at point 6 and (5 - 7j) x 2^-5
+                    at point 7, swept at fraction 10/256 between them and
+                    across every interval
 cal_loads_together  a 1,024-point calibration load under read backpressure
                     beside three list sweeps and three limit loads, the second
                     of them into a read error that must fail only its line. A
@@ -1365,7 +1384,11 @@ cal_loads_together  a 1,024-point calibration load under read backpressure
 test-cal_swap_alone must run before test-cal_swap_live.
 
 cal_grid_tiny, cal_inuse_flight, cal_inuse_shared, cal_line_release and
-cal_loads_together are written by hand, not by the generator.
+cal_loads_together are written by hand, not by the generator. The five
+cal_terms cases are written by ``dv/model/gen_term_cases.py``, which builds
+every term word from its three fields as stored and asserts that the model
+decodes it to (re + j im) x 2^exp. Their corrected channels are judged by
+the value tolerance of section 2.2.
 
 cal_load_page, cal_load_high and cal_load_edge are copies of cal_limits, not
 written by the generator. Only their table addresses and seeds differ, and

@@ -725,6 +725,11 @@ class PointPredictor:
                 expectation.expect_zero = None
                 expectation.check_value = False
 
+            # Terms that interpolate to exactly zero make the pair zero
+            # whatever the accumulators hold
+            if corrected and (num == 0 or den == 0) and all(values[c] != 0 for c in involved):
+                expectation.expect_zero = True
+
             mag_sigma, phase_sigma = self.propagate(function, values, sigmas)
             expectation.mag_tolerance_db = SIGMA_BOUND * mag_sigma + MAG_BUDGET_DB
             expectation.phase_tolerance_deg = SIGMA_BOUND * phase_sigma + PHASE_BUDGET_DEG
