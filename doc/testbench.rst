@@ -309,12 +309,15 @@ File             Line
 ``points.log``   ``P <inst> <first> <cycle> <F> <P>`` per point found by
                  ``waitdac``, with the cycle of its first sample and the cycle
                  in which the command returned
-``timed.log``    ``<kind> <inst> <reference> <taken> <addr> <data> <resp>``
-                 per timed access, where kind is ``BW``, ``DW``, ``DR`` or
-                 ``PR`` for ``bwr``, ``dacwr``, ``dacrd`` and ``wrrd``, the
-                 reference is the cycle of the record response, of the first
-                 nonzero DAC word or of the write, and data is the read data
-                 or the written value
+``timed.log``    ``<kind> <inst> <reference> <taken> <rise> <addr> <data>
+                 <resp>`` per timed access, where kind is ``BW``, ``DW``,
+                 ``DR`` or ``PR`` for ``bwr``, ``dacwr``, ``dacrd`` and
+                 ``wrrd``. The reference is the cycle of the record
+                 response, of the first nonzero DAC word or, for ``wrrd``,
+                 of the rise of the write response. Taken and rise are the
+                 cycles in which the access (for ``wrrd`` the read) was
+                 taken and its response rose, and data is the read data or
+                 the written value
 ``sim.log``      simulator output, closing with the verdict
 ``check.log``    output of the record checker, where it exists
 ================ ================================================================

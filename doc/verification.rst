@@ -415,39 +415,43 @@ set. A case with such a read and no ``irq.log`` fails.
 2.7 Counter Clears in Known Cycles
 ----------------------------------
 
-A counter clear and an event of the same counter that meet in one cycle of
-the register block must keep the event (Interface Specification, sections
-7.3 and 12). The checks of this section run in ``dv/model/counter_checks.py``
-on the accesses of ``timed.log`` (Tayberry-NEXT Testbench, section 3.1). They
-use the register port cycles listed in the following table, where the slave
-has taken the AW and W of the clear in cycle T and the master the record's
-OKAY response in cycle Y.
+A counter clear and an event of the same counter that meet in one cycle must
+keep the event (Interface Specification, sections 7.3 and 12). The checks of
+this section run in ``dv/model/counter_checks.py`` on the accesses of
+``timed.log`` (Tayberry-NEXT Testbench, section 3.1). They use the cycles
+listed in the following table, where the write response of the clear rises
+in cycle B and the master takes the record's OKAY response in cycle Y.
 
-======================= ====================================================
-Event                   Cycle of the register block
-======================= ====================================================
-clear                   T + 2
-response in POINTS_DONE Y + 1, so the clear keeps the record when T < Y
-======================= ====================================================
+=========================================== ===============================
+Event                                       Cycle
+=========================================== ===============================
+clear of a counter acts                     B - 1
+record response counts in POINTS_DONE       Y + 2
+=========================================== ===============================
 
-A POINTS_DONE read after a clear taken by ``bwr`` or ``dacwr`` counts
-exactly the OKAY records whose response came after cycle T, within the
-upper bound of section 2.1. The record response of ``bwr`` is planned by
-the bench, so such a read is exact.
+The first row follows from Interface Specification, section 7.1, which
+accepts a write two cycles before its response rises and lets a clear act
+one cycle after its acceptance. The specification gives no cycle for the
+count in POINTS_DONE (it names Y + 1 for RING_HEAD, the interrupt bit and
+the error code), so the second row is an assumption of the checker (section
+7). A POINTS_DONE read after a clear made by ``bwr`` or ``dacwr`` counts
+exactly the OKAY records with Y + 2 no earlier than B - 1, within the upper
+bound of section 2.1.
 
 The margin update of a point has no cycle at the ports, so the
-``#@ worstmeet INST CTX`` directive finds it from reads. Reads of
+``#@ worstmeet INST CTX`` directive finds it through the read path. Reads of
 WORST_MARGIN taken a known number of cycles after the first DAC word of a
 point (``dacrd``, after a clear while the context is idle) give the first
 offset U at which the margin shows. Reads taken a known number of cycles
-after a clear of it (``wrrd``, with the margin of the previous point in
-place) give the first lead C at which the clear shows. Each set must change
-once, between two adjacent offsets that were both tried. Both reads go
-through the same read path, so a clear taken at DAC start + U - C meets the
-update, and clears taken by ``dacwr`` must keep the margin exactly at
-offsets up to U - C, where one of them must lie. Every trial runs the same
-point alone, and its record is the first of the context after its DAC
-start.
+after the write response of a clear of it rose (``wrrd``, with the margin of
+the previous point in place) give the first lead C at which the clear shows.
+Each set must change once, between two adjacent offsets that were both
+tried. Both reads go through the same read path, so a clear whose response
+rises at DAC start + U - C acts in the cycle of the update. Clears made by
+``dacwr`` must keep the margin exactly when their response rises at that
+offset or earlier, and one of them must rise exactly there. Every trial runs
+the same point alone, and its record is the first of the context after its
+DAC start.
 
 3 Top-Level Cases
 =================
@@ -1255,6 +1259,14 @@ splatter. A calibration swap while a sweep is queued may bind the sweep to
 either bank, because the start of a sweep is not tied to a cycle, and the
 checker accepts one bank of the start window for all records of the sweep.
 
+The count of a record response in POINTS_DONE is taken to fall in cycle
+Y + 2 (section 2.7), which the Interface Specification does not state. The
+``worstmeet`` check assumes that every trial's margin update falls at the
+same offset from the point's first DAC word and that the read path has one
+fixed latency. It finds the update only to within the offsets its case
+tries, so a design whose update moves outside 175 to 225 cycles fails
+ctl_clear_worst_meet rather than passing it.
+
 Every write of the engine carries AWID 0 (Interface Specification, section
 10.3), so write responses are never reordered across IDs, and no case
 reorders them. A logged list read error is given to the latest list sweep of
@@ -1554,8 +1566,9 @@ test-sig_abort_burst       PASS   aborts 16.6 to 17.2 cycles apart, two of
                                   lost record
 ========================== ====== ===========================================
 
-cal_load_page, cal_load_high, cal_load_edge and the five cases written by
-hand were added after these runs and have no figures in this table.
+cal_load_page, cal_load_high, cal_load_edge, the five cases written by hand
+and the five cal_terms cases were added after these runs and have no figures
+in this table.
 
 8.6 Planted Faults
 ------------------

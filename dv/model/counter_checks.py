@@ -11,13 +11,12 @@ import tnx_model as tm
 # -----------------------------------------------------------------------------
 # Register port cycles
 # -----------------------------------------------------------------------------
-# The register block takes a write two cycles after the slave has taken both
-# its AW and W, and it counts a record response taken by the master in cycle
-# Y in cycle Y + 1. An event that the register block meets in the cycle in
-# which it takes a clear is counted after the clear, so a clear keeps the
-# response exactly when its AW and W were taken before cycle Y.
-WRITE_DELAY = 2
-COUNT_DELAY = 1
+# A write is accepted two cycles before its response rises, and a counter
+# clear acts one cycle after its acceptance. A record response taken by the
+# master in cycle Y counts in POINTS_DONE in cycle Y + 2. An event in the
+# cycle in which the clear acts is counted after the clear.
+CLEAR_ACTS   = -1
+POINTS_COUNT = 2
 
 TIMED_KINDS = {"bwr": "BW", "dacwr": "DW", "dacrd": "DR", "wrrd": "PR"}
 TIMED_ADDRESS = {"bwr": 2, "dacwr": 1, "dacrd": 1, "wrrd": 3}
@@ -29,6 +28,7 @@ class TimedAccess:
     inst: int
     reference: int
     taken: int
+    rise: int
     addr: int
     data: int
     okay: bool
@@ -38,8 +38,15 @@ class TimedAccess:
         return self.kind in ("BW", "DW")
 
     @property
+    def acts(self):
+        """Cycle in which a clear acts on its counter."""
+        return self.rise + CLEAR_ACTS
+
+    @property
     def offset(self):
-        return self.taken - self.reference
+        """A write from its response rise, a read from its address take,
+        each counted from the reference."""
+        return (self.rise if self.write else self.taken) - self.reference
 
 
 # =============================================================================
@@ -57,11 +64,12 @@ def load_timed(checker):
                 words = raw.split()
                 if not words:
                     continue
-                if len(words) != 7 or words[0] not in TIMED_KINDS.values():
+                if len(words) != 8 or words[0] not in TIMED_KINDS.values():
                     checker.fail(f"timed.log line {number} unparsed")
                     return
                 lines.append(TimedAccess(words[0], int(words[1]), int(words[2]), int(words[3]),
-                                         int(words[4], 16), int(words[5], 16), words[6] == "0"))
+                                         int(words[4]), int(words[5], 16), int(words[6], 16),
+                                         words[7] == "0"))
     elif commands:
         checker.fail("the case has timed accesses but timed.log is missing")
         return
@@ -81,11 +89,12 @@ def load_timed(checker):
 # =============================================================================
 def points_window(checker, records, clear_index, floor_low, floor_high, sure_to, maybe_to):
     """Records that surely and possibly count in a POINTS_DONE read. A timed
-    clear keeps exactly the responses taken after its own cycle."""
+    clear keeps exactly the responses that count in or after the cycle in
+    which it acts."""
     sure_from, maybe_from = floor_high + 1, floor_low
     clear = checker.timed.get(clear_index) if clear_index is not None else None
     if clear is not None and clear.write:
-        sure_from = maybe_from = clear.taken + WRITE_DELAY - COUNT_DELAY
+        sure_from = maybe_from = clear.acts - POINTS_COUNT
     sure = [r for r in records if sure_from <= r.cycle <= sure_to]
     maybe = [r for r in records if maybe_from <= r.cycle <= maybe_to]
     return sure, maybe
@@ -124,10 +133,10 @@ def switch_offset(checker, number, what, trials):
 def worst_meet_directive(checker, number, args):
     """WORST_MARGIN of a context is read a known number of cycles after the
     first DAC word of its point, which places the margin update in the
-    register port's reads, and read a known number of cycles after a clear,
-    which places the clear there. Clears timed from the DAC word must then
-    keep the margin exactly when the register block takes them in or before
-    the cycle of the update, and one of them must meet it."""
+    register port's reads, and read a known number of cycles after the
+    response of a clear rose, which places the clear there. Clears timed
+    from the DAC word must then keep the margin exactly when they act in or
+    before the cycle of the update, and one of them must meet it."""
     inst, ctx = int(args[0], 0), int(args[1], 0)
     address = tm.context_register(ctx, tm.CR_WORST_MARGIN)
     records = sorted((r for _, r in checker.records if r.inst == inst and r.beats == 4 and r.ctx == ctx
@@ -177,21 +186,21 @@ def worst_meet_directive(checker, number, args):
     if update_read is None or clear_read is None:
         return
 
-    # Whatever the read latency, a clear taken clear_read cycles before the
-    # first read that sees it acts in the cycle in which an update seen
-    # first by the same read acts
+    # Whatever the read latency, a clear whose response rises clear_read
+    # cycles before the first read that sees it acts in the cycle of an
+    # update that the same read sees first
     meet = update_read - clear_read
     for offset, kept, line in clears:
         if kept != (offset <= meet):
             outcome = "kept" if kept else "cleared"
-            checker.fail(f"line {line}: clear taken at DAC start + {offset} and the margin update met by a "
-                         f"clear at + {meet}: the margin was {outcome}")
+            checker.fail(f"line {line}: clear with its response up at DAC start + {offset}, the margin "
+                         f"update met by a clear at + {meet}: the margin was {outcome}")
     if not any(offset == meet for offset, _, _ in clears):
         checker.fail(f"line {number}: no clear meets the margin update (DAC start + {meet})")
-    checker.notes.append(f"worstmeet: margin first read at DAC start + {update_read}, a clear first read "
-                         f"{clear_read} cycles after it, so a clear at + {meet} meets the update; "
-                         f"{len(clears)} clears from + {min(o for o, _, _ in clears)} to "
-                         f"+ {max(o for o, _, _ in clears)} checked")
+    checker.notes.append(f"worstmeet: margin first seen by a read taken at DAC start + {update_read}, a clear "
+                         f"by a read taken {clear_read:+d} cycles from its response rise, so a clear whose "
+                         f"response rises at + {meet} meets the update; {len(clears)} clears with responses "
+                         f"from + {min(o for o, _, _ in clears)} to + {max(o for o, _, _ in clears)} checked")
 
 
 DIRECTIVES = {"worstmeet": (worst_meet_directive, 2)}

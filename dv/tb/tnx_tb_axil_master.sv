@@ -245,10 +245,12 @@ module tnx_tb_axil_master
     // Write and read in a chosen cycle
     // ------------------------------------------------------------------------
     // The valids go out without skew into the cycle that starts at the entry
-    // edge, and the cycle of the handshake is returned, for a write the
-    // later of AW and W. The ready of the response rises once it is due.
+    // edge. The cycle of the handshake is returned, for a write the later of
+    // AW and W, and the cycle in which the response rose. The ready of the
+    // response is high from the cycle after the handshake.
     task automatic write_timed(input bit [15:0] address, input bit [31:0] data,
-                               output bit [1:0] resp, output longint unsigned taken);
+                               output bit [1:0] resp, output longint unsigned taken,
+                               output longint unsigned rise);
         bit aw_done;
         bit w_done;
         bit b_done;
@@ -257,6 +259,7 @@ module tnx_tb_axil_master
         w_done  = 1'b0;
         b_done  = 1'b0;
         taken   = 0;
+        rise    = 0;
         m_axil_awvalid <= 1'b1;
         m_axil_awaddr  <= address;
         m_axil_wvalid  <= 1'b1;
@@ -265,6 +268,7 @@ module tnx_tb_axil_master
         while (!b_done) begin
             @(posedge clk);
 
+            if (aw_done && w_done && m_axil_bvalid && rise == 0) rise = cycle;
             if (aw_done && w_done && m_axil_bvalid && m_axil_bready) begin
                 resp   = m_axil_bresp;
                 b_done = 1'b1;
@@ -285,18 +289,21 @@ module tnx_tb_axil_master
     endtask
 
     task automatic read_timed(input bit [15:0] address, output bit [31:0] data_out,
-                              output bit [1:0] resp_out, output longint unsigned taken);
+                              output bit [1:0] resp_out, output longint unsigned taken,
+                              output longint unsigned rise);
         bit ar_done;
         bit r_done;
 
         ar_done = 1'b0;
         r_done  = 1'b0;
         taken   = 0;
+        rise    = 0;
         m_axil_arvalid <= 1'b1;
         m_axil_araddr  <= address;
         while (!r_done) begin
             @(posedge clk);
 
+            if (ar_done && m_axil_rvalid && rise == 0) rise = cycle;
             if (ar_done && m_axil_rvalid && m_axil_rready) begin
                 data_out = m_axil_rdata;
                 resp_out = m_axil_rresp;

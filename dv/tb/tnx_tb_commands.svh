@@ -407,24 +407,26 @@ task automatic host_overlap(int inst, bit [15:0] write_address, bit [31:0] write
 endtask
 
 task automatic host_write_timed(int inst, bit [15:0] address, bit [31:0] data,
-                                output bit [1:0] resp, output longint unsigned taken);
+                                output bit [1:0] resp, output longint unsigned taken,
+                                output longint unsigned rise);
     note_read_start(inst, address, data);
     case (inst)
-        0:       slot[0].u_host.write_timed(address, data, resp, taken);
-        1:       slot[1].u_host.write_timed(address, data, resp, taken);
-        2:       slot[2].u_host.write_timed(address, data, resp, taken);
-        default: slot[3].u_host.write_timed(address, data, resp, taken);
+        0:       slot[0].u_host.write_timed(address, data, resp, taken, rise);
+        1:       slot[1].u_host.write_timed(address, data, resp, taken, rise);
+        2:       slot[2].u_host.write_timed(address, data, resp, taken, rise);
+        default: slot[3].u_host.write_timed(address, data, resp, taken, rise);
     endcase
     if (resp == RESP_OKAY) note_register_write(inst, address, data);
 endtask
 
 task automatic host_read_timed(int inst, bit [15:0] address, output bit [31:0] data,
-                               output bit [1:0] resp, output longint unsigned taken);
+                               output bit [1:0] resp, output longint unsigned taken,
+                               output longint unsigned rise);
     case (inst)
-        0:       slot[0].u_host.read_timed(address, data, resp, taken);
-        1:       slot[1].u_host.read_timed(address, data, resp, taken);
-        2:       slot[2].u_host.read_timed(address, data, resp, taken);
-        default: slot[3].u_host.read_timed(address, data, resp, taken);
+        0:       slot[0].u_host.read_timed(address, data, resp, taken, rise);
+        1:       slot[1].u_host.read_timed(address, data, resp, taken, rise);
+        2:       slot[2].u_host.read_timed(address, data, resp, taken, rise);
+        default: slot[3].u_host.read_timed(address, data, resp, taken, rise);
     endcase
 endtask
 
@@ -526,22 +528,23 @@ endfunction
 // ----------------------------------------------------------------------------
 // The access is presented in the planned cycle and must be taken there, so a
 // case names its offsets exactly. Each access is logged in timed.log with
-// its reference cycle and the cycle in which it was taken.
+// its reference cycle, the cycle in which it was taken and the cycle in
+// which its response rose.
 task automatic timed_access(int inst, bit is_write, bit [15:0] address, bit [31:0] data,
                             bit [1:0] exp_resp, longint unsigned planned, string where,
-                            output longint unsigned taken, output bit [31:0] read_data,
-                            output bit [1:0] resp);
+                            output longint unsigned taken, output longint unsigned rise,
+                            output bit [31:0] read_data, output bit [1:0] resp);
     if (cycle + 1 > planned)
         tb_error($sformatf("%s: planned cycle %0d already passed", where, planned));
     while (cycle + 1 < planned) @(posedge clk);
     if (is_write) begin
-        host_write_timed(inst, address, data, resp, taken);
+        host_write_timed(inst, address, data, resp, taken, rise);
         read_data = data;
         if (resp != exp_resp)
             tb_error($sformatf("%s: write %04h = %08h answered %s, expected %s", where, address, data,
                                resp_text(resp), resp_text(exp_resp)));
     end else begin
-        host_read_timed(inst, address, read_data, resp, taken);
+        host_read_timed(inst, address, read_data, resp, taken, rise);
     end
     if (taken != planned)
         tb_error($sformatf("%s: access at %04h taken in cycle %0d, planned for %0d", where, address,
@@ -549,14 +552,14 @@ task automatic timed_access(int inst, bit is_write, bit [15:0] address, bit [31:
 endtask
 
 function automatic void timed_log(string kind, int inst, longint unsigned reference,
-                                  longint unsigned taken, bit [15:0] address, bit [31:0] data,
-                                  bit [1:0] resp);
+                                  longint unsigned taken, longint unsigned rise,
+                                  bit [15:0] address, bit [31:0] data, bit [1:0] resp);
     if (timed_fd == 0) timed_fd = $fopen({out_dir, "/timed.log"}, "w");
     if (timed_fd != 0)
-        $fdisplay(timed_fd, "%s %0d %0d %0d %04h %08h %0d", kind, inst, reference, taken, address,
-                  data, resp);
-    $display("%s inst %0d: reference cycle %0d, access %04h taken in %0d (offset %0d), data %08h",
-             kind, inst, reference, address, taken, longint'(taken) - longint'(reference), data);
+        $fdisplay(timed_fd, "%s %0d %0d %0d %0d %04h %08h %0d", kind, inst, reference, taken, rise,
+                  address, data, resp);
+    $display("%s inst %0d: reference cycle %0d, access %04h taken in %0d (offset %0d), response up in %0d, data %08h",
+             kind, inst, reference, address, taken, longint'(taken) - longint'(reference), rise, data);
 endfunction
 
 // The next record response of the context is held at the memory port until
@@ -566,6 +569,7 @@ task automatic near_response(int inst, int ctx, int offset, bit [15:0] address, 
     longint unsigned response_plan;
     longint unsigned access_plan;
     longint unsigned taken;
+    longint unsigned rise;
     bit [31:0]       read_data;
     bit [1:0]        resp;
 
@@ -581,13 +585,14 @@ task automatic near_response(int inst, int ctx, int offset, bit [15:0] address, 
     access_plan         = response_plan + 64'(longint'(offset));
     hold_release[inst]  = response_plan;
     hold_state[inst]    = HOLD_RELEASED;
-    timed_access(inst, 1'b1, address, data, exp_resp, access_plan, where, taken, read_data, resp);
+    timed_access(inst, 1'b1, address, data, exp_resp, access_plan, where, taken, rise, read_data,
+                 resp);
     while (hold_state[inst] != HOLD_TAKEN) @(posedge clk);
     hold_state[inst] = HOLD_OFF;
     if (hold_taken[inst] != response_plan)
         tb_error($sformatf("%s: record response taken in cycle %0d, planned for %0d", where,
                            hold_taken[inst], response_plan));
-    timed_log("BW", inst, hold_taken[inst], taken, address, data, resp);
+    timed_log("BW", inst, hold_taken[inst], taken, rise, address, data, resp);
 endtask
 
 // The first nonzero DAC word after the command starts is the reference
@@ -595,6 +600,7 @@ task automatic after_dac(int inst, int offset, bit is_write, bit [15:0] address,
                          bit [31:0] data, bit [1:0] exp_resp, string where);
     longint unsigned first;
     longint unsigned taken;
+    longint unsigned rise;
     bit [31:0]       read_data;
     bit [1:0]        resp;
 
@@ -605,19 +611,21 @@ task automatic after_dac(int inst, int offset, bit is_write, bit [15:0] address,
     @(posedge clk);
     while (dac_data[inst] == '0) @(posedge clk);
     first = cycle;
-    timed_access(inst, is_write, address, data, exp_resp, first + 64'(offset), where, taken,
+    timed_access(inst, is_write, address, data, exp_resp, first + 64'(offset), where, taken, rise,
                  read_data, resp);
-    timed_log(is_write ? "DW" : "DR", inst, first, taken, address, read_data, resp);
+    timed_log(is_write ? "DW" : "DR", inst, first, taken, rise, address, read_data, resp);
 endtask
 
 // A write and a read whose AR is taken LEAD cycles after the write. The
-// read is logged against the write's cycle.
+// read is logged against the cycle in which the write response rose.
 task automatic write_then_read(int inst, int lead, bit [15:0] write_address, bit [31:0] write_data,
                                bit [15:0] read_address, string where);
     longint unsigned write_plan;
     longint unsigned read_plan;
     longint unsigned write_taken;
+    longint unsigned write_rise;
     longint unsigned read_taken;
+    longint unsigned read_rise;
     bit [31:0]       read_data;
     bit [31:0]       unused;
     bit [1:0]        write_resp;
@@ -631,11 +639,11 @@ task automatic write_then_read(int inst, int lead, bit [15:0] write_address, bit
     read_plan  = write_plan + 64'(longint'(lead));
     fork
         timed_access(inst, 1'b1, write_address, write_data, RESP_OKAY, write_plan, where,
-                     write_taken, unused, write_resp);
+                     write_taken, write_rise, unused, write_resp);
         timed_access(inst, 1'b0, read_address, '0, RESP_OKAY, read_plan, where, read_taken,
-                     read_data, read_resp);
+                     read_rise, read_data, read_resp);
     join
-    timed_log("PR", inst, write_taken, read_taken, read_address, read_data, read_resp);
+    timed_log("PR", inst, write_rise, read_taken, read_rise, read_address, read_data, read_resp);
 endtask
 
 // ----------------------------------------------------------------------------
