@@ -568,6 +568,7 @@ task automatic near_response(int inst, int ctx, int offset, bit [15:0] address, 
                              bit [1:0] exp_resp, string where);
     longint unsigned response_plan;
     longint unsigned access_plan;
+    int              ahead;
     longint unsigned taken;
     longint unsigned rise;
     bit [31:0]       read_data;
@@ -581,7 +582,8 @@ task automatic near_response(int inst, int ctx, int offset, bit [15:0] address, 
     hold_state[inst] = HOLD_ARMED;
     while (hold_state[inst] != HOLD_WAITING) @(posedge clk);
 
-    response_plan       = cycle + 3 + 64'((offset < 0) ? -offset : 0);
+    ahead               = (offset < 0) ? -offset : 0;
+    response_plan       = cycle + 3 + 64'(ahead);
     access_plan         = response_plan + 64'(longint'(offset));
     hold_release[inst]  = response_plan;
     hold_state[inst]    = HOLD_RELEASED;
@@ -622,6 +624,7 @@ task automatic write_then_read(int inst, int lead, bit [15:0] write_address, bit
                                bit [15:0] read_address, string where);
     longint unsigned write_plan;
     longint unsigned read_plan;
+    int              ahead;
     longint unsigned write_taken;
     longint unsigned write_rise;
     longint unsigned read_taken;
@@ -635,7 +638,8 @@ task automatic write_then_read(int inst, int lead, bit [15:0] write_address, bit
         tb_error($sformatf("%s: instance %0d is not built", where, inst));
         return;
     end
-    write_plan = cycle + 2 + 64'((lead < 0) ? -lead : 0);
+    ahead      = (lead < 0) ? -lead : 0;
+    write_plan = cycle + 2 + 64'(ahead);
     read_plan  = write_plan + 64'(longint'(lead));
     fork
         timed_access(inst, 1'b1, write_address, write_data, RESP_OKAY, write_plan, where,
