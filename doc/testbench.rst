@@ -235,7 +235,7 @@ Command                                         Action
 ``axierrresp slverr|decerr``                    response of later errors (slverr)
 ``axireorder keep|burst|beat``                  read order across IDs (keep)
 ``awstall CYCLES``                              AWREADY low, background
-``bwr CTX OFFSET ADDR DATA [okay|slverr]``       write taken OFFSET cycles (-16 to 16) after the
+``bwr CTX OFFSET ADDR DATA [okay|slverr]``      write taken OFFSET cycles (-16 to 16) after the
                                                 cycle in which the next record response of CTX
                                                 is taken (section 3.1)
 ``dacwr OFFSET ADDR DATA [okay|slverr]``        write taken OFFSET cycles (at least 1) after the
