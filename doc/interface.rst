@@ -394,9 +394,9 @@ abort is accepted two cycles before its write response (``s_axil_bvalid``)
 rises and is in force from the cycle after its acceptance. A counter clear
 acts one cycle after its acceptance. A record's write response taken by the
 master (``m_axi_bvalid`` and ``m_axi_bready`` high) in cycle Y moves
-RING_HEAD and sets its interrupt bit and its error code in cycle Y + 1. Every
-rule of this document that names the cycle of an access or an event uses
-these cycles.
+RING_HEAD and sets its interrupt bit and its error code in cycle Y + 1, and
+counts in POINTS_DONE in cycle Y + 2. Every rule of this document that names
+the cycle of an access or an event uses these cycles.
 
 7.2 Global Registers
 --------------------
