@@ -8,7 +8,7 @@
 
 module tnx_dtf_bfly #(
     parameter ADDR_W  = `TNX_DTF_ADDR_W,
-    parameter WORD_W  = `TNX_DTF_COMPLEX_W,
+    parameter WORD_W  = `TNX_DTF_BUF_WORD_W,
     parameter NORM_W  = 5,
     parameter SHIFT_W = 2,
     parameter MAG_W   = `TNX_DTF_COMP_W - 1
@@ -60,24 +60,28 @@ module tnx_dtf_bfly #(
     // Widths and constants
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam COMP_W  = `TNX_DTF_COMP_W;
-    localparam SUM_W   = COMP_W + 1;
-    localparam TW_W    = `TNX_SC_AMP_W;
-    localparam T_W     = 33;
-    localparam V_W     = 34;
-    localparam R_W     = V_W + 1;
-    localparam FRAC    = 6;
-    localparam CORRECT = 17;
-    localparam TAG_W   = ADDR_W;
-    localparam DELAY   = 10;
+    localparam COMP_W    = `TNX_DTF_BUF_COMP_W;
+    localparam EXTRA_W   = `TNX_DTF_BUF_EXTRA_W;
+    localparam SUM_W     = COMP_W + 1;
+    localparam TW_W      = `TNX_SC_AMP_W;
+    localparam T_W       = 33;
+    localparam V_W       = 34;
+    localparam R_W       = V_W + 1;
+    localparam FRAC      = 2;
+    localparam CORRECT   = 17;
+    localparam TAG_W     = ADDR_W;
+    localparam DELAY     = 10;
 
-    localparam signed [SUM_W-1:0] COEF_HALF = 25'sd32;
-    localparam COEF_W  = SUM_W - FRAC;
+    localparam COEF_W    = TW_W + 1;
+    localparam COEF_DROP = COMP_W - TW_W;
+    localparam SCALE_W   = 4;
 
-    localparam signed [COEF_W-1:0] COEF_MAX = 19'sd131071;
-    localparam signed [COEF_W-1:0] COEF_MIN = -19'sd131071;
-    localparam signed [R_W-1:0]    COMP_MAX = 35'sd8388607;
-    localparam signed [R_W-1:0]    COMP_MIN = -35'sd8388608;
+    // At a scale of 10 the coefficient holds every bit of its word
+    localparam [SCALE_W-1:0]       SCALE_TOP = 4'd10;
+    localparam signed [COEF_W-1:0] COEF_MAX  = 19'sd131071;
+    localparam signed [COEF_W-1:0] COEF_MIN  = -19'sd131071;
+    localparam signed [R_W-1:0]    COMP_MAX  = 35'sd134217727;
+    localparam signed [R_W-1:0]    COMP_MIN  = -35'sd134217728;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -100,16 +104,41 @@ module tnx_dtf_bfly #(
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Rounded coefficient, clipped to the symmetric 18-bit range
-    /* verilator lint_off UNUSEDSIGNAL */
-    function signed [TW_W-1:0] coef_clip;
-        input signed [SUM_W-1:0] value;
-        reg signed [COEF_W-1:0] shifted;
+    // Left shift of a coefficient word that keeps both components in range,
+    // from the leading zeros of their ones' complement magnitudes and no
+    // more than SCALE_TOP
+    function [SCALE_W-1:0] coef_scale;
+        input [COMP_W-1:0] re;
+        input [COMP_W-1:0] im;
+        reg     [COMP_W-2:0] bits;
+        reg                  found;
+        integer              j;
         begin
-            shifted = value[SUM_W-1:FRAC];
-            if (shifted > COEF_MAX) coef_clip = COEF_MAX[TW_W-1:0];
-            else if (shifted < COEF_MIN) coef_clip = COEF_MIN[TW_W-1:0];
-            else coef_clip = shifted[TW_W-1:0];
+            bits       = (re[COMP_W-2:0] ^ {(COMP_W - 1) {re[COMP_W-1]}}) |
+                         (im[COMP_W-2:0] ^ {(COMP_W - 1) {im[COMP_W-1]}});
+            coef_scale = SCALE_TOP;
+            found = 1'b0;
+            for (j = 0; j < SCALE_TOP; j = j + 1) begin
+                if (!found && bits[COMP_W-2-j]) begin
+                    coef_scale = j[SCALE_W-1:0];
+                    found      = 1'b1;
+                end
+            end
+        end
+    endfunction
+
+    // Coefficient rounded half up to 18 bits, clipped to the symmetric range
+    /* verilator lint_off UNUSEDSIGNAL */
+    function signed [TW_W-1:0] coef_round;
+        input signed [COMP_W-1:0] value;
+        reg signed [  COEF_W:0] halves;
+        reg signed [COEF_W-1:0] rounded;
+        begin
+            halves  = {value[COMP_W-1], value[COMP_W-1:COEF_DROP-1]} + {{COEF_W{1'b0}}, 1'b1};
+            rounded = halves[COEF_W:1];
+            if (rounded > COEF_MAX) coef_round = COEF_MAX[TW_W-1:0];
+            else if (rounded < COEF_MIN) coef_round = COEF_MIN[TW_W-1:0];
+            else coef_round = rounded[TW_W-1:0];
         end
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
@@ -127,13 +156,16 @@ module tnx_dtf_bfly #(
         end
     endfunction
 
-    // Ones' complement magnitude, an upper bound on |x| - 1
+    // Ones' complement magnitude of the top 24 bits, an upper bound on
+    // |x| / 16 - 1, so the block shift limits hold in those units
+    /* verilator lint_off UNUSEDSIGNAL */
     function [MAG_W-1:0] magnitude;
         input [COMP_W-1:0] value;
         begin
-            magnitude = value[MAG_W-1:0] ^ {MAG_W{value[COMP_W-1]}};
+            magnitude = value[COMP_W-2:EXTRA_W] ^ {MAG_W{value[COMP_W-1]}};
         end
     endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
 
     function [MAG_W-1:0] larger;
         input [MAG_W-1:0] first;
@@ -205,66 +237,76 @@ module tnx_dtf_bfly #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: sum and difference, coefficient rounding
+    // Stage 2: sum and difference, coefficient scale
     // ------------------------------------------------------------------------
-    wire signed [SUM_W-1:0] in_a_re = {in_a_re_reg[COMP_W-1], in_a_re_reg};
-    wire signed [SUM_W-1:0] in_a_im = {in_a_im_reg[COMP_W-1], in_a_im_reg};
-    wire signed [SUM_W-1:0] in_b_re = {in_b_re_reg[COMP_W-1], in_b_re_reg};
-    wire signed [SUM_W-1:0] in_b_im = {in_b_im_reg[COMP_W-1], in_b_im_reg};
-    wire signed [SUM_W-1:0] in_h0_re = {in_h0_re_reg[COMP_W-1], in_h0_re_reg};
-    wire signed [SUM_W-1:0] in_h0_im = {in_h0_im_reg[COMP_W-1], in_h0_im_reg};
-    wire signed [SUM_W-1:0] in_h1_re = {in_h1_re_reg[COMP_W-1], in_h1_re_reg};
-    wire signed [SUM_W-1:0] in_h1_im = {in_h1_im_reg[COMP_W-1], in_h1_im_reg};
+    wire signed [  SUM_W-1:0] in_a_re = {in_a_re_reg[COMP_W-1], in_a_re_reg};
+    wire signed [  SUM_W-1:0] in_a_im = {in_a_im_reg[COMP_W-1], in_a_im_reg};
+    wire signed [  SUM_W-1:0] in_b_re = {in_b_re_reg[COMP_W-1], in_b_re_reg};
+    wire signed [  SUM_W-1:0] in_b_im = {in_b_im_reg[COMP_W-1], in_b_im_reg};
 
-    reg signed  [SUM_W-1:0] pre_s_re_reg;
-    reg signed  [SUM_W-1:0] pre_s_im_reg;
-    reg signed  [SUM_W-1:0] pre_x_re_reg;
-    reg signed  [SUM_W-1:0] pre_x_im_reg;
-    reg signed  [SUM_W-1:0] pre_a_re_reg;
-    reg signed  [SUM_W-1:0] pre_a_im_reg;
-    reg signed  [SUM_W-1:0] pre_h0_re_reg;
-    reg signed  [SUM_W-1:0] pre_h0_im_reg;
-    reg signed  [SUM_W-1:0] pre_h1_re_reg;
-    reg signed  [SUM_W-1:0] pre_h1_im_reg;
+    // Each coefficient word is scaled to its own 18 bits, so that the small
+    // bins of a kernel transform with a few large ones keep their precision.
+    // The products are scaled back in stage 7.
+    wire        [SCALE_W-1:0] scale0 = coef_scale(in_h0_re_reg, in_h0_im_reg);
+    wire        [SCALE_W-1:0] scale1 = coef_scale(in_h1_re_reg, in_h1_im_reg);
+
+    reg signed  [  SUM_W-1:0] pre_s_re_reg;
+    reg signed  [  SUM_W-1:0] pre_s_im_reg;
+    reg signed  [  SUM_W-1:0] pre_x_re_reg;
+    reg signed  [  SUM_W-1:0] pre_x_im_reg;
+    reg signed  [  SUM_W-1:0] pre_a_re_reg;
+    reg signed  [  SUM_W-1:0] pre_a_im_reg;
+    reg signed  [ COMP_W-1:0] pre_h0_re_reg;
+    reg signed  [ COMP_W-1:0] pre_h0_im_reg;
+    reg signed  [ COMP_W-1:0] pre_h1_re_reg;
+    reg signed  [ COMP_W-1:0] pre_h1_im_reg;
+    reg         [SCALE_W-1:0] pre_scale0_reg;
+    reg         [SCALE_W-1:0] pre_scale1_reg;
 
     always @(posedge clk) begin
-        pre_s_re_reg  <= in_a_re + in_b_re;
-        pre_s_im_reg  <= in_a_im + in_b_im;
-        pre_x_re_reg  <= i_forward ? in_a_re - in_b_re : in_b_re;
-        pre_x_im_reg  <= i_forward ? in_a_im - in_b_im : in_b_im;
-        pre_a_re_reg  <= in_a_re;
-        pre_a_im_reg  <= in_a_im;
-        pre_h0_re_reg <= in_h0_re + COEF_HALF;
-        pre_h0_im_reg <= in_h0_im + COEF_HALF;
-        pre_h1_re_reg <= in_h1_re + COEF_HALF;
-        pre_h1_im_reg <= in_h1_im + COEF_HALF;
+        pre_s_re_reg   <= in_a_re + in_b_re;
+        pre_s_im_reg   <= in_a_im + in_b_im;
+        pre_x_re_reg   <= i_forward ? in_a_re - in_b_re : in_b_re;
+        pre_x_im_reg   <= i_forward ? in_a_im - in_b_im : in_b_im;
+        pre_a_re_reg   <= in_a_re;
+        pre_a_im_reg   <= in_a_im;
+        pre_h0_re_reg  <= in_h0_re_reg <<< scale0;
+        pre_h0_im_reg  <= in_h0_im_reg <<< scale0;
+        pre_h1_re_reg  <= in_h1_re_reg <<< scale1;
+        pre_h1_im_reg  <= in_h1_im_reg <<< scale1;
+        pre_scale0_reg <= scale0;
+        pre_scale1_reg <= scale1;
     end
 
     // ------------------------------------------------------------------------
     // Stage 3: 18-bit coefficients
     // ------------------------------------------------------------------------
-    reg signed [SUM_W-1:0] mul_s_re_reg;
-    reg signed [SUM_W-1:0] mul_s_im_reg;
-    reg signed [SUM_W-1:0] mul_x_re_reg;
-    reg signed [SUM_W-1:0] mul_x_im_reg;
-    reg signed [SUM_W-1:0] mul_a_re_reg;
-    reg signed [SUM_W-1:0] mul_a_im_reg;
-    reg signed [ TW_W-1:0] mul_h0_re_reg;
-    reg signed [ TW_W-1:0] mul_h0_im_reg;
-    reg signed [ TW_W-1:0] mul_h1_re_reg;
-    reg signed [ TW_W-1:0] mul_h1_im_reg;
+    reg signed [  SUM_W-1:0] mul_s_re_reg;
+    reg signed [  SUM_W-1:0] mul_s_im_reg;
+    reg signed [  SUM_W-1:0] mul_x_re_reg;
+    reg signed [  SUM_W-1:0] mul_x_im_reg;
+    reg signed [  SUM_W-1:0] mul_a_re_reg;
+    reg signed [  SUM_W-1:0] mul_a_im_reg;
+    reg signed [   TW_W-1:0] mul_h0_re_reg;
+    reg signed [   TW_W-1:0] mul_h0_im_reg;
+    reg signed [   TW_W-1:0] mul_h1_re_reg;
+    reg signed [   TW_W-1:0] mul_h1_im_reg;
+    reg        [SCALE_W-1:0] mul_scale0_reg;
+    reg        [SCALE_W-1:0] mul_scale1_reg;
 
     always @(posedge clk) begin
-        mul_s_re_reg  <= pre_s_re_reg;
-        mul_s_im_reg  <= pre_s_im_reg;
-        mul_x_re_reg  <= pre_x_re_reg;
-        mul_x_im_reg  <= pre_x_im_reg;
-        mul_a_re_reg  <= pre_a_re_reg;
-        mul_a_im_reg  <= pre_a_im_reg;
-        mul_h0_re_reg <= coef_clip(pre_h0_re_reg);
-        mul_h0_im_reg <= coef_clip(pre_h0_im_reg);
-        mul_h1_re_reg <= coef_clip(pre_h1_re_reg);
-        mul_h1_im_reg <= coef_clip(pre_h1_im_reg);
+        mul_s_re_reg   <= pre_s_re_reg;
+        mul_s_im_reg   <= pre_s_im_reg;
+        mul_x_re_reg   <= pre_x_re_reg;
+        mul_x_im_reg   <= pre_x_im_reg;
+        mul_a_re_reg   <= pre_a_re_reg;
+        mul_a_im_reg   <= pre_a_im_reg;
+        mul_h0_re_reg  <= coef_round(pre_h0_re_reg);
+        mul_h0_im_reg  <= coef_round(pre_h0_im_reg);
+        mul_h1_re_reg  <= coef_round(pre_h1_re_reg);
+        mul_h1_im_reg  <= coef_round(pre_h1_im_reg);
+        mul_scale0_reg <= pre_scale0_reg;
+        mul_scale1_reg <= pre_scale1_reg;
     end
 
     // ------------------------------------------------------------------------
@@ -311,49 +353,57 @@ module tnx_dtf_bfly #(
     reg signed [SUM_W-1:0] side_s_im_reg[0:2];
     reg signed [SUM_W-1:0] side_a_re_reg[0:2];
     reg signed [SUM_W-1:0] side_a_im_reg[0:2];
+    reg [SCALE_W-1:0] side_scale0_reg[0:2];
+    reg [SCALE_W-1:0] side_scale1_reg[0:2];
 
     always @(posedge clk) begin
-        side_s_re_reg[0] <= mul_s_re_reg;
-        side_s_im_reg[0] <= mul_s_im_reg;
-        side_a_re_reg[0] <= mul_a_re_reg;
-        side_a_im_reg[0] <= mul_a_im_reg;
+        side_s_re_reg[0]   <= mul_s_re_reg;
+        side_s_im_reg[0]   <= mul_s_im_reg;
+        side_a_re_reg[0]   <= mul_a_re_reg;
+        side_a_im_reg[0]   <= mul_a_im_reg;
+        side_scale0_reg[0] <= mul_scale0_reg;
+        side_scale1_reg[0] <= mul_scale1_reg;
         for (stage = 1; stage < 3; stage = stage + 1) begin
-            side_s_re_reg[stage] <= side_s_re_reg[stage-1];
-            side_s_im_reg[stage] <= side_s_im_reg[stage-1];
-            side_a_re_reg[stage] <= side_a_re_reg[stage-1];
-            side_a_im_reg[stage] <= side_a_im_reg[stage-1];
+            side_s_re_reg[stage]   <= side_s_re_reg[stage-1];
+            side_s_im_reg[stage]   <= side_s_im_reg[stage-1];
+            side_a_re_reg[stage]   <= side_a_re_reg[stage-1];
+            side_a_im_reg[stage]   <= side_a_im_reg[stage-1];
+            side_scale0_reg[stage] <= side_scale0_reg[stage-1];
+            side_scale1_reg[stage] <= side_scale1_reg[stage-1];
         end
     end
 
     // ------------------------------------------------------------------------
-    // Stage 7: twiddle gain
+    // Stage 7: twiddle gain and coefficient scale
     // ------------------------------------------------------------------------
     // The sine table peaks at 2^17 - 1, so twiddle products are raised by
-    // 2^-17 of themselves. Coefficient products keep their plain scale.
-    wire signed [T_W-1:0] twiddle_re_part = twiddle_re >>> CORRECT;
-    wire signed [T_W-1:0] twiddle_im_part = twiddle_im >>> CORRECT;
-    wire signed [T_W-1:0] gain_re = i_product ? {T_W{1'b0}} : twiddle_re_part;
-    wire signed [T_W-1:0] gain_im = i_product ? {T_W{1'b0}} : twiddle_im_part;
+    // 2^-17 of themselves. Coefficient products are shifted back by the
+    // scale of their word.
+    wire signed [  T_W-1:0] coef_re_scaled = coef_re >>> side_scale0_reg[2];
+    wire signed [  T_W-1:0] coef_im_scaled = coef_im >>> side_scale0_reg[2];
+    wire signed [  T_W-1:0] twiddle_re_scaled = i_product ? (twiddle_re >>> side_scale1_reg[2]) : twiddle_re;
+    wire signed [  T_W-1:0] twiddle_im_scaled = i_product ? (twiddle_im >>> side_scale1_reg[2]) : twiddle_im;
 
-    wire signed [V_W-1:0] side_a_re = {
-        {(V_W - SUM_W) {side_a_re_reg[2][SUM_W-1]}}, side_a_re_reg[2]
-    };
-    wire signed [V_W-1:0] side_a_im = {
-        {(V_W - SUM_W) {side_a_im_reg[2][SUM_W-1]}}, side_a_im_reg[2]
-    };
-    wire signed [V_W-1:0] coef_re_wide = {coef_re[T_W-1], coef_re};
-    wire signed [V_W-1:0] coef_im_wide = {coef_im[T_W-1], coef_im};
-    wire signed [V_W-1:0] twiddle_re_wide = {twiddle_re[T_W-1], twiddle_re};
-    wire signed [V_W-1:0] twiddle_im_wide = {twiddle_im[T_W-1], twiddle_im};
-    wire signed [V_W-1:0] gain_re_wide = {gain_re[T_W-1], gain_re};
-    wire signed [V_W-1:0] gain_im_wide = {gain_im[T_W-1], gain_im};
+    wire signed [  T_W-1:0] twiddle_re_part = twiddle_re >>> CORRECT;
+    wire signed [  T_W-1:0] twiddle_im_part = twiddle_im >>> CORRECT;
+    wire signed [  T_W-1:0] gain_re = i_product ? {T_W{1'b0}} : twiddle_re_part;
+    wire signed [  T_W-1:0] gain_im = i_product ? {T_W{1'b0}} : twiddle_im_part;
 
-    reg signed [V_W-1:0] cor_t_re_reg;
-    reg signed [V_W-1:0] cor_t_im_reg;
-    reg signed [V_W-1:0] cor_p_re_reg;
-    reg signed [V_W-1:0] cor_p_im_reg;
-    reg signed [SUM_W-1:0] cor_s_re_reg;
-    reg signed [SUM_W-1:0] cor_s_im_reg;
+    wire signed [  V_W-1:0] side_a_re = {{(V_W - SUM_W) {side_a_re_reg[2][SUM_W-1]}}, side_a_re_reg[2]};
+    wire signed [  V_W-1:0] side_a_im = {{(V_W - SUM_W) {side_a_im_reg[2][SUM_W-1]}}, side_a_im_reg[2]};
+    wire signed [  V_W-1:0] coef_re_wide = {coef_re_scaled[T_W-1], coef_re_scaled};
+    wire signed [  V_W-1:0] coef_im_wide = {coef_im_scaled[T_W-1], coef_im_scaled};
+    wire signed [  V_W-1:0] twiddle_re_wide = {twiddle_re_scaled[T_W-1], twiddle_re_scaled};
+    wire signed [  V_W-1:0] twiddle_im_wide = {twiddle_im_scaled[T_W-1], twiddle_im_scaled};
+    wire signed [  V_W-1:0] gain_re_wide = {gain_re[T_W-1], gain_re};
+    wire signed [  V_W-1:0] gain_im_wide = {gain_im[T_W-1], gain_im};
+
+    reg signed  [  V_W-1:0] cor_t_re_reg;
+    reg signed  [  V_W-1:0] cor_t_im_reg;
+    reg signed  [  V_W-1:0] cor_p_re_reg;
+    reg signed  [  V_W-1:0] cor_p_im_reg;
+    reg signed  [SUM_W-1:0] cor_s_re_reg;
+    reg signed  [SUM_W-1:0] cor_s_im_reg;
 
     always @(posedge clk) begin
         cor_t_re_reg <= twiddle_re_wide + gain_re_wide;

@@ -15,18 +15,18 @@ module tnx_dtf_buffer (
     input wire [                     1:0] i_write_bank,
     input wire [`TNX_DTF_BANK_ADDR_W-1:0] i_write_addr0,
     input wire [`TNX_DTF_BANK_ADDR_W-1:0] i_write_addr1,
-    input wire [  `TNX_DTF_COMPLEX_W-1:0] i_write_data0,
-    input wire [  `TNX_DTF_COMPLEX_W-1:0] i_write_data1,
+    input wire [ `TNX_DTF_BUF_WORD_W-1:0] i_write_data0,
+    input wire [ `TNX_DTF_BUF_WORD_W-1:0] i_write_data1,
 
-    output wire [`TNX_DTF_COMPLEX_W-1:0] o_read_data0,
-    output wire [`TNX_DTF_COMPLEX_W-1:0] o_read_data1
+    output wire [`TNX_DTF_BUF_WORD_W-1:0] o_read_data0,
+    output wire [`TNX_DTF_BUF_WORD_W-1:0] o_read_data1
 );
 
     // ------------------------------------------------------------------------
     // Widths
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam COMP_W  = `TNX_DTF_COMP_W;
+    localparam COMP_W  = `TNX_DTF_BUF_COMP_W;
     localparam DEPTH   = `TNX_DTF_BANK_DEPTH;
     localparam ADDR_W  = `TNX_DTF_BANK_ADDR_W;
     // verilog_format: on

@@ -4,7 +4,7 @@
 // ============================================================================
 
 module tnx_dtf_cmul #(
-    parameter X_W = 25,
+    parameter X_W = 29,
     parameter W_W = 18,
     parameter T_W = 33
 ) (
@@ -24,10 +24,9 @@ module tnx_dtf_cmul #(
     // Widths
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam LOW_W    = 12;
+    localparam LOW_W    = 14;
     localparam HIGH_W   = X_W - LOW_W;
     localparam PART_W   = HIGH_W + W_W;
-    localparam DROP     = 11;
     localparam REAL_W   = T_W - 1;
     // verilog_format: on
 
@@ -35,7 +34,7 @@ module tnx_dtf_cmul #(
     // Stage 1: partial products
     // ------------------------------------------------------------------------
     // Each operand splits into a signed high part and an unsigned low part, so
-    // every product is 13 by 18 bits.
+    // every product is 15 by 18 bits.
     wire signed [HIGH_W-1:0] x_re_high = i_x_re[X_W-1:LOW_W];
     wire signed [HIGH_W-1:0] x_im_high = i_x_im[X_W-1:LOW_W];
     wire signed [HIGH_W-1:0] x_re_low = {1'b0, i_x_re[LOW_W-1:0]};
@@ -64,17 +63,22 @@ module tnx_dtf_cmul #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: real products in units of 2^11
+    // Stage 2: real products in units of 2^15
     // ------------------------------------------------------------------------
-    // The low part is floored at 2^11 before the add, so the add spans only
-    // the upper 32 bits of the 43-bit product.
+    // The low part is floored at 2^14 before the add and the sum is halved,
+    // so the add spans only the upper 33 bits of the 47-bit product and the
+    // result is the product floored once at 2^15.
+    /* verilator lint_off UNUSEDSIGNAL */
     function signed [REAL_W-1:0] combine;
         input signed [PART_W-1:0] high;
         input signed [PART_W-1:0] low;
+        reg signed [PART_W-1:0] sum;
         begin
-            combine = {high, 1'b0} + {{(REAL_W - PART_W + DROP) {low[PART_W-1]}}, low[PART_W-1:DROP]};
+            sum     = high + {{LOW_W{low[PART_W-1]}}, low[PART_W-1:LOW_W]};
+            combine = sum[PART_W-1:1];
         end
     endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
 
     reg signed [REAL_W-1:0] rr_reg;
     reg signed [REAL_W-1:0] ii_reg;

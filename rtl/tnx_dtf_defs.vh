@@ -65,6 +65,11 @@
 `define TNX_DTF_ONE          24'sd4194304
 `define TNX_DTF_COMPLEX_W    48
 `define TNX_DTF_EXP_W        8
+// A transform buffer component holds the stream component in its top 24
+// bits and four bits below it
+`define TNX_DTF_BUF_COMP_W   28
+`define TNX_DTF_BUF_WORD_W   56
+`define TNX_DTF_BUF_EXTRA_W  4
 // Window values are unsigned with 1.0 at 2^17
 `define TNX_DTF_WIN_W        18
 `define TNX_DTF_WSUM_W       29

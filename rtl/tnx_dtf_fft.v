@@ -52,7 +52,9 @@ module tnx_dtf_fft (
     // verilog_format: off
     localparam ADDR_W   = `TNX_DTF_ADDR_W;
     localparam BANK_W   = `TNX_DTF_BANK_ADDR_W;
-    localparam WORD_W   = `TNX_DTF_COMPLEX_W;
+    localparam WORD_W   = `TNX_DTF_BUF_WORD_W;
+    localparam STREAM_W = `TNX_DTF_COMPLEX_W;
+    localparam EXTRA_W  = `TNX_DTF_BUF_EXTRA_W;
     localparam EXP_W    = `TNX_DTF_EXP_W;
     localparam MAG_W    = `TNX_DTF_COMP_W - 1;
     localparam NORM_W   = 5;
@@ -69,47 +71,47 @@ module tnx_dtf_fft (
     // ------------------------------------------------------------------------
     // Sequencer
     // ------------------------------------------------------------------------
-    wire               forward;
-    wire               product;
-    wire               stream;
-    wire [ NORM_W-1:0] norm;
-    wire [ NORM_W-1:0] norm_coef;
-    wire [SHIFT_W-1:0] shift;
-    wire [ BANK_W-1:0] span;
-    wire               max_clear;
-    wire [  MAG_W-1:0] stage_max;
-    wire               bfly_busy;
+    wire                forward;
+    wire                product;
+    wire                stream;
+    wire [  NORM_W-1:0] norm;
+    wire [  NORM_W-1:0] norm_coef;
+    wire [ SHIFT_W-1:0] shift;
+    wire [  BANK_W-1:0] span;
+    wire                max_clear;
+    wire [   MAG_W-1:0] stage_max;
+    wire                bfly_busy;
 
-    wire [ ADDR_W-2:0] twiddle_index;
-    wire [ ADDR_W-2:0] twiddle_mask;
-    wire [        4:0] twiddle_shift;
+    wire [  ADDR_W-2:0] twiddle_index;
+    wire [  ADDR_W-2:0] twiddle_mask;
+    wire [         4:0] twiddle_shift;
 
-    wire               read_valid;
-    wire [ BANK_W-1:0] read_addr0;
-    wire [ BANK_W-1:0] read_addr1;
-    wire [   ID_W-1:0] src_id;
-    wire [   ID_W-1:0] coef_id;
-    wire [   ID_W-1:0] dst_id;
+    wire                read_valid;
+    wire [  BANK_W-1:0] read_addr0;
+    wire [  BANK_W-1:0] read_addr1;
+    wire [    ID_W-1:0] src_id;
+    wire [    ID_W-1:0] coef_id;
+    wire [    ID_W-1:0] dst_id;
 
-    wire               data_valid;
-    wire               data_parity;
-    wire [ BANK_W-1:0] data_addr;
-    wire               data_zero0;
-    wire               data_zero1;
+    wire                data_valid;
+    wire                data_parity;
+    wire [  BANK_W-1:0] data_addr;
+    wire                data_zero0;
+    wire                data_zero1;
 
-    wire               load_valid;
-    wire               load_bank;
-    wire [ BANK_W-1:0] load_addr;
-    wire [ WORD_W-1:0] load_data;
+    wire                load_valid;
+    wire                load_bank;
+    wire [  BANK_W-1:0] load_addr;
+    wire [STREAM_W-1:0] load_data;
 
-    wire               out_read_valid;
-    wire               out_read_bank;
-    wire [ BANK_W-1:0] out_read_addr;
-    wire [   ID_W-1:0] out_id;
-    wire               out_data_valid;
-    wire               out_data_bank;
-    wire [  EXP_W-1:0] out_exp;
-    wire [ FILL_W-1:0] out_fill;
+    wire                out_read_valid;
+    wire                out_read_bank;
+    wire [  BANK_W-1:0] out_read_addr;
+    wire [    ID_W-1:0] out_id;
+    wire                out_data_valid;
+    wire                out_data_bank;
+    wire [   EXP_W-1:0] out_exp;
+    wire [  FILL_W-1:0] out_fill;
 
     tnx_dtf_seq #(
         .FILL_W(FILL_W),
@@ -190,14 +192,26 @@ module tnx_dtf_fft (
     );
 
     // ------------------------------------------------------------------------
+    // Stream words to buffer words
+    // ------------------------------------------------------------------------
+    function [WORD_W-1:0] widen;
+        input [STREAM_W-1:0] word;
+        begin
+            widen = {word[STREAM_W-1:STREAM_W/2], {EXTRA_W{1'b0}}, word[STREAM_W/2-1:0], {EXTRA_W{1'b0}}};
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Kernel pairs, aligned with the buffer reads
     // ------------------------------------------------------------------------
-    reg [2*WORD_W-1:0] kernel_issue_reg;
-    reg [2*WORD_W-1:0] kernel_data_reg;
+    reg [2*STREAM_W-1:0] kernel_issue_reg;
+    reg [  2*WORD_W-1:0] kernel_data_reg;
 
     always @(posedge clk) begin
         kernel_issue_reg <= s_kernel_data;
-        kernel_data_reg  <= kernel_issue_reg;
+        kernel_data_reg <= {
+            widen(kernel_issue_reg[STREAM_W+:STREAM_W]), widen(kernel_issue_reg[0+:STREAM_W])
+        };
     end
 
     // ------------------------------------------------------------------------
@@ -241,17 +255,22 @@ module tnx_dtf_fft (
                 .i_write_bank (buffer_write[buffer]),
                 .i_write_addr0(bfly_write ? write_addr0 : load_addr),
                 .i_write_addr1(bfly_write ? write_addr1 : load_addr),
-                .i_write_data0(bfly_write ? write_data0 : load_data),
-                .i_write_data1(bfly_write ? write_data1 : load_data),
+                .i_write_data0(bfly_write ? write_data0 : widen(load_data)),
+                .i_write_data1(bfly_write ? write_data1 : widen(load_data)),
                 .o_read_data0 (bank_data0[buffer]),
                 .o_read_data1 (bank_data1[buffer])
             );
         end
     endgenerate
 
-    wire [WORD_W-1:0] src_data0 = bank_data0[src_id];
-    wire [WORD_W-1:0] src_data1 = bank_data1[src_id];
-    wire [WORD_W-1:0] out_word = out_data_bank ? bank_data1[out_id] : bank_data0[out_id];
+    wire [  WORD_W-1:0] src_data0 = bank_data0[src_id];
+    wire [  WORD_W-1:0] src_data1 = bank_data1[src_id];
+    // The bins carry the top 24 bits of each component, so the bits below
+    // are floored away
+    // verilator lint_off UNUSEDSIGNAL
+    wire [  WORD_W-1:0] out_word = out_data_bank ? bank_data1[out_id] : bank_data0[out_id];
+    // verilator lint_on UNUSEDSIGNAL
+    wire [STREAM_W-1:0] out_mantissas = {out_word[WORD_W-1:WORD_W/2+EXTRA_W], out_word[WORD_W/2-1:EXTRA_W]};
 
     // ------------------------------------------------------------------------
     // Butterfly
@@ -307,7 +326,7 @@ module tnx_dtf_fft (
         .rst_n  (rst_n && !i_job_start),
         .s_valid(out_data_valid),
         .s_ready(bin_room),
-        .s_data ({out_exp, out_word}),
+        .s_data ({out_exp, out_mantissas}),
         .m_valid(m_bin_valid),
         .m_ready(m_bin_ready),
         .m_data (m_bin_data),

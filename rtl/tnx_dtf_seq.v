@@ -129,8 +129,8 @@ module tnx_dtf_seq #(
     localparam [MAG_W-1:0] INVERSE_LIMIT0 = 23'd3474463;
     localparam [MAG_W-1:0] INVERSE_LIMIT1 = 23'd6948926;
 
-    // Both inputs carry 1.0 at 2^22, and the product stage drops 17 bits of
-    // the coefficient scale and 6 of its rounding.
+    // Exponents count the top 24 bits of a buffer component, in which both
+    // inputs carry 1.0 at 2^22 and the product stage divides Y x H by 2^23.
     localparam signed [ACC_W-1:0] INPUT_EXP   = -10'sd22;
     localparam signed [ACC_W-1:0] PRODUCT_EXP = 10'sd23;
 

@@ -19,6 +19,11 @@ COMP_W = 24
 ONE = 1 << 22
 FULL = (1 << 23) - 1
 
+# The buffers hold each component with four more bits below the stream LSB,
+# and their exponents count the top 24 bits
+BUFFER_COMP_W = 28
+BUFFER_EXTRA = BUFFER_COMP_W - COMP_W
+
 # Accuracy limits of the specification (section 14.4.3), applied to the bins
 FLOOR_DB = -85.0
 BAND_DB = -40.0
@@ -58,8 +63,8 @@ def pack(word):
     return (im << 24) | re
 
 
-def unpack(value):
-    return complex(signed(value, COMP_W), signed(value >> COMP_W, COMP_W))
+def unpack(value, bits=COMP_W):
+    return complex(signed(value, bits), signed(value >> bits, bits))
 
 
 def bit_reverse(index, bits):
@@ -439,6 +444,20 @@ def case_jobs(case, rng):
             n, m = random_shape(rng, log2_len)
             jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, rng.uniform(-0.5, 0.5)),
                             random_samples(rng, n, FULL), back_to_back=1, note="job right after"))
+    elif case == "concentrated":
+        # Chirps that repeat or hardly turn over the kernel, so that H holds
+        # a few large bins and the rest lie 60 to 70 dB below them
+        k = np.arange(21)
+        hann = np.sin(math.pi * (k + 1) / 22) ** 2
+        for log2_len, n, m, b, samples, note in (
+                (6, 2, 62, -0.5, random_samples(rng, 2, FULL), "b = -1/2, N = 2, L = 64"),
+                (12, 2, 2048, -0.5, random_samples(rng, 2, FULL), "b = -1/2, N = 2, L = 4,096"),
+                (11, 21, 1501, -0.5, quantize(random_samples(rng, 21, FULL) * hann), "b = -1/2, N = 21, Hann"),
+                (12, 2, 2048, 0.25, random_samples(rng, 2, FULL), "b = 1/4, N = 2"),
+                (12, 2, 2048, 0.0, random_samples(rng, 2, FULL), "b = 0, N = 2"),
+                (12, 2, 2048, 2.0 ** -32, random_samples(rng, 2, FULL), "b = 2^-32, N = 2"),
+                (12, 1601, 2048, 0.0, quantize(np.eye(1, 1601)[0] * FULL), "b = 0, impulse, N = 1,601")):
+            jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, b), samples, note=note))
     elif case == "rate":
         log2_len, n, m = 12, 1601, 2048
         jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, 0.37 / 4096),
@@ -522,7 +541,7 @@ def check_transform(words, exponent, reference, log2_len):
         return None
     hardware = np.zeros(length, dtype=complex)
     for address, value in words.items():
-        hardware[bit_reverse(address, log2_len)] = unpack(value) * 2.0 ** exponent
+        hardware[bit_reverse(address, log2_len)] = unpack(value, BUFFER_COMP_W) * 2.0 ** (exponent - BUFFER_EXTRA)
     scale = np.max(np.abs(reference))
     if scale == 0:
         return -math.inf if np.max(np.abs(hardware)) == 0 else math.inf

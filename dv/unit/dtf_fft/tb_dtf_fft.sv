@@ -15,6 +15,7 @@ module tb_dtf_fft;
     // ------------------------------------------------------------------------
     // verilog_format: off
     localparam WORD_W       = `TNX_DTF_COMPLEX_W;
+    localparam BUF_WORD_W   = `TNX_DTF_BUF_WORD_W;
     localparam MAX_HALF     = 2048;
     localparam MAX_SAMPLES  = 2048;
     localparam JOB_CYCLES   = 400000;
@@ -238,7 +239,7 @@ module tb_dtf_fft;
     // ------------------------------------------------------------------------
     // Transforms held in the buffers
     // ------------------------------------------------------------------------
-    function automatic logic [WORD_W-1:0] buffer_word(int buffer, int address);
+    function automatic logic [BUF_WORD_W-1:0] buffer_word(int buffer, int address);
         logic [11:0] bits;
         int          bank_address;
         bits         = address[11:0];
@@ -263,7 +264,7 @@ module tb_dtf_fft;
         int length;
         length = 1 << job_log2_len;
         for (int address = 0; address < length; address++) begin
-            $fdisplay(out_file, "%s %0d %0d %012x", kind, job_index, address, buffer_word(buffer, address));
+            $fdisplay(out_file, "%s %0d %0d %014x", kind, job_index, address, buffer_word(buffer, address));
         end
         $fdisplay(out_file, "%sexp %0d %0d", kind, job_index, exponent);
     endtask

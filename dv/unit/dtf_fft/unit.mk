@@ -22,7 +22,9 @@ DTF_FFT_STAMP   := $(DTF_FFT_DIR)/build.status
 # stall:    bubbles on both input streams, backpressure on the bins
 # abort:    an abort or error in every pass, each followed at once by a job
 # rate:     N = 1,601, M = 2,048 without stalls, against the cycle budget
-DTF_FFT_CASES   := random tones growth extremes stall abort rate
+# concentrated: kernels with b = -1/2, 1/4, 0 and 2^-32, whose transforms
+#           hold a few large bins, with N = 2, N = 21 and an impulse
+DTF_FFT_CASES   := random tones growth extremes stall abort rate concentrated
 
 UNIT_TESTS += $(addprefix test-dtf-fft-,$(DTF_FFT_CASES))
 
