@@ -68,6 +68,7 @@ module tnx_dtf_bfly #(
     localparam V_W       = 34;
     localparam R_W       = V_W + 1;
     localparam FRAC      = 2;
+    localparam LOW_W     = 14;
     localparam CORRECT   = 17;
     localparam TAG_W     = ADDR_W;
     localparam DELAY     = 10;
@@ -320,9 +321,10 @@ module tnx_dtf_bfly #(
     wire signed [T_W-1:0] coef_im;
 
     tnx_dtf_cmul #(
-        .X_W(SUM_W),
-        .W_W(TW_W),
-        .T_W(T_W)
+        .X_W  (SUM_W),
+        .W_W  (TW_W),
+        .T_W  (T_W),
+        .LOW_W(LOW_W)
     ) u_twiddle_mul (
         .clk        (clk),
         .i_x_re     (mul_x_re_reg),
@@ -334,14 +336,16 @@ module tnx_dtf_bfly #(
         .o_im       (twiddle_im)
     );
 
+    // Y enters the second multiplier at its top 24 bits, enough for the product
     tnx_dtf_cmul #(
-        .X_W(SUM_W),
-        .W_W(TW_W),
-        .T_W(T_W)
+        .X_W  (SUM_W - EXTRA_W),
+        .W_W  (TW_W),
+        .T_W  (T_W),
+        .LOW_W(LOW_W - EXTRA_W)
     ) u_product_mul (
         .clk        (clk),
-        .i_x_re     (mul_a_re_reg),
-        .i_x_im     (mul_a_im_reg),
+        .i_x_re     (mul_a_re_reg[SUM_W-1:EXTRA_W]),
+        .i_x_im     (mul_a_im_reg[SUM_W-1:EXTRA_W]),
         .i_w_re     (mul_h0_re_reg),
         .i_w_im     (mul_h0_im_reg),
         .i_conjugate(1'b0),

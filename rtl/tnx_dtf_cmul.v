@@ -4,9 +4,10 @@
 // ============================================================================
 
 module tnx_dtf_cmul #(
-    parameter X_W = 29,
-    parameter W_W = 18,
-    parameter T_W = 33
+    parameter X_W   = 29,
+    parameter W_W   = 18,
+    parameter T_W   = 33,
+    parameter LOW_W = 14
 ) (
     input wire clk,
 
@@ -24,9 +25,9 @@ module tnx_dtf_cmul #(
     // Widths
     // ------------------------------------------------------------------------
     // verilog_format: off
-    localparam LOW_W    = 14;
     localparam HIGH_W   = X_W - LOW_W;
-    localparam PART_W   = HIGH_W + W_W;
+    localparam HIGH_P_W = HIGH_W + W_W;
+    localparam LOW_P_W  = LOW_W + 1 + W_W;
     localparam REAL_W   = T_W - 1;
     // verilog_format: on
 
@@ -34,21 +35,21 @@ module tnx_dtf_cmul #(
     // Stage 1: partial products
     // ------------------------------------------------------------------------
     // Each operand splits into a signed high part and an unsigned low part, so
-    // every product is 15 by 18 bits.
-    wire signed [HIGH_W-1:0] x_re_high = i_x_re[X_W-1:LOW_W];
-    wire signed [HIGH_W-1:0] x_im_high = i_x_im[X_W-1:LOW_W];
-    wire signed [HIGH_W-1:0] x_re_low = {1'b0, i_x_re[LOW_W-1:0]};
-    wire signed [HIGH_W-1:0] x_im_low = {1'b0, i_x_im[LOW_W-1:0]};
+    // every product is at most 15 by 18 bits.
+    wire signed [  HIGH_W-1:0] x_re_high = i_x_re[X_W-1:LOW_W];
+    wire signed [  HIGH_W-1:0] x_im_high = i_x_im[X_W-1:LOW_W];
+    wire signed [     LOW_W:0] x_re_low = {1'b0, i_x_re[LOW_W-1:0]};
+    wire signed [     LOW_W:0] x_im_low = {1'b0, i_x_im[LOW_W-1:0]};
 
-    reg signed  [PART_W-1:0] rr_high_reg;
-    reg signed  [PART_W-1:0] rr_low_reg;
-    reg signed  [PART_W-1:0] ii_high_reg;
-    reg signed  [PART_W-1:0] ii_low_reg;
-    reg signed  [PART_W-1:0] ri_high_reg;
-    reg signed  [PART_W-1:0] ri_low_reg;
-    reg signed  [PART_W-1:0] ir_high_reg;
-    reg signed  [PART_W-1:0] ir_low_reg;
-    reg                      part_conjugate_reg;
+    reg signed  [HIGH_P_W-1:0] rr_high_reg;
+    reg signed  [ LOW_P_W-1:0] rr_low_reg;
+    reg signed  [HIGH_P_W-1:0] ii_high_reg;
+    reg signed  [ LOW_P_W-1:0] ii_low_reg;
+    reg signed  [HIGH_P_W-1:0] ri_high_reg;
+    reg signed  [ LOW_P_W-1:0] ri_low_reg;
+    reg signed  [HIGH_P_W-1:0] ir_high_reg;
+    reg signed  [ LOW_P_W-1:0] ir_low_reg;
+    reg                        part_conjugate_reg;
 
     always @(posedge clk) begin
         rr_high_reg        <= x_re_high * i_w_re;
@@ -63,19 +64,19 @@ module tnx_dtf_cmul #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: real products in units of 2^15
+    // Stage 2: real products in units of 2^(LOW_W + 1)
     // ------------------------------------------------------------------------
-    // The low part is floored at 2^14 before the add and the sum is halved,
-    // so the add spans only the upper 33 bits of the 47-bit product and the
-    // result is the product floored once at 2^15.
+    // The low part is floored at 2^LOW_W before the add and the sum is
+    // halved, so the add spans only the width of the high part and the result
+    // is the product floored once.
     /* verilator lint_off UNUSEDSIGNAL */
     function signed [REAL_W-1:0] combine;
-        input signed [PART_W-1:0] high;
-        input signed [PART_W-1:0] low;
-        reg signed [PART_W-1:0] sum;
+        input signed [HIGH_P_W-1:0] high;
+        input signed [LOW_P_W-1:0] low;
+        reg signed [HIGH_P_W-1:0] sum;
         begin
-            sum     = high + {{LOW_W{low[PART_W-1]}}, low[PART_W-1:LOW_W]};
-            combine = sum[PART_W-1:1];
+            sum = high + {{(HIGH_P_W - LOW_P_W + LOW_W) {low[LOW_P_W-1]}}, low[LOW_P_W-1:LOW_W]};
+            combine = sum[HIGH_P_W-1:1];
         end
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
