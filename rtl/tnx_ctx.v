@@ -155,6 +155,14 @@ module tnx_ctx #(
     wire [`TNX_RAMP_LOG2_MAX:0] queue_settle_below;
     wire [`TNX_RAMP_LOG2_MAX:0] sweep_settle_below;
     wire [              CN-1:0] running;
+    wire [              CN-1:0] pop;
+    wire [              CN-1:0] next_valid;
+    wire [              CN-1:0] prep_wait;
+    wire [              CN-1:0] head_lim_en;
+    wire [            CN*4-1:0] head_line;
+    wire [ CN*`TNX_RAMP_W-1:0] head_settle_log2;
+    wire [CN*`TNX_WEIGHT_W-1:0] head_weight;
+    wire [              CN-1:0] read_now;
     wire                        load_valid;
     wire [              CW-1:0] load_ctx;
     wire [               255:0] load_desc;
@@ -165,6 +173,7 @@ module tnx_ctx #(
     wire [   `TNX_POINTS_W-1:0] prep_rem;
     wire [   `TNX_POINTS_W-1:0] prep_last_index;
     wire                        prep_down;
+    wire                        prep_list;
     wire [                 1:0] sweep_bank_used;
     wire [              LN-1:0] sweep_line_used;
     wire                        abort_valid;
@@ -351,9 +360,16 @@ module tnx_ctx #(
         .o_queue_count    (queue_count),
         .o_queue_line_used(queue_line_used),
         .o_queue_settle_below(queue_settle_below),
-        .i_running        (running),
+        .o_head_lim_en    (head_lim_en),
+        .o_head_line      (head_line),
+        .o_head_settle_log2(head_settle_log2),
+        .o_head_weight    (head_weight),
+        .i_pop            (pop),
+        .i_next_valid     (next_valid),
+        .i_prep_wait      (prep_wait),
         .i_discard_valid  (abort_valid),
         .i_discard_ctx    (abort_ctx),
+        .o_read_now       (read_now),
         .o_load_valid     (load_valid),
         .o_load_ctx       (load_ctx),
         .o_load_desc      (load_desc),
@@ -364,6 +380,7 @@ module tnx_ctx #(
         .o_prep_rem       (prep_rem),
         .o_prep_last_index(prep_last_index),
         .o_prep_down      (prep_down),
+        .o_prep_list      (prep_list),
         .i_cal_job_valid  (cal_job_valid),
         .i_cal_step       (cal_step),
         .o_cal_job_done   (cal_job_done),
@@ -379,6 +396,15 @@ module tnx_ctx #(
     ) u_sweep (
         .clk              (clk),
         .rst_n            (rst_n),
+        .i_queue_count    (queue_count),
+        .i_head_lim_en    (head_lim_en),
+        .i_head_line      (head_line),
+        .i_head_settle_log2(head_settle_log2),
+        .i_head_weight    (head_weight),
+        .o_pop            (pop),
+        .o_next_valid     (next_valid),
+        .o_prep_wait      (prep_wait),
+        .i_read_now       (read_now),
         .i_load_valid     (load_valid),
         .i_load_ctx       (load_ctx),
         .i_load_desc      (load_desc),
@@ -389,6 +415,7 @@ module tnx_ctx #(
         .i_prep_rem       (prep_rem),
         .i_prep_last_index(prep_last_index),
         .i_prep_down      (prep_down),
+        .i_prep_list      (prep_list),
         .i_take           (i_take),
         .i_discard_valid  (abort_valid),
         .i_discard_ctx    (abort_ctx),

@@ -1,6 +1,6 @@
 // ============================================================================
 // tnx_ctx_engine.v
-// Descriptor queues, sweep start and shared divider jobs
+// Descriptor queues, head preparation and shared divider jobs
 // ============================================================================
 
 `include "tnx_defs.vh"
@@ -22,15 +22,26 @@ module tnx_ctx_engine #(
     output wire [`TNX_LIM_LINES-1:0] o_queue_line_used,
     output wire [`TNX_RAMP_LOG2_MAX:0] o_queue_settle_below,
 
-    // Sweep state and discard
-    input wire [`TNX_CTX_N-1:0] i_running,
+    // Queue head of every context
+    output wire [              `TNX_CTX_N-1:0] o_head_lim_en,
+    output wire [            `TNX_CTX_N*4-1:0] o_head_line,
+    output wire [  `TNX_CTX_N*`TNX_RAMP_W-1:0] o_head_settle_log2,
+    output wire [`TNX_CTX_N*`TNX_WEIGHT_W-1:0] o_head_weight,
+
+    // Sweep starts and discard
+    input wire [`TNX_CTX_N-1:0] i_pop,
+    input wire [`TNX_CTX_N-1:0] i_next_valid,
+    input wire [`TNX_CTX_N-1:0] i_prep_wait,
     input wire                  i_discard_valid,
     input wire [`TNX_CTX_W-1:0] i_discard_ctx,
 
-    // Sweep load and preparation results
-    output wire                     o_load_valid,
-    output wire [   `TNX_CTX_W-1:0] o_load_ctx,
-    output wire [            255:0] o_load_desc,
+    // Descriptor of a started sweep, one cycle after its read
+    output wire [`TNX_CTX_N-1:0] o_read_now,
+    output wire                  o_load_valid,
+    output wire [`TNX_CTX_W-1:0] o_load_ctx,
+    output wire [         255:0] o_load_desc,
+
+    // Preparation results
     output wire                     o_prep_valid,
     output wire [   `TNX_CTX_W-1:0] o_prep_ctx,
     output wire [   `TNX_INC_W-1:0] o_prep_inc,
@@ -38,6 +49,7 @@ module tnx_ctx_engine #(
     output wire [`TNX_POINTS_W-1:0] o_prep_rem,
     output wire [`TNX_POINTS_W-1:0] o_prep_last_index,
     output wire                     o_prep_down,
+    output wire                     o_prep_list,
 
     // Calibration reciprocal
     input  wire                  i_cal_job_valid,
@@ -53,9 +65,16 @@ module tnx_ctx_engine #(
     localparam FW = `TNX_FCW_W;
     localparam PW = `TNX_POINTS_W;
     localparam LN = `TNX_LIM_LINES;
+    localparam IW = `TNX_INC_W;
+    localparam DW = `TNX_DWELL_W;
     localparam HALF_W = 24;
     localparam RN = `TNX_RAMP_LOG2_MAX + 1;
     localparam [`TNX_SETTLE_W-1:0] SETTLE_ONE = 1;
+
+    // Window increment floor(2^32 / D) starts from remainder 2^7 and takes
+    // 25 steps. The check at submit keeps D at 256 or more, above 2^7.
+    localparam [DW-1:0] INC_REM_INIT = 128;
+    localparam [4:0] INC_STEPS = 5'd25;
 
     // Engine states
     localparam [3:0] ST_IDLE = 4'd0;
@@ -63,33 +82,80 @@ module tnx_ctx_engine #(
     localparam [3:0] ST_LOAD = 4'd2;
     localparam [3:0] ST_DIFF_LOW = 4'd3;
     localparam [3:0] ST_DIFF_HIGH = 4'd4;
-    localparam [3:0] ST_WAIT_INC = 4'd5;
-    localparam [3:0] ST_WAIT_STEP = 4'd6;
-    localparam [3:0] ST_PREP = 4'd7;
+    localparam [3:0] ST_STEP = 4'd5;
+    localparam [3:0] ST_WAIT = 4'd6;
     localparam [3:0] ST_CAL_NORM = 4'd8;
     localparam [3:0] ST_CAL_DIV = 4'd9;
     localparam [3:0] ST_CAL_WAIT = 4'd10;
 
     // ------------------------------------------------------------------------
-    // Queue pointers and line metadata
+    // Queue pointers and slot metadata
     // ------------------------------------------------------------------------
     reg [1:0] rd_ptr_reg[0:CONTEXTS-1];
     reg [2:0] count_reg[0:CONTEXTS-1];
+    reg load_pending_reg[0:CONTEXTS-1];
     reg slot_lim_reg[0:CONTEXTS*QD-1];
     reg [3:0] slot_line_reg[0:CONTEXTS*QD-1];
-    reg [LN-1:0] line_used_reg;
     reg [`TNX_RAMP_W-1:0] slot_settle_reg[0:CONTEXTS*QD-1];
+    reg [`TNX_WEIGHT_W-1:0] slot_weight_reg[0:CONTEXTS*QD-1];
+    reg [LN-1:0] line_used_reg;
 
     reg [3:0] state_reg;
     reg [CW-1:0] ctx_reg;
+    reg [1:0] slot_reg;
     reg [CW-1:0] rr_reg;
+    reg read_valid_reg;
+    reg [CW-1:0] read_ctx_reg;
 
-    wire ram_read = (state_reg == ST_READ);
-    wire submit_write = i_submit_valid && !ram_read;
+    wire prep_job = state_reg != ST_IDLE && state_reg < ST_CAL_NORM;
+    wire own_discard = i_discard_valid && i_discard_ctx == ctx_reg && prep_job;
+
+    function automatic discarded;
+        input [CW-1:0] ctx;
+        begin
+            discarded = i_discard_valid && i_discard_ctx == ctx;
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Queue RAM port
+    // ------------------------------------------------------------------------
+    // The job read goes first, then the descriptor of a started sweep, then a
+    // submit. Jobs therefore keep fixed lengths.
+    reg          read_found;
+    reg [CW-1:0] read_ctx;
+
+    always @(*) begin : p_read_pick
+        integer c;
+        read_found = 1'b0;
+        read_ctx   = {CW{1'b0}};
+        for (c = CONTEXTS - 1; c >= 0; c = c - 1) begin
+            if (load_pending_reg[c]) begin
+                read_found = 1'b1;
+                read_ctx   = c[CW-1:0];
+            end
+        end
+    end
+
+    wire job_read = (state_reg == ST_READ);
+    wire load_read = read_found && !job_read;
     wire [1:0] submit_slot = rd_ptr_reg[i_submit_ctx] + count_reg[i_submit_ctx][1:0];
-    wire pop = (state_reg == ST_LOAD);
 
-    wire [4:0] ram_addr = ram_read ? {ctx_reg, rd_ptr_reg[ctx_reg]} : {i_submit_ctx, submit_slot};
+    // A sweep that started before its preparation leaves its slot to the job.
+    // With three descriptors queued behind it, a submit would overwrite that
+    // slot, so it waits until the job has read it.
+    wire submit_hold = count_reg[i_submit_ctx] == 3'd3 && i_prep_wait[i_submit_ctx]
+                       && !(prep_job && ctx_reg == i_submit_ctx && !job_read);
+    wire submit_write = i_submit_valid && !job_read && !load_read && !submit_hold;
+
+    reg [4:0] ram_addr;
+
+    always @(*) begin
+        if (job_read) ram_addr = {ctx_reg, slot_reg};
+        else if (load_read) ram_addr = {read_ctx, rd_ptr_reg[read_ctx] - 2'd1};
+        else ram_addr = {i_submit_ctx, submit_slot};
+    end
+
     wire [255:0] ram_rdata;
     // verilator lint_off UNUSEDSIGNAL
     // The queue word holds every descriptor field, only some are needed here.
@@ -103,30 +169,45 @@ module tnx_ctx_engine #(
         .WIDTH(256)
     ) u_queue_ram (
         .clk    (clk),
-        .i_en   (ram_read || submit_write),
+        .i_en   (job_read || load_read || submit_write),
         .i_we   (submit_write),
         .i_addr (ram_addr),
         .i_wdata(i_submit_desc),
         .o_rdata(ram_rdata)
     );
 
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            read_valid_reg <= 1'b0;
+        end else begin
+            read_valid_reg <= load_read && !discarded(read_ctx);
+        end
+        if (load_read) read_ctx_reg <= read_ctx;
+    end
 
+    // ------------------------------------------------------------------------
+    // Queue pointers
+    // ------------------------------------------------------------------------
     always @(posedge clk) begin : p_queue
         integer c;
         if (!rst_n) begin
             for (c = 0; c < CONTEXTS; c = c + 1) begin
-                rd_ptr_reg[c] <= 2'd0;
-                count_reg[c]  <= 3'd0;
+                rd_ptr_reg[c]       <= 2'd0;
+                count_reg[c]        <= 3'd0;
+                load_pending_reg[c] <= 1'b0;
             end
         end else begin
             for (c = 0; c < CONTEXTS; c = c + 1) begin
-                if (i_discard_valid && i_discard_ctx == c[CW-1:0]) begin
-                    count_reg[c] <= 3'd0;
+                if (discarded(c[CW-1:0])) begin
+                    count_reg[c]        <= 3'd0;
+                    load_pending_reg[c] <= 1'b0;
                 end else begin
-                    if (pop && ctx_reg == c[CW-1:0]) rd_ptr_reg[c] <= rd_ptr_reg[c] + 2'd1;
+                    if (i_pop[c]) rd_ptr_reg[c] <= rd_ptr_reg[c] + 2'd1;
                     count_reg[c] <= count_reg[c]
                         + {2'b00, submit_write && i_submit_ctx == c[CW-1:0]}
-                        - {2'b00, pop && ctx_reg == c[CW-1:0]};
+                        - {2'b00, i_pop[c]};
+                    if (i_pop[c]) load_pending_reg[c] <= 1'b1;
+                    else if (load_read && read_ctx == c[CW-1:0]) load_pending_reg[c] <= 1'b0;
                 end
             end
         end
@@ -144,11 +225,12 @@ module tnx_ctx_engine #(
         end
     endfunction
 
-    // Line and settle metadata of queued slots
+    // Metadata of queued slots
     always @(posedge clk) begin
         if (submit_write) begin
             slot_lim_reg[{i_submit_ctx, submit_slot}]    <= i_submit_desc[`TNX_D0_LIM_EN];
             slot_line_reg[{i_submit_ctx, submit_slot}]   <= i_submit_desc[`TNX_D0_LINE];
+            slot_weight_reg[{i_submit_ctx, submit_slot}] <= i_submit_desc[`TNX_D0_WEIGHT];
             slot_settle_reg[{i_submit_ctx, submit_slot}] <=
                 settle_log2(i_submit_desc[7*32+:`TNX_SETTLE_W]);
         end
@@ -183,32 +265,34 @@ module tnx_ctx_engine #(
     end
 
     // ------------------------------------------------------------------------
-    // Start selection, round robin
+    // Job selection, round robin
     // ------------------------------------------------------------------------
-    reg [CN-1:0] start_want;
+    // A context wants a job for its queue head until that head is prepared,
+    // and for its running sweep while that sweep waits for its preparation.
+    reg [CN-1:0] job_want;
 
-    always @(*) begin : p_start_want
+    always @(*) begin : p_job_want
         integer c;
-        start_want = {CN{1'b0}};
+        job_want = {CN{1'b0}};
         for (c = 0; c < CONTEXTS; c = c + 1) begin
-            start_want[c] = !i_running[c] && (count_reg[c] != 3'd0)
-                && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
+            job_want[c] = !i_next_valid[c] && (i_prep_wait[c] || count_reg[c] != 3'd0)
+                && !discarded(c[CW-1:0]);
         end
     end
 
-    reg          start_found;
-    reg [CW-1:0] start_ctx;
+    reg          job_found;
+    reg [CW-1:0] job_ctx;
     reg [CW-1:0] probe;
 
-    always @(*) begin : p_start_pick
+    always @(*) begin : p_job_pick
         integer c;
-        start_found = 1'b0;
-        start_ctx   = {CW{1'b0}};
+        job_found = 1'b0;
+        job_ctx   = {CW{1'b0}};
         for (c = CN - 1; c >= 0; c = c - 1) begin
             probe = rr_reg + c[CW-1:0];
-            if (start_want[probe]) begin
-                start_found = 1'b1;
-                start_ctx   = probe;
+            if (job_want[probe]) begin
+                job_found = 1'b1;
+                job_ctx   = probe;
             end
         end
     end
@@ -225,13 +309,11 @@ module tnx_ctx_engine #(
     reg [FW-1:0] stop_reg;
     reg [PW-1:0] last_index_reg;
     reg list_reg;
+    reg step_reg;
     reg [HALF_W:0] up_low_reg;
     reg [HALF_W:0] down_low_reg;
     reg [FW-1:0] span_reg;
     reg down_reg;
-    reg [`TNX_INC_W-1:0] inc_reg;
-    reg [FW-1:0] quot_reg;
-    reg [PW-1:0] rem_reg;
 
     reg div_start;
     reg div_wide;
@@ -252,9 +334,6 @@ module tnx_ctx_engine #(
     wire [HALF_W-1:0] down_high = start_reg[FW-1:HALF_W] - stop_reg[FW-1:HALF_W]
                                   - {{HALF_W - 1{1'b0}}, down_low_reg[HALF_W]};
 
-    wire            own_discard = i_discard_valid && i_discard_ctx == ctx_reg
-                                  && state_reg != ST_IDLE && state_reg < ST_CAL_NORM;
-
     always @(*) begin
         div_start    = 1'b0;
         div_wide     = 1'b0;
@@ -264,17 +343,9 @@ module tnx_ctx_engine #(
         div_count    = 6'd0;
 
         case (state_reg)
-            // Window increment floor(2^32 / D)
-            ST_LOAD: begin
-                div_start    = 1'b1;
-                div_divisor  = {{FW - 21{1'b0}}, ram_rdata[6*32+:21]};
-                div_rem_init = {{FW - 1{1'b0}}, 1'b1};
-                div_count    = 6'd32;
-            end
-
             // Linear step |f_stop - f_start| / (P - 1)
-            ST_WAIT_INC: begin
-                div_start    = div_done && !list_reg && last_index_reg != {PW{1'b0}};
+            ST_STEP: begin
+                div_start    = step_reg;
                 div_divisor  = {{FW - PW{1'b0}}, last_index_reg};
                 div_dividend = span_reg;
                 div_count    = 6'd48;
@@ -309,6 +380,37 @@ module tnx_ctx_engine #(
         .o_remainder(div_remainder)
     );
 
+    // Window increment divider, beside the linear step
+    reg          inc_busy_reg;
+    reg [   4:0] inc_count_reg;
+    reg [DW-1:0] inc_divisor_reg;
+    reg [DW-1:0] inc_rem_reg;
+    reg [IW-1:0] inc_quot_reg;
+
+    wire [DW:0] inc_trial = {inc_rem_reg, 1'b0};
+    wire [DW+1:0] inc_diff = {1'b0, inc_trial} - {2'b00, inc_divisor_reg};
+    wire inc_fits = !inc_diff[DW+1];
+
+    always @(posedge clk) begin
+        if (!rst_n || own_discard) begin
+            inc_busy_reg <= 1'b0;
+        end else if (state_reg == ST_LOAD) begin
+            inc_busy_reg <= 1'b1;
+        end else if (inc_busy_reg && inc_count_reg == 5'd1) begin
+            inc_busy_reg <= 1'b0;
+        end
+
+        if (state_reg == ST_LOAD) begin
+            inc_count_reg   <= INC_STEPS;
+            inc_divisor_reg <= ram_rdata[6*32+:DW];
+            inc_rem_reg     <= INC_REM_INIT;
+        end else if (inc_busy_reg) begin
+            inc_count_reg <= inc_count_reg - 5'd1;
+            inc_rem_reg   <= inc_fits ? inc_diff[DW-1:0] : inc_trial[DW-1:0];
+            inc_quot_reg  <= {inc_quot_reg[IW-2:0], inc_fits};
+        end
+    end
+
     // Bit length of the calibration step and the top of its dividend
     function automatic [5:0] bit_length;
         input [FW-1:0] value;
@@ -335,20 +437,20 @@ module tnx_ctx_engine #(
     // ------------------------------------------------------------------------
     // Sequencer
     // ------------------------------------------------------------------------
-    reg prep_valid_reg;
     reg cal_done_reg;
+
+    wire job_done = (state_reg == ST_WAIT) && !inc_busy_reg && (!step_reg || div_done);
 
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg       <= ST_IDLE;
             ctx_reg         <= {CW{1'b0}};
+            slot_reg        <= 2'd0;
             rr_reg          <= {CW{1'b0}};
             cal_pending_reg <= 1'b0;
-            prep_valid_reg  <= 1'b0;
             cal_done_reg    <= 1'b0;
         end else begin
-            prep_valid_reg <= 1'b0;
-            cal_done_reg   <= 1'b0;
+            cal_done_reg <= 1'b0;
 
             if (i_cal_job_valid) begin
                 cal_pending_reg <= 1'b1;
@@ -362,10 +464,11 @@ module tnx_ctx_engine #(
                     ST_IDLE: begin
                         if (cal_pending_reg) begin
                             state_reg <= ST_CAL_NORM;
-                        end else if (start_found) begin
+                        end else if (job_found) begin
                             state_reg <= ST_READ;
-                            ctx_reg   <= start_ctx;
-                            rr_reg    <= start_ctx + 1'b1;
+                            ctx_reg   <= job_ctx;
+                            slot_reg  <= rd_ptr_reg[job_ctx] - {1'b0, i_prep_wait[job_ctx]};
+                            rr_reg    <= job_ctx + 1'b1;
                         end
                     end
 
@@ -375,6 +478,8 @@ module tnx_ctx_engine #(
                         state_reg      <= ST_DIFF_LOW;
                         list_reg       <= ram_rdata[`TNX_D0_LIST];
                         last_index_reg <= ram_word1[`TNX_D1_POINTS] - 1'b1;
+                        step_reg       <= !ram_rdata[`TNX_D0_LIST]
+                                          && ram_word1[`TNX_D1_POINTS] != {{PW - 1{1'b0}}, 1'b1};
                         start_reg      <= {ram_rdata[3*32+:16], ram_rdata[2*32+:32]};
                         stop_reg       <= {ram_rdata[5*32+:16], ram_rdata[4*32+:32]};
                     end
@@ -386,7 +491,7 @@ module tnx_ctx_engine #(
                     end
 
                     ST_DIFF_HIGH: begin
-                        state_reg <= ST_WAIT_INC;
+                        state_reg <= ST_STEP;
                         down_reg  <= up_high[HALF_W];
                         if (up_high[HALF_W]) begin
                             span_reg <= {down_high, down_low_reg[HALF_W-1:0]};
@@ -395,30 +500,10 @@ module tnx_ctx_engine #(
                         end
                     end
 
-                    ST_WAIT_INC: begin
-                        if (div_done) begin
-                            inc_reg  <= div_quotient[`TNX_INC_W-1:0];
-                            quot_reg <= {FW{1'b0}};
-                            rem_reg  <= {PW{1'b0}};
-                            if (div_start) begin
-                                state_reg <= ST_WAIT_STEP;
-                            end else begin
-                                state_reg <= ST_PREP;
-                            end
-                        end
-                    end
+                    ST_STEP: state_reg <= ST_WAIT;
 
-                    ST_WAIT_STEP: begin
-                        if (div_done) begin
-                            quot_reg  <= div_quotient;
-                            rem_reg   <= div_remainder[PW-1:0];
-                            state_reg <= ST_PREP;
-                        end
-                    end
-
-                    ST_PREP: begin
-                        prep_valid_reg <= 1'b1;
-                        state_reg      <= ST_IDLE;
+                    ST_WAIT: begin
+                        if (job_done) state_reg <= ST_IDLE;
                     end
 
                     ST_CAL_NORM: begin
@@ -448,33 +533,44 @@ module tnx_ctx_engine #(
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign o_submit_done     = submit_write;
-    assign o_queue_line_used = line_used_reg;
+    assign o_submit_done        = submit_write;
+    assign o_queue_line_used    = line_used_reg;
     assign o_queue_settle_below = settle_below;
 
     genvar g;
     generate
-        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_count
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_ctx
             assign o_queue_count[g*3+:3] = count_reg[g];
+            assign o_head_lim_en[g] = slot_lim_reg[g*QD+rd_ptr_reg[g]];
+            assign o_head_line[g*4+:4] = slot_line_reg[g*QD+rd_ptr_reg[g]];
+            assign o_head_settle_log2[g*`TNX_RAMP_W+:`TNX_RAMP_W] = slot_settle_reg[g*QD+rd_ptr_reg[g]];
+            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = slot_weight_reg[g*QD+rd_ptr_reg[g]];
+            assign o_read_now[g] = load_read && read_ctx == g[CW-1:0];
         end
 
-        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_count_absent
+        for (g = CONTEXTS; g < CN; g = g + 1) begin : g_ctx_absent
             assign o_queue_count[g*3+:3] = 3'd0;
+            assign o_head_lim_en[g] = 1'b0;
+            assign o_head_line[g*4+:4] = 4'd0;
+            assign o_head_settle_log2[g*`TNX_RAMP_W+:`TNX_RAMP_W] = {`TNX_RAMP_W{1'b0}};
+            assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = {`TNX_WEIGHT_W{1'b0}};
+            assign o_read_now[g] = 1'b0;
         end
     endgenerate
 
-    assign o_load_valid      = pop && !own_discard;
-    assign o_load_ctx        = ctx_reg;
+    assign o_load_valid      = read_valid_reg && !discarded(read_ctx_reg);
+    assign o_load_ctx        = read_ctx_reg;
     assign o_load_desc       = ram_rdata;
 
-    // Preparation results are held until the next sweep load
-    assign o_prep_valid      = prep_valid_reg;
+    // Results are taken from the dividers in the cycle the job ends
+    assign o_prep_valid      = job_done && !own_discard;
     assign o_prep_ctx        = ctx_reg;
-    assign o_prep_inc        = inc_reg;
-    assign o_prep_quot       = quot_reg;
-    assign o_prep_rem        = rem_reg;
+    assign o_prep_inc        = inc_quot_reg;
+    assign o_prep_quot       = step_reg ? div_quotient : {FW{1'b0}};
+    assign o_prep_rem        = step_reg ? div_remainder[PW-1:0] : {PW{1'b0}};
     assign o_prep_last_index = last_index_reg;
     assign o_prep_down       = down_reg;
+    assign o_prep_list       = list_reg;
 
     assign o_cal_job_done    = cal_done_reg;
     assign o_cal_mant        = div_quotient[31:0];

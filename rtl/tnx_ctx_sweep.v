@@ -1,6 +1,6 @@
 // ============================================================================
 // tnx_ctx_sweep.v
-// Running sweeps, point generation and head points
+// Running sweeps, sweep starts, point generation and head points
 // ============================================================================
 
 `include "tnx_defs.vh"
@@ -11,11 +11,22 @@ module tnx_ctx_sweep #(
     input wire clk,
     input wire rst_n,
 
-    // Sweep load and preparation
+    // Queue heads and sweep starts
+    input  wire [            `TNX_CTX_N*3-1:0] i_queue_count,
+    input  wire [              `TNX_CTX_N-1:0] i_head_lim_en,
+    input  wire [            `TNX_CTX_N*4-1:0] i_head_line,
+    input  wire [  `TNX_CTX_N*`TNX_RAMP_W-1:0] i_head_settle_log2,
+    input  wire [`TNX_CTX_N*`TNX_WEIGHT_W-1:0] i_head_weight,
+    output wire [              `TNX_CTX_N-1:0] o_pop,
+    output wire [              `TNX_CTX_N-1:0] o_next_valid,
+    output wire [              `TNX_CTX_N-1:0] o_prep_wait,
+
+    // Descriptor load and preparation results
+    input wire [   `TNX_CTX_N-1:0] i_read_now,
     input wire                     i_load_valid,
     input wire [   `TNX_CTX_W-1:0] i_load_ctx,
     // verilator lint_off UNUSEDSIGNAL
-    // Frequency words and list address of the descriptor are used elsewhere.
+    // The stop word, list address and fields taken at the start are unused.
     input wire [            255:0] i_load_desc,
     // verilator lint_on UNUSEDSIGNAL
     input wire                     i_prep_valid,
@@ -25,6 +36,7 @@ module tnx_ctx_sweep #(
     input wire [`TNX_POINTS_W-1:0] i_prep_rem,
     input wire [`TNX_POINTS_W-1:0] i_prep_last_index,
     input wire                     i_prep_down,
+    input wire                     i_prep_list,
 
     // Selection and discard
     input wire [`TNX_CTX_N-1:0] i_take,
@@ -66,7 +78,6 @@ module tnx_ctx_sweep #(
     localparam LN = `TNX_LIM_LINES;
     localparam HALF_W = 24;
     localparam RN = `TNX_RAMP_LOG2_MAX + 1;
-    localparam [`TNX_SETTLE_W-1:0] SETTLE_ONE = 1;
 
     // List entry codes
     localparam [1:0] ENTRY_OK = 2'd0;
@@ -106,11 +117,23 @@ module tnx_ctx_sweep #(
 
     reg                      bank_reg                        [0:CONTEXTS-1];
     reg                      bank_valid_reg                  [0:CONTEXTS-1];
+    reg  [  `TNX_RAMP_W-1:0] settle_log2_reg                 [0:CONTEXTS-1];
 
+    // Start state and the prepared queue head
+    reg                      desc_wait_reg                   [0:CONTEXTS-1];
+    reg                      prep_wait_reg                   [0:CONTEXTS-1];
+    reg                      next_valid_reg                  [0:CONTEXTS-1];
+    reg  [   `TNX_INC_W-1:0] next_inc_reg                    [0:CONTEXTS-1];
+    reg  [           FW-1:0] next_quot_reg                   [0:CONTEXTS-1];
+    reg  [           PW-1:0] next_rem_reg                    [0:CONTEXTS-1];
+    reg  [           PW-1:0] next_last_index_reg             [0:CONTEXTS-1];
+    reg                      next_down_reg                   [0:CONTEXTS-1];
+    reg                      next_list_reg                   [0:CONTEXTS-1];
 
     // verilator lint_off UNUSEDSIGNAL
     wire [             31:0] load_word1 = i_load_desc[63:32];
     // verilator lint_on UNUSEDSIGNAL
+    wire [           FW-1:0] load_start = {i_load_desc[3*32+:16], i_load_desc[2*32+:32]};
 
     // ------------------------------------------------------------------------
     // Generator request and grant
@@ -126,6 +149,7 @@ module tnx_ctx_sweep #(
         gen_want = {CN{1'b0}};
         for (c = 0; c < CONTEXTS; c = c + 1) begin
             gen_want[c] = gen_pending_reg[c] && !gen_busy_reg[c]
+                && (!desc_wait_reg[c] || i_read_now[c])
                 && (!list_reg[c] || i_list_count[c*3+:3] != 3'd0)
                 && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
         end
@@ -254,7 +278,11 @@ module tnx_ctx_sweep #(
         s1_list_reg <= list_reg[s0_ctx_reg];
         s1_down_reg <= down_reg[s0_ctx_reg];
         s1_code_reg <= i_list_code[s0_ctx_reg*2+:2];
-        s1_fcw_reg <= list_reg[s0_ctx_reg] ? i_list_entry[s0_ctx_reg*FW+:FW] : fcw_reg[s0_ctx_reg];
+        // The first point of a started sweep may be granted as its descriptor
+        // is read, so the start word comes from the load in that case.
+        if (list_reg[s0_ctx_reg]) s1_fcw_reg <= i_list_entry[s0_ctx_reg*FW+:FW];
+        else if (i_load_valid && i_load_ctx == s0_ctx_reg) s1_fcw_reg <= load_start;
+        else s1_fcw_reg <= fcw_reg[s0_ctx_reg];
         s1_quot_reg <= quot_reg[s0_ctx_reg];
         s1_step_rem_reg <= step_rem_reg[s0_ctx_reg];
         s1_acc_reg <= acc_reg[s0_ctx_reg];
@@ -299,17 +327,47 @@ module tnx_ctx_sweep #(
     end
 
     // ------------------------------------------------------------------------
-    // Context state update
+    // Sweep ends and starts
     // ------------------------------------------------------------------------
+    // A sweep ends with the take of its last point or with a list error in
+    // place of a point. The next queued descriptor leaves the queue in the
+    // same cycle and binds the active bank. A prepared head is swapped in at
+    // once, an unprepared one runs without points until its results arrive.
+    // An idle context starts its head as soon as that head is prepared.
+    reg [CONTEXTS-1:0] queued;
+
+    always @(*) begin : p_queued
+        integer c;
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
+            queued[c] = i_queue_count[c*3+:3] != 3'd0;
+        end
+    end
+
     wire [CONTEXTS-1:0] take_hit;
+    wire [CONTEXTS-1:0] sweep_end;
+    wire [CONTEXTS-1:0] discard_hit;
+    wire [CONTEXTS-1:0] start_swap;
+    wire [CONTEXTS-1:0] start_wait;
+    wire [CONTEXTS-1:0] late_swap;
 
     genvar g;
     generate
-        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_head
+        for (g = 0; g < CONTEXTS; g = g + 1) begin : g_start
             assign take_hit[g] = i_take[g] && head_valid_reg[g];
+            assign sweep_end[g] = (take_hit[g] && last_reg[g])
+                || (write_valid && write_error && s4_ctx_reg == g[CW-1:0]);
+            assign discard_hit[g] = i_discard_valid && i_discard_ctx == g[CW-1:0];
+            assign start_swap[g] = next_valid_reg[g] && !prep_wait_reg[g]
+                && (sweep_end[g] || !running_reg[g]) && !discard_hit[g];
+            assign start_wait[g] = !next_valid_reg[g] && sweep_end[g] && queued[g]
+                && !discard_hit[g];
+            assign late_swap[g] = next_valid_reg[g] && prep_wait_reg[g] && !discard_hit[g];
         end
     endgenerate
 
+    // ------------------------------------------------------------------------
+    // Context state update
+    // ------------------------------------------------------------------------
     always @(posedge clk) begin : p_context
         integer c;
         if (!rst_n) begin
@@ -322,45 +380,43 @@ module tnx_ctx_sweep #(
                 list_reg[c]        <= 1'b0;
                 lim_en_reg[c]      <= 1'b0;
                 weight_reg[c]      <= {`TNX_WEIGHT_W{1'b0}};
+                desc_wait_reg[c]   <= 1'b0;
+                prep_wait_reg[c]   <= 1'b0;
+                next_valid_reg[c]  <= 1'b0;
             end
         end else begin
             for (c = 0; c < CONTEXTS; c = c + 1) begin
-                if (i_discard_valid && i_discard_ctx == c[CW-1:0]) begin
+                if (discard_hit[c]) begin
                     running_reg[c]     <= 1'b0;
                     head_valid_reg[c]  <= 1'b0;
                     gen_pending_reg[c] <= 1'b0;
                     gen_busy_reg[c]    <= 1'b0;
+                    desc_wait_reg[c]   <= 1'b0;
+                    prep_wait_reg[c]   <= 1'b0;
+                    next_valid_reg[c]  <= 1'b0;
                 end else begin
-                    // Load from the queue, bound to the active bank
-                    if (i_load_valid && i_load_ctx == c[CW-1:0]) begin
-                        running_reg[c]     <= 1'b1;
-                        head_valid_reg[c]  <= 1'b0;
-                        gen_pending_reg[c] <= 1'b0;
-                        first_reg[c]       <= 1'b1;
-                        bank_reg[c]        <= i_active_bank;
-                        bank_valid_reg[c]  <= i_bank_valid[i_active_bank];
-                        kind_reg[c]        <= i_load_desc[`TNX_D0_KIND];
-                        std_reg[c]         <= i_load_desc[`TNX_D0_STD];
-                        mask_reg[c]        <= i_load_desc[`TNX_D0_MASK];
-                        list_reg[c]        <= i_load_desc[`TNX_D0_LIST];
-                        irq_reg[c]         <= i_load_desc[`TNX_D0_IRQ];
-                        lim_en_reg[c]      <= i_load_desc[`TNX_D0_LIM_EN];
-                        line_reg[c]        <= i_load_desc[`TNX_D0_LINE];
-                        weight_reg[c]      <= i_load_desc[`TNX_D0_WEIGHT];
-                        phase_reg[c]       <= load_word1[`TNX_D1_PHASE];
-                        fcw_reg[c]         <= {i_load_desc[3*32+:16], i_load_desc[2*32+:32]};
-                        dwell_reg[c]       <= i_load_desc[6*32+:`TNX_DWELL_W];
-                        settle_reg[c]      <= i_load_desc[7*32+:`TNX_SETTLE_W];
+                    // Preparation of the queue head or of a waiting sweep
+                    if (i_prep_valid && i_prep_ctx == c[CW-1:0]) begin
+                        next_valid_reg[c]      <= 1'b1;
+                        next_inc_reg[c]        <= i_prep_inc;
+                        next_quot_reg[c]       <= i_prep_quot;
+                        next_rem_reg[c]        <= i_prep_rem;
+                        next_last_index_reg[c] <= i_prep_last_index;
+                        next_down_reg[c]       <= i_prep_down;
+                        next_list_reg[c]       <= i_prep_list;
                     end
 
-                    // Preparation done, first point wanted
-                    if (i_prep_valid && i_prep_ctx == c[CW-1:0]) begin
-                        inc_reg[c]         <= i_prep_inc;
-                        quot_reg[c]        <= i_prep_quot;
-                        step_rem_reg[c]    <= i_prep_rem;
-                        last_index_reg[c]  <= i_prep_last_index;
-                        down_reg[c]        <= i_prep_down;
-                        gen_pending_reg[c] <= 1'b1;
+                    // Descriptor fields of a started sweep
+                    if (i_load_valid && i_load_ctx == c[CW-1:0]) begin
+                        desc_wait_reg[c] <= 1'b0;
+                        kind_reg[c]      <= i_load_desc[`TNX_D0_KIND];
+                        std_reg[c]       <= i_load_desc[`TNX_D0_STD];
+                        mask_reg[c]      <= i_load_desc[`TNX_D0_MASK];
+                        irq_reg[c]       <= i_load_desc[`TNX_D0_IRQ];
+                        phase_reg[c]     <= load_word1[`TNX_D1_PHASE];
+                        fcw_reg[c]       <= load_start;
+                        dwell_reg[c]     <= i_load_desc[6*32+:`TNX_DWELL_W];
+                        settle_reg[c]    <= i_load_desc[7*32+:`TNX_SETTLE_W];
                     end
 
                     // Grant
@@ -392,6 +448,38 @@ module tnx_ctx_sweep #(
                         end else begin
                             gen_pending_reg[c] <= 1'b1;
                         end
+                    end
+
+                    // Start, bound to the bank active in this cycle
+                    if (start_swap[c] || start_wait[c]) begin
+                        running_reg[c]     <= 1'b1;
+                        head_valid_reg[c]  <= 1'b0;
+                        first_reg[c]       <= 1'b1;
+                        desc_wait_reg[c]   <= 1'b1;
+                        bank_reg[c]        <= i_active_bank;
+                        bank_valid_reg[c]  <= i_bank_valid[i_active_bank];
+                        lim_en_reg[c]      <= i_head_lim_en[c];
+                        line_reg[c]        <= i_head_line[c*4+:4];
+                        settle_log2_reg[c] <= i_head_settle_log2[c*`TNX_RAMP_W+:`TNX_RAMP_W];
+                        weight_reg[c]      <= i_head_weight[c*`TNX_WEIGHT_W+:`TNX_WEIGHT_W];
+                        gen_pending_reg[c] <= start_swap[c];
+                        prep_wait_reg[c]   <= start_wait[c];
+                    end
+
+                    // Prepared results into the running sweep
+                    if (start_swap[c] || late_swap[c]) begin
+                        next_valid_reg[c]  <= 1'b0;
+                        inc_reg[c]         <= next_inc_reg[c];
+                        quot_reg[c]        <= next_quot_reg[c];
+                        step_rem_reg[c]    <= next_rem_reg[c];
+                        last_index_reg[c]  <= next_last_index_reg[c];
+                        down_reg[c]        <= next_down_reg[c];
+                        list_reg[c]        <= next_list_reg[c];
+                    end
+
+                    if (late_swap[c]) begin
+                        prep_wait_reg[c]   <= 1'b0;
+                        gen_pending_reg[c] <= 1'b1;
                     end
                 end
             end
@@ -439,7 +527,9 @@ module tnx_ctx_sweep #(
         settle_below = {RN{1'b0}};
         for (c = 0; c < CONTEXTS; c = c + 1) begin
             for (k = 0; k < RN; k = k + 1) begin
-                if (running_reg[c] && settle_reg[c] < (SETTLE_ONE << k)) settle_below[k] = 1'b1;
+                if (running_reg[c] && settle_log2_reg[c] < k[`TNX_RAMP_W-1:0]) begin
+                    settle_below[k] = 1'b1;
+                end
             end
         end
     end
@@ -494,6 +584,9 @@ module tnx_ctx_sweep #(
             assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] =
                 running_reg[g] ? weight_reg[g] : {`TNX_WEIGHT_W{1'b0}};
             assign o_running[g] = running_reg[g];
+            assign o_pop[g] = start_swap[g] || start_wait[g];
+            assign o_next_valid[g] = next_valid_reg[g];
+            assign o_prep_wait[g] = prep_wait_reg[g];
             assign o_list_pop[g] = s0_valid_reg && s0_ctx_reg == g[CW-1:0] && list_reg[g];
             assign o_err_flush[g] = write_valid && write_error && s4_ctx_reg == g[CW-1:0];
         end
@@ -503,6 +596,9 @@ module tnx_ctx_sweep #(
             assign o_head_point[g*`TNX_PT_W+:`TNX_PT_W] = {`TNX_PT_W{1'b0}};
             assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = {`TNX_WEIGHT_W{1'b0}};
             assign o_running[g] = 1'b0;
+            assign o_pop[g] = 1'b0;
+            assign o_next_valid[g] = 1'b0;
+            assign o_prep_wait[g] = 1'b0;
             assign o_list_pop[g] = 1'b0;
             assign o_err_flush[g] = 1'b0;
         end

@@ -47,8 +47,7 @@ module tnx_ctx_checker (
     input logic [  `TNX_CTX_N-1:0] running,
     input logic                    submit_done,
     input logic [  `TNX_CTX_W-1:0] submit_ctx,
-    input logic                    load_valid,
-    input logic [  `TNX_CTX_W-1:0] load_ctx,
+    input logic [  `TNX_CTX_N-1:0] pop,
     input logic                    pending_full
 );
 
@@ -133,7 +132,7 @@ module tnx_ctx_checker (
     // submit's write response rises, unless an abort discards it first. The
     // register port serves one write at a time, so the first response to
     // rise after the submit is its own.
-    localparam int START_BOUND = 1147;
+    localparam int START_BOUND = 983;
 
     logic          bvalid_last;
     logic [CN-1:0] start_armed;
@@ -156,7 +155,7 @@ module tnx_ctx_checker (
                     start_armed[c]   <= 1'b0;
                     start_waiting[c] <= 1'b0;
                 end else if (start_waiting[c]) begin
-                    if (load_valid && (int'(load_ctx) == c)) start_waiting[c] <= 1'b0;
+                    if (pop[c]) start_waiting[c] <= 1'b0;
                     start_age[c] <= start_age[c] + 1;
                 end else if (start_armed[c] && bvalid_rise) begin
                     start_armed[c]   <= 1'b0;
@@ -177,12 +176,14 @@ module tnx_ctx_checker (
     end
 
     always @(posedge clk) begin
-        if (rst_n && load_valid && start_waiting[load_ctx] && !(o_abort_valid && (o_abort_ctx == load_ctx))) begin
-            start_seen <= start_seen + 1;
-            if (start_age[load_ctx] > start_worst) begin
-                start_worst <= start_age[load_ctx];
-                $display("tnx_ctx_checker: sweep start %0d cycles after the submit response, the longest so far, bound %0d",
-                         start_age[load_ctx], START_BOUND);
+        for (int c = 0; c < CN; c++) begin
+            if (rst_n && pop[c] && start_waiting[c]) begin
+                start_seen = start_seen + 1;
+                if (start_age[c] > start_worst) begin
+                    start_worst = start_age[c];
+                    $display("tnx_ctx_checker: sweep start %0d cycles after the submit response, the longest so far, bound %0d",
+                             start_age[c], START_BOUND);
+                end
             end
         end
     end
@@ -226,8 +227,14 @@ module tnx_ctx_checker (
             assert property (@(posedge clk) disable iff (!rst_n)
                 start_waiting[c] |-> start_age[c] <= START_BOUND);
             a_start_after_response :
+            assert property (@(posedge clk) disable iff (!rst_n) pop[c] |-> !start_armed[c]);
+
+            // The take of a sweep's last point starts the next queued one
+            a_start_at_last_take :
             assert property (@(posedge clk) disable iff (!rst_n)
-                load_valid && load_ctx == c |-> !start_armed[c]);
+                i_take[c] && head[`TNX_PT_LAST] && queue_count[c*3+:3] != 3'd0 |-> pop[c]);
+            a_pop_queued :
+            assert property (@(posedge clk) disable iff (!rst_n) pop[c] |-> queue_count[c*3+:3] != 3'd0);
         end
     endgenerate
 
@@ -267,8 +274,7 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .running         (running),
     .submit_done     (submit_done),
     .submit_ctx      (submit_ctx),
-    .load_valid      (load_valid),
-    .load_ctx        (load_ctx),
+    .pop             (pop),
     .pending_full    (pending_full)
 );
 

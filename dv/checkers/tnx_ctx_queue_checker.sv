@@ -14,13 +14,19 @@ module tnx_ctx_queue_checker (
     input logic                      o_submit_done,
     input logic [  `TNX_CTX_N*3-1:0] o_queue_count,
     input logic [`TNX_LIM_LINES-1:0] o_queue_line_used,
+    input logic [    `TNX_CTX_N-1:0] i_pop,
+    input logic [    `TNX_CTX_N-1:0] i_next_valid,
+    input logic [    `TNX_CTX_N-1:0] i_prep_wait,
     input logic                      i_discard_valid,
     input logic [    `TNX_CTX_W-1:0] i_discard_ctx,
+    input logic [    `TNX_CTX_N-1:0] o_read_now,
     input logic                      o_load_valid,
     input logic [    `TNX_CTX_W-1:0] o_load_ctx,
     input logic [             255:0] o_load_desc,
     input logic                      o_prep_valid,
-    input logic [    `TNX_CTX_W-1:0] o_prep_ctx
+    input logic [    `TNX_CTX_W-1:0] o_prep_ctx,
+    input logic                      inc_busy_reg,
+    input logic                      job_done
 );
 
     localparam CN = `TNX_CTX_N;
@@ -31,15 +37,18 @@ module tnx_ctx_queue_checker (
     // ------------------------------------------------------------------------
     // Shadow queues
     // ------------------------------------------------------------------------
-    // Sequence numbers per context run modulo 8, positions modulo 4. An abort
+    // Sequence numbers per context run modulo 8, positions modulo 4. A pop
+    // moves the head on and keeps the descriptor until its load. An abort
     // moves the head past every queued descriptor of its context.
-    logic [ 2:0] submit_seq  [CN];
-    logic [ 2:0] head_seq    [CN];
-    logic [ 2:0] held        [CN];
-    logic [255:0] shadow_desc[CN][QD];
-    logic [CN-1:0] load_open;
-    logic [LN-1:0] line_expect;
-    logic [LN-1:0] line_expect_reg;
+    logic [  2:0] submit_seq  [CN];
+    logic [  2:0] head_seq    [CN];
+    logic [  2:0] held        [CN];
+    logic [255:0] shadow_desc [CN][QD];
+    logic [255:0] popped_desc [CN];
+    logic [ CN-1:0] load_open;
+    logic [ CN-1:0] read_seen;
+    logic [ LN-1:0] line_expect;
+    logic [ LN-1:0] line_expect_reg;
 
     always_comb begin
         line_expect = '0;
@@ -60,6 +69,7 @@ module tnx_ctx_queue_checker (
                 head_seq[c]   <= '0;
             end
             load_open       <= '0;
+            read_seen       <= '0;
             line_expect_reg <= '0;
         end else begin
             line_expect_reg <= line_expect;
@@ -71,11 +81,18 @@ module tnx_ctx_queue_checker (
                 if (i_discard_valid && (i_discard_ctx == CW'(c))) begin
                     head_seq[c]  <= submit_seq[c];
                     load_open[c] <= 1'b0;
-                end else if (o_load_valid && (o_load_ctx == CW'(c))) begin
-                    head_seq[c]  <= head_seq[c] + 3'd1;
-                    load_open[c] <= 1'b1;
-                end else if (o_prep_valid && (o_prep_ctx == CW'(c))) begin
-                    load_open[c] <= 1'b0;
+                    read_seen[c] <= 1'b0;
+                end else if (i_pop[c]) begin
+                    head_seq[c]    <= head_seq[c] + 3'd1;
+                    popped_desc[c] <= shadow_desc[c][head_seq[c][1:0]];
+                    load_open[c]   <= 1'b1;
+                    read_seen[c]   <= 1'b0;
+                end else begin
+                    if (o_read_now[c]) read_seen[c] <= 1'b1;
+                    if (o_load_valid && (o_load_ctx == CW'(c))) begin
+                        load_open[c] <= 1'b0;
+                        read_seen[c] <= 1'b0;
+                    end
                 end
             end
         end
@@ -96,14 +113,21 @@ module tnx_ctx_queue_checker (
     // ------------------------------------------------------------------------
     a_load_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        o_load_valid |-> (held[o_load_ctx] != 0) && (o_load_desc == shadow_desc[o_load_ctx][head_seq[o_load_ctx][1:0]]));
+        o_load_valid |-> load_open[o_load_ctx] && read_seen[o_load_ctx]
+                         && (o_load_desc == popped_desc[o_load_ctx]));
 
     a_load_not_aborted :
     assert property (@(posedge clk) disable iff (!rst_n)
         o_load_valid && i_discard_valid |-> (o_load_ctx != i_discard_ctx));
 
-    a_prep_of_open_load :
-    assert property (@(posedge clk) disable iff (!rst_n) o_prep_valid |-> load_open[o_prep_ctx]);
+    // A preparation is for a queued head or a sweep waiting for it, and a
+    // linear step never ends before the window increment
+    a_prep_wanted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_prep_valid |-> !i_next_valid[o_prep_ctx] && (i_prep_wait[o_prep_ctx] || held[o_prep_ctx] != 0));
+
+    a_prep_increment_done :
+    assert property (@(posedge clk) disable iff (!rst_n) job_done |-> !inc_busy_reg);
 
     // Lines of queued descriptors
     a_lines_used :
@@ -120,6 +144,17 @@ module tnx_ctx_queue_checker (
 
             a_count_bound :
             assert property (@(posedge clk) disable iff (!rst_n) o_queue_count[gc*3+:3] <= QD);
+
+            // A popped descriptor is read before the context pops again
+            a_pop_after_load :
+            assert property (@(posedge clk) disable iff (!rst_n) i_pop[gc] |-> !load_open[gc]);
+
+            a_pop_held :
+            assert property (@(posedge clk) disable iff (!rst_n) i_pop[gc] |-> held[gc] != 0);
+
+            a_pop_not_aborted :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                i_pop[gc] |-> !(i_discard_valid && i_discard_ctx == CW'(gc)));
         end
     endgenerate
 
@@ -134,11 +169,17 @@ bind tnx_ctx_engine tnx_ctx_queue_checker u_ctx_queue_checker (
     .o_submit_done    (o_submit_done),
     .o_queue_count    (o_queue_count),
     .o_queue_line_used(o_queue_line_used),
+    .i_pop            (i_pop),
+    .i_next_valid     (i_next_valid),
+    .i_prep_wait      (i_prep_wait),
     .i_discard_valid  (i_discard_valid),
     .i_discard_ctx    (i_discard_ctx),
+    .o_read_now       (o_read_now),
     .o_load_valid     (o_load_valid),
     .o_load_ctx       (o_load_ctx),
     .o_load_desc      (o_load_desc),
     .o_prep_valid     (o_prep_valid),
-    .o_prep_ctx       (o_prep_ctx)
+    .o_prep_ctx       (o_prep_ctx),
+    .inc_busy_reg     (inc_busy_reg),
+    .job_done         (job_done)
 );

@@ -515,16 +515,14 @@ module tb_ctx;
     bit [1:0]       model_bank_valid = 2'b00;
     bit             bound_bank[CN];
     bit             bound_valid[CN];
-    bit [CN-1:0]    running_seen = '0;
 
-    // A sweep binds when it starts, seen as its weight appearing
+    // A sweep binds in the cycle its descriptor leaves the queue
     always @(posedge clk) begin
         for (int c = 0; c < CN; c++) begin
-            if (rst_n && head_weight[c*4+:4] != 4'd0 && !running_seen[c]) begin
+            if (rst_n && dut.pop[c]) begin
                 bound_bank[c]  = model_active_bank;
                 bound_valid[c] = model_bank_valid[model_active_bank];
             end
-            running_seen[c] = rst_n && head_weight[c*4+:4] != 4'd0;
         end
     end
 
@@ -690,7 +688,11 @@ module tb_ctx;
     task automatic submit_linear(input int c, input desc_t d);
         logic [1:0] resp;
         submit(c, d, resp);
-        check(resp == `TNX_RESP_OKAY, $sformatf("ctx %0d: linear submit refused", c));
+        if (resp != `TNX_RESP_OKAY) begin
+            logic [31:0] status;
+            rd(creg(c, `TNX_CR_STATUS), status);
+            check(1'b0, $sformatf("ctx %0d: linear submit refused, status %h", c, status));
+        end
         if (resp == `TNX_RESP_OKAY) model_linear(c, d);
     endtask
 

@@ -251,6 +251,17 @@ endtask
 // ----------------------------------------------------------------------------
 // Linear sweeps on every context with random selection
 // ----------------------------------------------------------------------------
+// Queue room for one more descriptor
+task automatic wait_room(input int c);
+    int q;
+    bit r;
+    queue_status(c, q, r);
+    while (q == 4) begin
+        repeat (50) @(negedge clk);
+        queue_status(c, q, r);
+    end
+endtask
+
 task automatic test_linear();
     desc_t d;
     int    total;
@@ -276,10 +287,12 @@ task automatic test_linear();
     // Long sweeps with a remainder that wraps often
     for (int c = 0; c < 3; c++) begin
         d = linear_desc(c, 0, 48'h7000_0000_0001 - 48'(c), 48'h0000_0000_0003, 4099, 256, 64);
+        wait_room(c);
         submit_linear(c, d);
     end
     d = linear_desc(3, 1, 48'd0, FCW_MAX, 65535, 256, 64);
     d[1][31:16] = 16'd700;
+    wait_room(3);
     submit_linear(3, d);
     take_pct = 100;
     drain(400000);
@@ -593,8 +606,8 @@ endtask
 // Contexts 1 to 7 wait for their starts ahead of context 0 in round-robin
 // order, and a calibration load is accepted whenever the last one has
 // finished, so the shared divider computes a reciprocal between the starts.
-// Context 0 must still start within 1,147 cycles of its submit's response.
-localparam int START_BOUND = 1147;
+// Context 0 must still start within 983 cycles of its submit's response.
+localparam int START_BOUND = 983;
 
 task automatic start_delay();
     desc_t      d[CN];
@@ -639,9 +652,9 @@ task automatic start_delay();
                 @(posedge clk);
                 if (cal_load_start) cal_starts++;
                 if (timing && (response_cycle < 0) && bvalid && !bvalid_last) response_cycle = cycle;
-                if ((response_cycle >= 0) && (load_cycle < 0) && dut.load_valid) begin
-                    if (dut.load_ctx == 3'd0) load_cycle = cycle;
-                    else ahead++;
+                if ((response_cycle >= 0) && (load_cycle < 0) && dut.pop != '0) begin
+                    if (dut.pop[0]) load_cycle = cycle;
+                    ahead += $countones(dut.pop[CN-1:1]);
                 end
                 bvalid_last = bvalid;
             end
@@ -1449,7 +1462,7 @@ longint swap_exec_cycle;
 
 always @(posedge clk) begin
     if (swap_watch) begin
-        if (dut.load_valid && dut.load_ctx == 3'd5 && swap_start_cycle < 0) swap_start_cycle = cycle;
+        if (dut.pop[5] && swap_start_cycle < 0) swap_start_cycle = cycle;
         if (dut.u_regs.accept_cal_swap && swap_exec_cycle < 0) swap_exec_cycle = cycle;
     end
 end
