@@ -156,6 +156,7 @@ module tnx_ctx #(
     wire [`TNX_RAMP_LOG2_MAX:0] sweep_settle_below;
     wire [              CN-1:0] running;
     wire [              CN-1:0] pop;
+    wire [              CN-1:0] job_load;
     wire [              CN-1:0] next_valid;
     wire [              CN-1:0] prep_wait;
     wire [              CN-1:0] head_lim_en;
@@ -364,6 +365,7 @@ module tnx_ctx #(
         .o_head_line      (head_line),
         .o_head_settle_log2(head_settle_log2),
         .o_head_weight    (head_weight),
+        .o_job_load       (job_load),
         .i_pop            (pop),
         .i_next_valid     (next_valid),
         .i_prep_wait      (prep_wait),
@@ -401,6 +403,7 @@ module tnx_ctx #(
         .i_head_line      (head_line),
         .i_head_settle_log2(head_settle_log2),
         .i_head_weight    (head_weight),
+        .i_job_load       (job_load),
         .o_pop            (pop),
         .o_next_valid     (next_valid),
         .o_prep_wait      (prep_wait),

@@ -29,7 +29,8 @@ module tnx_ctx_engine #(
     output wire [`TNX_CTX_N*`TNX_WEIGHT_W-1:0] o_head_weight,
 
     // Sweep starts and discard
-    input wire [`TNX_CTX_N-1:0] i_pop,
+    output wire [`TNX_CTX_N-1:0] o_job_load,
+    input  wire [`TNX_CTX_N-1:0] i_pop,
     input wire [`TNX_CTX_N-1:0] i_next_valid,
     input wire [`TNX_CTX_N-1:0] i_prep_wait,
     input wire                  i_discard_valid,
@@ -546,6 +547,7 @@ module tnx_ctx_engine #(
             assign o_head_settle_log2[g*`TNX_RAMP_W+:`TNX_RAMP_W] = slot_settle_reg[g*QD+rd_ptr_reg[g]];
             assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = slot_weight_reg[g*QD+rd_ptr_reg[g]];
             assign o_read_now[g] = load_read && read_ctx == g[CW-1:0];
+            assign o_job_load[g] = state_reg == ST_LOAD && ctx_reg == g[CW-1:0];
         end
 
         for (g = CONTEXTS; g < CN; g = g + 1) begin : g_ctx_absent
@@ -555,6 +557,7 @@ module tnx_ctx_engine #(
             assign o_head_settle_log2[g*`TNX_RAMP_W+:`TNX_RAMP_W] = {`TNX_RAMP_W{1'b0}};
             assign o_head_weight[g*`TNX_WEIGHT_W+:`TNX_WEIGHT_W] = {`TNX_WEIGHT_W{1'b0}};
             assign o_read_now[g] = 1'b0;
+            assign o_job_load[g] = 1'b0;
         end
     endgenerate
 

@@ -17,6 +17,7 @@ module tnx_ctx_sweep #(
     input  wire [            `TNX_CTX_N*4-1:0] i_head_line,
     input  wire [  `TNX_CTX_N*`TNX_RAMP_W-1:0] i_head_settle_log2,
     input  wire [`TNX_CTX_N*`TNX_WEIGHT_W-1:0] i_head_weight,
+    input  wire [              `TNX_CTX_N-1:0] i_job_load,
     output wire [              `TNX_CTX_N-1:0] o_pop,
     output wire [              `TNX_CTX_N-1:0] o_next_valid,
     output wire [              `TNX_CTX_N-1:0] o_prep_wait,
@@ -333,13 +334,15 @@ module tnx_ctx_sweep #(
     // place of a point. The next queued descriptor leaves the queue in the
     // same cycle and binds the active bank. A prepared head is swapped in at
     // once, an unprepared one runs without points until its results arrive.
-    // An idle context starts its head as soon as that head is prepared.
+    // An idle context starts its head when the job for it has read it.
     reg [CONTEXTS-1:0] queued;
+    reg [CONTEXTS-1:0] job_load;
 
     always @(*) begin : p_queued
         integer c;
         for (c = 0; c < CONTEXTS; c = c + 1) begin
-            queued[c] = i_queue_count[c*3+:3] != 3'd0;
+            queued[c]   = i_queue_count[c*3+:3] != 3'd0;
+            job_load[c] = i_job_load[c];
         end
     end
 
@@ -357,10 +360,10 @@ module tnx_ctx_sweep #(
             assign sweep_end[g] = (take_hit[g] && last_reg[g])
                 || (write_valid && write_error && s4_ctx_reg == g[CW-1:0]);
             assign discard_hit[g] = i_discard_valid && i_discard_ctx == g[CW-1:0];
-            assign start_swap[g] = next_valid_reg[g] && !prep_wait_reg[g]
-                && (sweep_end[g] || !running_reg[g]) && !discard_hit[g];
-            assign start_wait[g] = !next_valid_reg[g] && sweep_end[g] && queued[g]
+            assign start_swap[g] = next_valid_reg[g] && !prep_wait_reg[g] && sweep_end[g]
                 && !discard_hit[g];
+            assign start_wait[g] = !next_valid_reg[g] && queued[g]
+                && (sweep_end[g] || (!running_reg[g] && job_load[g])) && !discard_hit[g];
             assign late_swap[g] = next_valid_reg[g] && prep_wait_reg[g] && !discard_hit[g];
         end
     endgenerate

@@ -132,7 +132,7 @@ module tnx_ctx_checker (
     // submit's write response rises, unless an abort discards it first. The
     // register port serves one write at a time, so the first response to
     // rise after the submit is its own.
-    localparam int START_BOUND = 983;
+    localparam int START_BOUND = 930;
 
     logic          bvalid_last;
     logic [CN-1:0] start_armed;

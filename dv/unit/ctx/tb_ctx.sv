@@ -952,6 +952,7 @@ module tb_ctx;
             "ramp":     test_ramp();
             "guard":    test_guard();
             "race":     test_race();
+            "sweepstart": test_sweepstart();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

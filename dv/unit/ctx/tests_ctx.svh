@@ -606,8 +606,8 @@ endtask
 // Contexts 1 to 7 wait for their starts ahead of context 0 in round-robin
 // order, and a calibration load is accepted whenever the last one has
 // finished, so the shared divider computes a reciprocal between the starts.
-// Context 0 must still start within 983 cycles of its submit's response.
-localparam int START_BOUND = 983;
+// Context 0 must still start within 930 cycles of its submit's response.
+localparam int START_BOUND = 930;
 
 task automatic start_delay();
     desc_t      d[CN];
@@ -1575,4 +1575,252 @@ task automatic race_swap_start();
     check(loads > 0, "no load ran behind a swap");
     $display("race swaps against a sweep start: same cycle %0d, start first %0d, swap first %0d, loads behind the swap %0d, start lead %0d",
              same, start_first, swap_first, loads, lead);
+endtask
+
+// ----------------------------------------------------------------------------
+// Start of queued sweeps at the end of the previous sweep
+// ----------------------------------------------------------------------------
+// Every context runs a two-point sweep with a second one queued and
+// prepared. The last points are taken in consecutive cycles, context 7's
+// sweep ends on a bad list entry instead, and a calibration swap follows.
+// Each queued sweep must leave the queue in the cycle of the end, bind the
+// bank active then, and have its first point ready no later than a point
+// within a sweep after its take. A sweep submitted just before the end
+// starts at the end as well and has its first point once prepared.
+localparam int FIRST_POINT_MAX = 7;
+localparam int PREPARED_POINT_MAX = 64;
+
+bit     start_watch = 1'b0;
+longint end_cycle [CN];
+longint pop_cycle [CN];
+longint head_cycle [CN];
+bit     end_bank [CN];
+int     count_before [CN];
+int     count_after [CN];
+int     regen_worst;
+longint regen_take [CN];
+
+always @(posedge clk) begin
+    if (start_watch) begin
+        for (int c = 0; c < CN; c++) begin
+            logic [PTW-1:0] p;
+            p = head_point[c*PTW+:PTW];
+            // Head regenerated within a sweep
+            if (regen_take[c] >= 0 && head_valid[c]) begin
+                if (int'(cycle - regen_take[c]) > regen_worst) regen_worst = int'(cycle - regen_take[c]);
+                regen_take[c] = -1;
+            end
+            if (take[c] && head_valid[c] && !p[`TNX_PT_LAST]) regen_take[c] = cycle;
+
+            // End by the last take, or by a list error written in place of a point
+            if (end_cycle[c] < 0 && ((take[c] && head_valid[c] && p[`TNX_PT_LAST])
+                                     || dut.u_sweep.o_err_flush[c])) begin
+                end_cycle[c]    = cycle;
+                regen_take[c]   = -1;
+                end_bank[c]     = model_active_bank;
+                count_before[c] = int'(dut.queue_count[c*3+:3]);
+                count_after[c]  = -1;
+            end else if (end_cycle[c] >= 0 && count_after[c] < 0) begin
+                count_after[c] = int'(dut.queue_count[c*3+:3]);
+            end
+            if (dut.pop[c] && pop_cycle[c] < 0) pop_cycle[c] = cycle;
+            if (end_cycle[c] >= 0 && head_cycle[c] < 0 && cycle > end_cycle[c] && head_valid[c]) begin
+                head_cycle[c] = cycle;
+                check(p[`TNX_PT_INDEX] == 16'd0 && p[`TNX_PT_BANK] == end_bank[c]
+                      && p[`TNX_PT_BANK_VALID],
+                      $sformatf("ctx %0d: first point index %0d bank %0d/%0d, bank active at the end %0d",
+                                c, p[`TNX_PT_INDEX], p[`TNX_PT_BANK], p[`TNX_PT_BANK_VALID], end_bank[c]));
+            end
+        end
+    end
+end
+
+task automatic start_watch_clear();
+    for (int c = 0; c < CN; c++) begin
+        end_cycle[c]  = -1;
+        pop_cycle[c]  = -1;
+        head_cycle[c] = -1;
+        regen_take[c] = -1;
+    end
+endtask
+
+// Waits for every head in a set of contexts
+task automatic wait_heads(input bit [CN-1:0] set, input int max_cycles);
+    int n;
+    n = 0;
+    while (((head_valid & set) != set) && n < max_cycles) begin
+        @(negedge clk);
+        n++;
+    end
+    check((head_valid & set) == set, $sformatf("heads %h of %h valid", head_valid & set, set));
+endtask
+
+// Takes the heads of a set of contexts, one per cycle in index order
+task automatic take_each(input bit [CN-1:0] set);
+    for (int c = 0; c < CN; c++) begin
+        if (set[c]) begin
+            @(posedge clk);
+            take_once = c;
+            @(negedge clk);
+        end
+    end
+    @(posedge clk);
+    @(negedge clk);
+endtask
+
+task automatic check_starts(input bit [CN-1:0] set, input int first_max, input string what);
+    for (int c = 0; c < CN; c++) begin
+        if (set[c]) begin
+            int q;
+            bit r;
+            check(end_cycle[c] >= 0, $sformatf("%s: ctx %0d never ended", what, c));
+            check(pop_cycle[c] == end_cycle[c],
+                  $sformatf("%s: ctx %0d ended in cycle %0d, next sweep left the queue in cycle %0d",
+                            what, c, end_cycle[c], pop_cycle[c]));
+            check(count_after[c] == count_before[c] - 1,
+                  $sformatf("%s: ctx %0d queued %0d at the end and %0d in the next cycle", what, c,
+                            count_before[c], count_after[c]));
+            check(head_cycle[c] > end_cycle[c] && head_cycle[c] - end_cycle[c] <= longint'(first_max),
+                  $sformatf("%s: ctx %0d first point ready %0d cycles after the end, at most %0d",
+                            what, c, head_cycle[c] - end_cycle[c], first_max));
+            queue_status(c, q, r);
+            check(r && q == count_before[c] - 1,
+                  $sformatf("%s: ctx %0d status running %0d queued %0d after the end, want 1 and %0d",
+                            what, c, r, q, count_before[c] - 1));
+            $display("%s: ctx %0d ended in cycle %0d, next sweep left the queue in cycle %0d, first point in cycle %0d",
+                     what, c, end_cycle[c], pop_cycle[c], head_cycle[c]);
+        end
+    end
+endtask
+
+task automatic test_sweepstart();
+    desc_t       d;
+    logic [1:0]  resp;
+    bit [CN-1:0] linear_set;
+
+    // Two valid banks with different tables, bank 1 active
+    cal_load(48'd0, 48'd1000, 16, 1'b0);
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap");
+    model_active_bank = !model_active_bank;
+    cal_load(48'd5000, 48'd3000, 32, 1'b0);
+
+    // A running sweep and a queued one on every context, context 7 a list
+    // sweep whose second entry is bad
+    take_enable = 1'b0;
+    regen_worst = 0;
+    start_watch_clear();
+    start_watch = 1'b1;
+    for (int c = 0; c < CN - 1; c++) begin
+        d = linear_desc(c, 0, 48'd1000 * (c + 1), 48'd1000 * (c + 1) + 48'd333, 2, 256, 64);
+        submit_linear(c, d);
+        d = linear_desc(c, 0, 48'd7000 * (c + 1), 48'd7000 * (c + 1) - 48'd71, $urandom_range(2, 3), 256, 64);
+        submit_linear(c, d);
+    end
+    submit_list(CN - 1, 3, 1, -1);
+    d = linear_desc(CN - 1, 0, 48'd90_000, 48'd90_500, 2, 256, 64);
+    submit_linear(CN - 1, d);
+    repeat (2000) @(negedge clk);
+
+    // First points, then the ends in consecutive cycles
+    wait_heads({CN{1'b1}}, 5000);
+    start_watch_clear();
+    take_each({CN{1'b1}});
+    linear_set = {1'b0, {CN - 1{1'b1}}};
+    wait_heads(linear_set, 100);
+    repeat (20) @(negedge clk);
+    take_each(linear_set);
+    axi_gap = 0;
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap after the ends");
+    model_active_bank = !model_active_bank;
+    axi_gap = 3;
+    repeat (20) @(negedge clk);
+    check(regen_worst > 0 && regen_worst <= FIRST_POINT_MAX,
+          $sformatf("head regenerated within a sweep after up to %0d cycles", regen_worst));
+    check_starts({CN{1'b1}}, regen_worst, "prepared");
+
+    // A sweep submitted just before the end of the one before it
+    wait_heads(8'h01, 100);
+    take_each(8'h01);
+    wait_heads(8'h01, 100);
+    start_watch_clear();
+    d = linear_desc(0, 0, 48'd123_000, 48'd124_000, 3, 256, 64);
+    submit_linear(0, d);
+    take_each(8'h01);
+    axi_gap = 0;
+    wr(`TNX_REG_CAL_CTRL, 32'd2, `TNX_RESP_OKAY, "swap after the end");
+    model_active_bank = !model_active_bank;
+    axi_gap = 3;
+    repeat (PREPARED_POINT_MAX + 10) @(negedge clk);
+    check_starts(8'h01, PREPARED_POINT_MAX, "unprepared");
+
+    start_watch = 1'b0;
+    take_enable = 1'b1;
+    take_pct    = 100;
+    drain(100000);
+    $display("sweepstart head regenerated within a sweep after up to %0d cycles", regen_worst);
+
+    start_full();
+endtask
+
+// A full queue behind a sweep that started before its preparation: the
+// started descriptor's slot is the one the next submit would take, so that
+// submit must wait until the job has read the slot. Seven other contexts
+// hold the divider while context 0 fills its queue and ends its sweep.
+task automatic start_full();
+    desc_t       d;
+    desc_t       other[CN];
+    logic [1:0]  resp;
+    int          q;
+    bit          r;
+    longint      write_cycle;
+    longint      done_cycle;
+
+    take_enable = 1'b0;
+    d = linear_desc(0, 0, 48'd50_000, 48'd50_100, 2, 256, 64);
+    submit_linear(0, d);
+    wait_heads(8'h01, 200);
+    take_each(8'h01);
+    wait_heads(8'h01, 100);
+
+    for (int c = 1; c < CN; c++) begin
+        other[c] = linear_desc(c, 0, 48'd60_000 * c, 48'd60_000 * c + 48'd900, 3, 256, 64);
+        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), other[c][w], `TNX_RESP_OKAY, "staging");
+    end
+    axi_gap = 0;
+    for (int c = 1; c < CN; c++) begin
+        axi_write(creg(c, `TNX_CR_DESC7), other[c][7], resp);
+        check(resp == `TNX_RESP_OKAY, $sformatf("submit to context %0d", c));
+        model_linear(c, other[c]);
+    end
+    for (int n = 0; n < 4; n++) begin
+        d = linear_desc(0, 0, 48'd70_000 + 48'(1000 * n), 48'd70_000 + 48'(1000 * n) + 48'd777,
+                        $urandom_range(2, 9), 256, 64);
+        submit_linear(0, d);
+    end
+    queue_status(0, q, r);
+    check(r && q == 4, $sformatf("ctx 0 running %0d queued %0d before its end, want 1 and 4", r, q));
+
+    // The end starts the head before its preparation, then the next submit
+    start_watch_clear();
+    start_watch = 1'b1;
+    take_each(8'h01);
+    check(pop_cycle[0] == end_cycle[0] && dut.prep_wait[0],
+          $sformatf("ctx 0 ended in cycle %0d, head left the queue in cycle %0d, waiting for its preparation %0d",
+                    end_cycle[0], pop_cycle[0], dut.prep_wait[0]));
+    d = linear_desc(0, 0, 48'd90_000, 48'd80_000, 17, 256, 64);
+    for (int w = 0; w < 7; w++) wr(creg(0, 8'(4 * w)), d[w], `TNX_RESP_OKAY, "staging");
+    check(dut.prep_wait[0], "ctx 0 still waits for its preparation when the submit is written");
+    write_cycle = cycle;
+    axi_write(creg(0, `TNX_CR_DESC7), d[7], resp);
+    done_cycle = cycle;
+    check(resp == `TNX_RESP_OKAY, "submit behind a started and unprepared head");
+    if (resp == `TNX_RESP_OKAY) model_linear(0, d);
+    check(done_cycle - write_cycle > 20,
+          $sformatf("submit into the started head's slot answered after %0d cycles", done_cycle - write_cycle));
+    $display("sweepstart submit into the started head's slot answered %0d cycles after its write began",
+             done_cycle - write_cycle);
+    axi_gap     = 3;
+    start_watch = 1'b0;
+    take_enable = 1'b1;
+    drain(200000);
 endtask

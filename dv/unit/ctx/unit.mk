@@ -23,7 +23,8 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # ramp: RAMP writes against the settle of queued and running sweeps
 # guard: guard settings write flag against accepted, refused and other writes
 # race: counter and interrupt clears, reads and a calibration swap against events in one cycle
-CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race
+# sweepstart: queued sweeps start at the end of the previous one, bound to the bank active then
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race sweepstart
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
@@ -55,7 +56,7 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi; \
 	timeout 900 $(CTX_BIN) +TEST=$(1) $(CTX_SIM_ARGS) > $$$$log 2>&1; \
 	if grep -qx "TEST PASS $(1)" $$$$log && ! grep -qE "Assertion failed|%Error|ERROR" $$$$log; then \
-	    { echo PASS; grep -E "^(checks|linear|list|guard|race) " $$$$log; } > $$$$res; \
+	    { echo PASS; grep -E "^(checks|linear|list|guard|race|sweepstart|prepared|unprepared) " $$$$log; } > $$$$res; \
 	    echo "test-ctx-$(1): PASS"; \
 	else \
 	    { echo FAIL; grep -E "ERROR|Assertion|%Error|^checks" $$$$log | head -n 40; \
