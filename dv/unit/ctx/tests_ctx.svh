@@ -1760,6 +1760,58 @@ task automatic test_sweepstart();
     $display("sweepstart head regenerated within a sweep after up to %0d cycles", regen_worst);
 
     start_full();
+    start_idle();
+endtask
+
+// A sweep submitted to an idle context with the divider free starts two
+// cycles after its job is picked, and has its first point once prepared
+localparam int IDLE_START_MAX = 3;
+localparam int IDLE_POINT_MAX = 60;
+
+task automatic start_idle();
+    desc_t      d;
+    logic [1:0] resp;
+    longint     response_cycle;
+    longint     start_cycle;
+    longint     point_cycle;
+    bit         watching;
+
+    take_enable = 1'b0;
+    repeat (200) @(negedge clk);
+    d = linear_desc(3, 0, 48'd40_000, 48'd30_000, 5, 256, 64);
+    for (int w = 0; w < 7; w++) wr(creg(3, 8'(4 * w)), d[w], `TNX_RESP_OKAY, "staging");
+    response_cycle = -1;
+    start_cycle    = -1;
+    point_cycle    = -1;
+    watching       = 1'b1;
+    fork
+        begin
+            bit bvalid_last;
+            bvalid_last = 1'b1;
+            while (watching) begin
+                @(posedge clk);
+                if (response_cycle < 0 && bvalid && !bvalid_last) response_cycle = cycle;
+                if (start_cycle < 0 && dut.pop[3]) start_cycle = cycle;
+                if (start_cycle >= 0 && point_cycle < 0 && head_valid[3]) point_cycle = cycle;
+                bvalid_last = bvalid;
+            end
+        end
+    join_none
+    axi_write(creg(3, `TNX_CR_DESC7), d[7], resp);
+    check(resp == `TNX_RESP_OKAY, "submit to the idle context 3");
+    if (resp == `TNX_RESP_OKAY) model_linear(3, d);
+    repeat (IDLE_POINT_MAX + 20) @(negedge clk);
+    watching = 1'b0;
+    check(start_cycle > response_cycle && start_cycle - response_cycle <= longint'(IDLE_START_MAX),
+          $sformatf("idle context started %0d cycles after its submit response, at most %0d",
+                    start_cycle - response_cycle, IDLE_START_MAX));
+    check(point_cycle > start_cycle && point_cycle - start_cycle <= longint'(IDLE_POINT_MAX),
+          $sformatf("idle context had its first point %0d cycles after its start, at most %0d",
+                    point_cycle - start_cycle, IDLE_POINT_MAX));
+    $display("sweepstart idle context started %0d cycles after the submit response, first point %0d cycles after the start",
+             start_cycle - response_cycle, point_cycle - start_cycle);
+    take_enable = 1'b1;
+    drain(100000);
 endtask
 
 // A full queue behind a sweep that started before its preparation: the
