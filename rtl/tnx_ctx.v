@@ -180,6 +180,8 @@ module tnx_ctx #(
     wire                        abort_valid;
     wire [              CW-1:0] abort_ctx;
     wire [              CN-1:0] head_valid;
+    wire [   CN*`TNX_FCW_W-1:0] run_fcw;
+    wire [ CN*`TNX_DWELL_W-1:0] run_dwell;
 
     // List buffers
     wire [            CN*3-1:0] list_count;
@@ -369,6 +371,9 @@ module tnx_ctx #(
         .i_pop            (pop),
         .i_next_valid     (next_valid),
         .i_prep_wait      (prep_wait),
+        .i_running        (running),
+        .i_run_fcw        (run_fcw),
+        .i_run_dwell      (run_dwell),
         .i_discard_valid  (abort_valid),
         .i_discard_ctx    (abort_ctx),
         .o_read_now       (read_now),
@@ -440,6 +445,20 @@ module tnx_ctx #(
         .o_err_code       (list_err_code),
         .o_err_flush      (err_flush)
     );
+
+    // Start word and dwell of sweeps waiting for their preparation
+    genvar g;
+    generate
+        for (g = 0; g < CN; g = g + 1) begin : g_run
+            // verilator lint_off UNUSEDSIGNAL
+            // Only the tuning word and dwell of the point are read here.
+            wire [`TNX_PT_W-1:0] point = o_head_point[g*`TNX_PT_W+:`TNX_PT_W];
+            // verilator lint_on UNUSEDSIGNAL
+
+            assign run_fcw[g*`TNX_FCW_W+:`TNX_FCW_W]       = point[`TNX_PT_FCW];
+            assign run_dwell[g*`TNX_DWELL_W+:`TNX_DWELL_W] = point[`TNX_PT_DWELL];
+        end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Frequency list prefetch

@@ -33,8 +33,14 @@ module tnx_ctx_engine #(
     input  wire [`TNX_CTX_N-1:0] i_pop,
     input wire [`TNX_CTX_N-1:0] i_next_valid,
     input wire [`TNX_CTX_N-1:0] i_prep_wait,
+    input wire [`TNX_CTX_N-1:0] i_running,
     input wire                  i_discard_valid,
     input wire [`TNX_CTX_W-1:0] i_discard_ctx,
+
+    // Tuning word and dwell of every running sweep, its start word while it
+    // waits for its preparation
+    input wire [  `TNX_CTX_N*`TNX_FCW_W-1:0] i_run_fcw,
+    input wire [`TNX_CTX_N*`TNX_DWELL_W-1:0] i_run_dwell,
 
     // Descriptor of a started sweep, one cycle after its read
     output wire [`TNX_CTX_N-1:0] o_read_now,
@@ -102,11 +108,18 @@ module tnx_ctx_engine #(
     reg [LN-1:0] line_used_reg;
 
     reg [3:0] state_reg;
+    reg cal_pending_reg;
     reg [CW-1:0] ctx_reg;
     reg [1:0] slot_reg;
-    reg [CW-1:0] rr_reg;
+    reg held_reg;
     reg read_valid_reg;
     reg [CW-1:0] read_ctx_reg;
+    reg [CW-1:0] read_rr_reg;
+
+    // Stop word, point count and list flag of every started sweep
+    reg [FW-1:0] held_stop_reg[0:CONTEXTS-1];
+    reg [PW-1:0] held_points_reg[0:CONTEXTS-1];
+    reg held_list_reg[0:CONTEXTS-1];
 
     wire prep_job = state_reg != ST_IDLE && state_reg < ST_CAL_NORM;
     wire own_discard = i_discard_valid && i_discard_ctx == ctx_reg && prep_job;
@@ -122,32 +135,34 @@ module tnx_ctx_engine #(
     // Queue RAM port
     // ------------------------------------------------------------------------
     // The job read goes first, then the descriptor of a started sweep, then a
-    // submit. Jobs therefore keep fixed lengths.
+    // submit. Jobs therefore keep fixed lengths. Descriptor reads take turns
+    // over the contexts, so each is read within ten cycles of its pop.
     reg          read_found;
     reg [CW-1:0] read_ctx;
+    reg [CW-1:0] read_probe;
+    reg [CN-1:0] read_want;
 
     always @(*) begin : p_read_pick
         integer c;
+        read_want = {CN{1'b0}};
+        for (c = 0; c < CONTEXTS; c = c + 1) read_want[c] = load_pending_reg[c];
         read_found = 1'b0;
         read_ctx   = {CW{1'b0}};
-        for (c = CONTEXTS - 1; c >= 0; c = c - 1) begin
-            if (load_pending_reg[c]) begin
+        for (c = CN - 1; c >= 0; c = c - 1) begin
+            read_probe = read_rr_reg + c[CW-1:0];
+            if (read_want[read_probe]) begin
                 read_found = 1'b1;
-                read_ctx   = c[CW-1:0];
+                read_ctx   = read_probe;
             end
         end
     end
 
-    wire job_read = (state_reg == ST_READ);
+    // A job for a started sweep whose descriptor has been read takes the
+    // descriptor from the held fields, because its queue slot may be reused
+    wire job_read = (state_reg == ST_READ) && !held_reg;
     wire load_read = read_found && !job_read;
     wire [1:0] submit_slot = rd_ptr_reg[i_submit_ctx] + count_reg[i_submit_ctx][1:0];
-
-    // A sweep that started before its preparation leaves its slot to the job.
-    // With three descriptors queued behind it, a submit would overwrite that
-    // slot, so it waits until the job has read it.
-    wire submit_hold = count_reg[i_submit_ctx] == 3'd3 && i_prep_wait[i_submit_ctx]
-                       && !(prep_job && ctx_reg == i_submit_ctx && !job_read);
-    wire submit_write = i_submit_valid && !job_read && !load_read && !submit_hold;
+    wire submit_write = i_submit_valid && !job_read && !load_read;
 
     reg [4:0] ram_addr;
 
@@ -180,10 +195,21 @@ module tnx_ctx_engine #(
     always @(posedge clk) begin
         if (!rst_n) begin
             read_valid_reg <= 1'b0;
+            read_rr_reg    <= {CW{1'b0}};
         end else begin
             read_valid_reg <= load_read && !discarded(read_ctx);
+            if (load_read) read_rr_reg <= read_ctx + 1'b1;
         end
         if (load_read) read_ctx_reg <= read_ctx;
+    end
+
+    // Held fields of a started sweep
+    always @(posedge clk) begin
+        if (read_valid_reg) begin
+            held_stop_reg[read_ctx_reg]   <= {ram_rdata[5*32+:16], ram_rdata[4*32+:32]};
+            held_points_reg[read_ctx_reg] <= ram_word1[`TNX_D1_POINTS];
+            held_list_reg[read_ctx_reg]   <= ram_rdata[`TNX_D0_LIST];
+        end
     end
 
     // ------------------------------------------------------------------------
@@ -266,42 +292,91 @@ module tnx_ctx_engine #(
     end
 
     // ------------------------------------------------------------------------
-    // Job selection, round robin
+    // Job selection
     // ------------------------------------------------------------------------
     // A context wants a job for its queue head until that head is prepared,
     // and for its running sweep while that sweep waits for its preparation.
-    reg [CN-1:0] job_want;
+    // The context that has wanted longest is served first, except that a
+    // running context may go ahead of idle contexts once, which keeps the
+    // head behind a short sweep prepared in time.
+    reg  [CN-1:0] job_want;
+    reg  [CN-1:0] job_urgent;
+    reg  [CN-1:0] waiting_reg;
+    reg  [CN-1:0] passed_reg;
+    reg  [CN-1:0] older_reg   [0:CN-1];
+    reg  [CN-1:0] older       [0:CN-1];
 
     always @(*) begin : p_job_want
         integer c;
-        job_want = {CN{1'b0}};
+        job_want   = {CN{1'b0}};
+        job_urgent = {CN{1'b0}};
         for (c = 0; c < CONTEXTS; c = c + 1) begin
             job_want[c] = !i_next_valid[c] && (i_prep_wait[c] || count_reg[c] != 3'd0)
-                && !discarded(c[CW-1:0]);
+                && !discarded(c[CW-1:0]) && !(prep_job && ctx_reg == c[CW-1:0]);
+            job_urgent[c] = job_want[c] && i_running[c];
         end
     end
 
-    reg          job_found;
-    reg [CW-1:0] job_ctx;
-    reg [CW-1:0] probe;
-
-    always @(*) begin : p_job_pick
-        integer c;
-        job_found = 1'b0;
-        job_ctx   = {CW{1'b0}};
-        for (c = CN - 1; c >= 0; c = c - 1) begin
-            probe = rr_reg + c[CW-1:0];
-            if (job_want[probe]) begin
-                job_found = 1'b1;
-                job_ctx   = probe;
+    // Wait order, lower index first among contexts that start in one cycle
+    always @(*) begin : p_older
+        integer i;
+        integer j;
+        for (i = 0; i < CN; i = i + 1) begin
+            for (j = 0; j < CN; j = j + 1) begin
+                if (i == j) older[i][j] = 1'b0;
+                else if (waiting_reg[i] && waiting_reg[j]) older[i][j] = older_reg[i][j];
+                else if (waiting_reg[i] || waiting_reg[j]) older[i][j] = waiting_reg[i];
+                else older[i][j] = (i < j);
             end
         end
+    end
+
+    reg [CN-1:0] first_want;
+    reg [CN-1:0] first_urgent;
+
+    always @(*) begin : p_first
+        integer i;
+        integer j;
+        first_want   = job_want;
+        first_urgent = job_urgent;
+        for (i = 0; i < CN; i = i + 1) begin
+            for (j = 0; j < CN; j = j + 1) begin
+                if (job_want[j] && older[j][i]) first_want[i] = 1'b0;
+                if (job_urgent[j] && older[j][i]) first_urgent[i] = 1'b0;
+            end
+        end
+    end
+
+    wire job_found = job_want != {CN{1'b0}};
+    wire job_jump = (first_want & (i_running | passed_reg)) == {CN{1'b0}}
+                    && job_urgent != {CN{1'b0}};
+    wire [CN-1:0] job_pick_onehot = job_jump ? first_urgent : first_want;
+    wire job_pick = state_reg == ST_IDLE && !cal_pending_reg && job_found;
+    reg [CW-1:0] job_ctx;
+
+    always @(*) begin : p_job_ctx
+        integer c;
+        job_ctx = {CW{1'b0}};
+        for (c = 0; c < CN; c = c + 1) begin
+            if (job_pick_onehot[c]) job_ctx = c[CW-1:0];
+        end
+    end
+
+    always @(posedge clk) begin : p_wait_order
+        integer i;
+        if (!rst_n) begin
+            waiting_reg <= {CN{1'b0}};
+            passed_reg  <= {CN{1'b0}};
+        end else begin
+            waiting_reg <= job_want;
+            passed_reg  <= job_want & (passed_reg | ({CN{job_pick && job_jump}} & ~i_running));
+        end
+        for (i = 0; i < CN; i = i + 1) older_reg[i] <= older[i];
     end
 
     // ------------------------------------------------------------------------
     // Divider jobs
     // ------------------------------------------------------------------------
-    reg cal_pending_reg;
     reg [FW-1:0] cal_step_reg;
     reg [FW-1:0] cal_rem_init_reg;
     reg [5:0] cal_bits_reg;
@@ -381,6 +456,15 @@ module tnx_ctx_engine #(
         .o_remainder(div_remainder)
     );
 
+    // Descriptor fields of the job, from the queue or held
+    wire          job_list   = held_reg ? held_list_reg[ctx_reg] : ram_rdata[`TNX_D0_LIST];
+    wire [PW-1:0] job_points = held_reg ? held_points_reg[ctx_reg] : ram_word1[`TNX_D1_POINTS];
+    wire [FW-1:0] job_start  = held_reg ? i_run_fcw[ctx_reg*FW+:FW]
+                                        : {ram_rdata[3*32+:16], ram_rdata[2*32+:32]};
+    wire [FW-1:0] job_stop   = held_reg ? held_stop_reg[ctx_reg]
+                                        : {ram_rdata[5*32+:16], ram_rdata[4*32+:32]};
+    wire [DW-1:0] job_dwell  = held_reg ? i_run_dwell[ctx_reg*DW+:DW] : ram_rdata[6*32+:DW];
+
     // Window increment divider, beside the linear step
     reg          inc_busy_reg;
     reg [   4:0] inc_count_reg;
@@ -403,7 +487,7 @@ module tnx_ctx_engine #(
 
         if (state_reg == ST_LOAD) begin
             inc_count_reg   <= INC_STEPS;
-            inc_divisor_reg <= ram_rdata[6*32+:DW];
+            inc_divisor_reg <= job_dwell;
             inc_rem_reg     <= INC_REM_INIT;
         end else if (inc_busy_reg) begin
             inc_count_reg <= inc_count_reg - 5'd1;
@@ -447,7 +531,7 @@ module tnx_ctx_engine #(
             state_reg       <= ST_IDLE;
             ctx_reg         <= {CW{1'b0}};
             slot_reg        <= 2'd0;
-            rr_reg          <= {CW{1'b0}};
+            held_reg        <= 1'b0;
             cal_pending_reg <= 1'b0;
             cal_done_reg    <= 1'b0;
         end else begin
@@ -469,7 +553,7 @@ module tnx_ctx_engine #(
                             state_reg <= ST_READ;
                             ctx_reg   <= job_ctx;
                             slot_reg  <= rd_ptr_reg[job_ctx] - {1'b0, i_prep_wait[job_ctx]};
-                            rr_reg    <= job_ctx + 1'b1;
+                            held_reg  <= i_prep_wait[job_ctx] && !load_pending_reg[job_ctx];
                         end
                     end
 
@@ -477,12 +561,11 @@ module tnx_ctx_engine #(
 
                     ST_LOAD: begin
                         state_reg      <= ST_DIFF_LOW;
-                        list_reg       <= ram_rdata[`TNX_D0_LIST];
-                        last_index_reg <= ram_word1[`TNX_D1_POINTS] - 1'b1;
-                        step_reg       <= !ram_rdata[`TNX_D0_LIST]
-                                          && ram_word1[`TNX_D1_POINTS] != {{PW - 1{1'b0}}, 1'b1};
-                        start_reg      <= {ram_rdata[3*32+:16], ram_rdata[2*32+:32]};
-                        stop_reg       <= {ram_rdata[5*32+:16], ram_rdata[4*32+:32]};
+                        list_reg       <= job_list;
+                        last_index_reg <= job_points - 1'b1;
+                        step_reg       <= !job_list && job_points != {{PW - 1{1'b0}}, 1'b1};
+                        start_reg      <= job_start;
+                        stop_reg       <= job_stop;
                     end
 
                     ST_DIFF_LOW: begin

@@ -48,6 +48,7 @@ module tnx_ctx_checker (
     input logic                    submit_done,
     input logic [  `TNX_CTX_W-1:0] submit_ctx,
     input logic [  `TNX_CTX_N-1:0] pop,
+    input logic [  `TNX_CTX_N-1:0] next_valid,
     input logic                    pending_full
 );
 
@@ -132,7 +133,7 @@ module tnx_ctx_checker (
     // submit's write response rises, unless an abort discards it first. The
     // register port serves one write at a time, so the first response to
     // rise after the submit is its own.
-    localparam int START_BOUND = 930;
+    localparam int START_BOUND = 1120;
 
     logic          bvalid_last;
     logic [CN-1:0] start_armed;
@@ -195,6 +196,26 @@ module tnx_ctx_checker (
     end
 
     // ------------------------------------------------------------------------
+    // Preparation of a queue head
+    // ------------------------------------------------------------------------
+    // A head that has been next in its queue for PREP_BOUND cycles is
+    // prepared, so a sweep end that starts it swaps it in at once.
+    localparam int PREP_BOUND = 1051;
+
+    int head_age[CN];
+
+    always_ff @(posedge clk) begin
+        for (int c = 0; c < CN; c++) begin
+            if (!rst_n || pop[c] || (o_abort_valid && (int'(o_abort_ctx) == c))
+                || (queue_count[c*3+:3] == 3'd0)) begin
+                head_age[c] <= 0;
+            end else if (head_age[c] < PREP_BOUND) begin
+                head_age[c] <= head_age[c] + 1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Per-context rules
     // ------------------------------------------------------------------------
     genvar c;
@@ -233,6 +254,10 @@ module tnx_ctx_checker (
             a_start_at_last_take :
             assert property (@(posedge clk) disable iff (!rst_n)
                 i_take[c] && head[`TNX_PT_LAST] && queue_count[c*3+:3] != 3'd0 |-> pop[c]);
+            a_head_prepared :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                pop[c] && running[c] && head_age[c] >= PREP_BOUND |-> next_valid[c]);
+
             a_pop_queued :
             assert property (@(posedge clk) disable iff (!rst_n) pop[c] |-> queue_count[c*3+:3] != 3'd0);
         end
@@ -275,6 +300,7 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .submit_done     (submit_done),
     .submit_ctx      (submit_ctx),
     .pop             (pop),
+    .next_valid      (next_valid),
     .pending_full    (pending_full)
 );
 

@@ -47,6 +47,7 @@ module tnx_ctx_queue_checker (
     logic [255:0] popped_desc [CN];
     logic [ CN-1:0] load_open;
     logic [ CN-1:0] read_seen;
+    int             load_age    [CN];
     logic [ LN-1:0] line_expect;
     logic [ LN-1:0] line_expect_reg;
 
@@ -87,7 +88,9 @@ module tnx_ctx_queue_checker (
                     popped_desc[c] <= shadow_desc[c][head_seq[c][1:0]];
                     load_open[c]   <= 1'b1;
                     read_seen[c]   <= 1'b0;
+                    load_age[c]    <= 1;
                 end else begin
+                    if (load_open[c]) load_age[c] <= load_age[c] + 1;
                     if (o_read_now[c]) read_seen[c] <= 1'b1;
                     if (o_load_valid && (o_load_ctx == CW'(c))) begin
                         load_open[c] <= 1'b0;
@@ -115,6 +118,11 @@ module tnx_ctx_queue_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         o_load_valid |-> load_open[o_load_ctx] && read_seen[o_load_ctx]
                          && (o_load_desc == popped_desc[o_load_ctx]));
+
+    // Descriptor reads take turns and a job read comes at most once in ten
+    // cycles, so a popped descriptor is loaded within LOAD_BOUND cycles of
+    // its pop, however many contexts pop together
+    localparam int LOAD_BOUND = 10;
 
     a_load_not_aborted :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,6 +156,10 @@ module tnx_ctx_queue_checker (
             // A popped descriptor is read before the context pops again
             a_pop_after_load :
             assert property (@(posedge clk) disable iff (!rst_n) i_pop[gc] |-> !load_open[gc]);
+
+            a_load_bound :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                load_open[gc] |-> load_age[gc] <= LOAD_BOUND);
 
             a_pop_held :
             assert property (@(posedge clk) disable iff (!rst_n) i_pop[gc] |-> held[gc] != 0);

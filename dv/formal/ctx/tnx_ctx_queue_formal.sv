@@ -17,7 +17,9 @@ module tnx_ctx_queue_formal (
     input wire                  discard_in,
     input wire [`TNX_CTX_W-1:0] discard_ctx_in,
     input wire                  cal_job_in,
-    input wire [`TNX_FCW_W-1:0] cal_step_in
+    input wire [`TNX_FCW_W-1:0] cal_step_in,
+    input wire [`TNX_CTX_N*`TNX_FCW_W-1:0]   run_fcw_in,
+    input wire [`TNX_CTX_N*`TNX_DWELL_W-1:0] run_dwell_in
 );
 
     localparam CN = `TNX_CTX_N;
@@ -60,6 +62,7 @@ module tnx_ctx_queue_formal (
     reg  [CN-1:0] load_open_reg;
     reg  [LN-1:0] line_expect_reg;
     reg  [   2:0] job_seq_reg;
+    reg  [   2:0] read_seq_reg   [0:CN-1];
 
     wire [   2:0] held           [0:CN-1];
 
@@ -137,6 +140,9 @@ module tnx_ctx_queue_formal (
         .i_pop               (pop),
         .i_next_valid        (next_valid_reg),
         .i_prep_wait         (prep_wait_reg),
+        .i_running           (running_reg),
+        .i_run_fcw           (run_fcw_in),
+        .i_run_dwell         (run_dwell_in),
         .i_discard_valid     (discard),
         .i_discard_ctx       (discard_ctx_in),
         .o_read_now          (read_now),
@@ -211,6 +217,9 @@ module tnx_ctx_queue_formal (
                     if (late_swap[c]) prep_wait_reg[c] <= 1'b0;
                 end
             end
+            if (u_engine.read_valid_reg) begin
+                read_seq_reg[u_engine.read_ctx_reg] <= u_engine.u_queue_ram.rdata_reg[TAG_LSB+:3];
+            end
             if (job_pick) begin
                 job_seq_reg <= prep_wait_reg[u_engine.job_ctx] ? popped_seq_reg[u_engine.job_ctx]
                                                                : head_seq_reg[u_engine.job_ctx];
@@ -247,12 +256,12 @@ module tnx_ctx_queue_formal (
                 end
             end
 
-            // A popped word stays until it is read, and the word of a sweep
-            // that waits for its preparation until the job has read it
+            // A popped word stays until it is read, and until a job that
+            // reads it from the queue has passed its read
             position = head_ptr_reg[c] - 2'd1;
             if ((u_engine.load_pending_reg[c] ||
-                 (prep_wait_reg[c] && !next_valid_reg[c] &&
-                  !(u_engine.prep_job && engine_ctx == c[CW-1:0] && state != ST_READ))) &&
+                 (prep_wait_reg[c] && state == ST_READ && !u_engine.held_reg &&
+                  engine_ctx == c[CW-1:0])) &&
                 (u_engine.u_queue_ram.mem_reg[c*QD+position][TAG_LSB+:3] != popped_seq_reg[c])) begin
                 popped_match = 1'b0;
             end
@@ -309,7 +318,7 @@ module tnx_ctx_queue_formal (
                                                              (read_tag == popped_seq_reg[read_ctx])));
             open_running_0: assert (!load_open_reg[0] || running_reg[0]);
             open_running_1: assert (!load_open_reg[1] || running_reg[1]);
-            read_not_job: assert (!(u_engine.read_valid_reg && state == ST_LOAD));
+            read_not_job: assert (!(u_engine.read_valid_reg && state == ST_LOAD && !u_engine.held_reg));
             next_queued_0: assert (!next_valid_reg[0] || prep_wait_reg[0] || held[0] != 0);
             next_queued_1: assert (!next_valid_reg[1] || prep_wait_reg[1] || held[1] != 0);
             wait_running_0: assert (!prep_wait_reg[0] || running_reg[0]);
@@ -325,8 +334,18 @@ module tnx_ctx_queue_formal (
                                                                             : head_seq_reg[engine_ctx]))));
             job_slot: assert (!u_engine.prep_job ||
                               (u_engine.slot_reg == head_ptr_reg[engine_ctx] - {1'b0, prep_wait_reg[engine_ctx]}));
-            job_read: assert ((state != ST_READ) || (job_word_tag == job_seq_reg));
-            job_loaded: assert ((state != ST_LOAD) || (read_tag == job_seq_reg));
+            job_read: assert ((state != ST_READ) || u_engine.held_reg || (job_word_tag == job_seq_reg));
+            job_loaded: assert ((state != ST_LOAD) || u_engine.held_reg || (read_tag == job_seq_reg));
+
+            // A job on held fields is for a started sweep whose descriptor
+            // was the last one read for its context
+            job_held: assert (!(u_engine.prep_job && u_engine.held_reg) ||
+                              (prep_wait_reg[engine_ctx] && !load_open_reg[engine_ctx] &&
+                               (read_seq_reg[engine_ctx] == job_seq_reg)));
+            held_after_read_0: assert (load_open_reg[0] || !prep_wait_reg[0] ||
+                                       (read_seq_reg[0] == popped_seq_reg[0]));
+            held_after_read_1: assert (load_open_reg[1] || !prep_wait_reg[1] ||
+                                       (read_seq_reg[1] == popped_seq_reg[1]));
         end
     end
 

@@ -372,6 +372,25 @@ task automatic test_list();
     expect_code(5, `TNX_ERR_LIST_ENTRY, "bad first entry");
     expect_code(6, `TNX_ERR_LIST_READ, "read error");
     expect_code(7, `TNX_ERR_LIST_ENTRY, "bad last entry");
+
+    // Beats still on their way at a bad entry belong to the ended sweep, and
+    // the list sweep queued behind it starts a few cycles later
+    list_latency_max = 90;
+    take_pct = 100;
+    for (int n = 0; n < 8; n++) begin
+        int c;
+        c = n % 4;
+        queue_status(c, q, r);
+        while (q > 2) begin
+            repeat (100) @(negedge clk);
+            queue_status(c, q, r);
+        end
+        submit_list(c, 16, $urandom_range(3, 9), -1);
+        submit_list(c, $urandom_range(2, 9), -1, -1);
+    end
+    drain(400000);
+    list_latency_max = 20;
+    for (int c = 0; c < 4; c++) expect_code(c, `TNX_ERR_LIST_ENTRY, "bad entry with late beats");
     $display("list requests %0d, points taken %0d", list_requests, taken.sum());
 endtask
 
@@ -1097,6 +1116,23 @@ task automatic test_ramp();
     wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 1024 equal to a settle of 1024");
     wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
     drain(100000);
+
+    // Settles of 2^16 and 2^20 allow every ramp length, queued and running
+    take_enable = 1'b0;
+    submit_linear(4, linear_desc(4, 0, 48'd10, 48'd20, 2, 256, 65536));
+    submit_linear(4, linear_desc(4, 0, 48'd30, 48'd40, 2, 256, 1048576));
+    wait_started(4, 1);
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 1024, settle 2^16 running and 2^20 queued");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+    wait_heads(8'h10, 200);
+    take_each(8'h10);
+    wait_heads(8'h10, 200);
+    take_each(8'h10);
+    wait_started(4, 0);
+    wr(`TNX_REG_RAMP, 32'd10, `TNX_RESP_OKAY, "ramp 1024, settle 2^20 running");
+    wr(`TNX_REG_RAMP, 32'd4, `TNX_RESP_OKAY, "ramp back to 16");
+    take_enable = 1'b1;
+    drain(100000);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1761,6 +1797,60 @@ task automatic test_sweepstart();
 
     start_full();
     start_idle();
+    start_behind_short();
+endtask
+
+// A sweep queued behind a one-point sweep while the seven other contexts,
+// all idle, submit in turn. Its preparation goes ahead of theirs, so it is
+// prepared when the one-point sweep ends 84 cycles after it started.
+task automatic start_behind_short();
+    desc_t      other[CN];
+    bit         submits_done;
+
+    take_enable = 1'b0;
+    submit_linear(0, linear_desc(0, 0, 48'd20_000, 48'd20_400, 2, 256, 64));
+    submit_linear(0, linear_desc(0, 0, 48'd21_000, 48'd21_000, 1, 256, 64));
+    submit_linear(0, linear_desc(0, 0, 48'd22_000, 48'd23_000, 3, 256, 64));
+    wait_heads(8'h01, 200);
+    take_each(8'h01);
+    wait_heads(8'h01, 100);
+    repeat (100) @(negedge clk);
+    for (int c = 1; c < CN; c++) begin
+        other[c] = linear_desc(c, 0, 48'd30_000 * c, 48'd30_000 * c + 48'd500, 3, 256, 64);
+        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), other[c][w], `TNX_RESP_OKAY, "staging");
+    end
+
+    // Submits 16 cycles apart, the end 106 cycles after the first
+    axi_gap      = 0;
+    submits_done = 1'b0;
+    fork
+        begin
+            for (int c = 1; c < CN; c++) begin
+                logic [1:0] submit_resp;
+                longint     begun;
+                begun = cycle;
+                axi_write(creg(c, `TNX_CR_DESC7), other[c][7], submit_resp);
+                check(submit_resp == `TNX_RESP_OKAY, $sformatf("submit to the idle context %0d", c));
+                model_linear(c, other[c]);
+                while (cycle < begun + 16) @(negedge clk);
+            end
+            submits_done = 1'b1;
+        end
+    join_none
+    repeat (106) @(negedge clk);
+    take_each(8'h01);
+    wait_heads(8'h01, 20);
+    repeat (76) @(negedge clk);
+    wait (submits_done);
+    start_watch_clear();
+    start_watch = 1'b1;
+    take_each(8'h01);
+    repeat (FIRST_POINT_MAX + 10) @(negedge clk);
+    check_starts(8'h01, FIRST_POINT_MAX, "behind a one-point sweep");
+    axi_gap     = 3;
+    start_watch = 1'b0;
+    take_enable = 1'b1;
+    drain(200000);
 endtask
 
 // A sweep submitted to an idle context with the divider free starts two
@@ -1814,18 +1904,22 @@ task automatic start_idle();
     drain(100000);
 endtask
 
-// A full queue behind a sweep that started before its preparation: the
-// started descriptor's slot is the one the next submit would take, so that
-// submit must wait until the job has read the slot. Seven other contexts
-// hold the divider while context 0 fills its queue and ends its sweep.
+// A full queue behind a sweep that started before its preparation. The
+// next submit takes the started descriptor's slot and is answered at once,
+// and the preparation runs on the fields held from the descriptor read.
+// Context 1 holds the divider from just before the end.
+localparam int FULL_SUBMIT_MAX = 20;
+
 task automatic start_full();
     desc_t       d;
-    desc_t       other[CN];
+    desc_t       refill;
+    desc_t       other;
     logic [1:0]  resp;
     int          q;
     bit          r;
     longint      write_cycle;
     longint      done_cycle;
+    bit          held_job;
 
     take_enable = 1'b0;
     d = linear_desc(0, 0, 48'd50_000, 48'd50_100, 2, 256, 64);
@@ -1834,43 +1928,64 @@ task automatic start_full();
     take_each(8'h01);
     wait_heads(8'h01, 100);
 
-    for (int c = 1; c < CN; c++) begin
-        other[c] = linear_desc(c, 0, 48'd60_000 * c, 48'd60_000 * c + 48'd900, 3, 256, 64);
-        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), other[c][w], `TNX_RESP_OKAY, "staging");
-    end
-    axi_gap = 0;
-    for (int c = 1; c < CN; c++) begin
-        axi_write(creg(c, `TNX_CR_DESC7), other[c][7], resp);
-        check(resp == `TNX_RESP_OKAY, $sformatf("submit to context %0d", c));
-        model_linear(c, other[c]);
-    end
-    for (int n = 0; n < 4; n++) begin
+    d = linear_desc(0, 0, 48'd55_000, 48'd55_000, 1, 256, 64);
+    submit_linear(0, d);
+    for (int n = 0; n < 3; n++) begin
         d = linear_desc(0, 0, 48'd70_000 + 48'(1000 * n), 48'd70_000 + 48'(1000 * n) + 48'd777,
                         $urandom_range(2, 9), 256, 64);
         submit_linear(0, d);
     end
     queue_status(0, q, r);
     check(r && q == 4, $sformatf("ctx 0 running %0d queued %0d before its end, want 1 and 4", r, q));
+    repeat (200) @(negedge clk);
 
-    // The end starts the head before its preparation, then the next submit
+    refill = linear_desc(0, 0, 48'd90_000, 48'd80_000, 17, 256, 64);
+    for (int w = 0; w < 7; w++) wr(creg(0, 8'(4 * w)), refill[w], `TNX_RESP_OKAY, "staging");
+    other = linear_desc(1, 0, 48'd60_000, 48'd60_900, 3, 256, 64);
+    for (int w = 0; w < 7; w++) wr(creg(1, 8'(4 * w)), other[w], `TNX_RESP_OKAY, "staging");
+    axi_gap = 0;
+    axi_write(creg(1, `TNX_CR_DESC7), other[7], resp);
+    check(resp == `TNX_RESP_OKAY, "submit to context 1");
+    model_linear(1, other);
+
+    // The end swaps in the one-point sweep, the queue is filled again, and
+    // the take of that point starts the next head before its preparation
+    take_each(8'h01);
+    axi_write(creg(0, `TNX_CR_DESC7), refill[7], resp);
+    check(resp == `TNX_RESP_OKAY, "refill behind the one-point sweep");
+    if (resp == `TNX_RESP_OKAY) model_linear(0, refill);
+    wait_heads(8'h01, 20);
     start_watch_clear();
     start_watch = 1'b1;
     take_each(8'h01);
-    check(pop_cycle[0] == end_cycle[0] && dut.prep_wait[0],
-          $sformatf("ctx 0 ended in cycle %0d, head left the queue in cycle %0d, waiting for its preparation %0d",
-                    end_cycle[0], pop_cycle[0], dut.prep_wait[0]));
-    d = linear_desc(0, 0, 48'd90_000, 48'd80_000, 17, 256, 64);
-    for (int w = 0; w < 7; w++) wr(creg(0, 8'(4 * w)), d[w], `TNX_RESP_OKAY, "staging");
-    check(dut.prep_wait[0], "ctx 0 still waits for its preparation when the submit is written");
+    queue_status(0, q, r);
+    check(pop_cycle[0] == end_cycle[0] && dut.prep_wait[0] && q == 3,
+          $sformatf("ctx 0 ended in cycle %0d, head left the queue in cycle %0d, waiting %0d, queued %0d",
+                    end_cycle[0], pop_cycle[0], dut.prep_wait[0], q));
+
+    // The submit into the started descriptor's slot, and the job then runs
+    // on the held fields
+    held_job = 1'b0;
+    fork
+        while (!held_job && dut.prep_wait[0]) begin
+            @(posedge clk);
+            if (dut.u_engine.state_reg == 4'd2 && dut.u_engine.ctx_reg == 3'd0 && dut.u_engine.held_reg)
+                held_job = 1'b1;
+        end
+    join_none
     write_cycle = cycle;
-    axi_write(creg(0, `TNX_CR_DESC7), d[7], resp);
+    axi_write(creg(0, `TNX_CR_DESC7), refill[7], resp);
     done_cycle = cycle;
     check(resp == `TNX_RESP_OKAY, "submit behind a started and unprepared head");
-    if (resp == `TNX_RESP_OKAY) model_linear(0, d);
-    check(done_cycle - write_cycle > 20,
-          $sformatf("submit into the started head's slot answered after %0d cycles", done_cycle - write_cycle));
+    if (resp == `TNX_RESP_OKAY) model_linear(0, refill);
+    check(dut.prep_wait[0], "ctx 0 still waits for its preparation after the submit");
+    check(done_cycle - write_cycle <= FULL_SUBMIT_MAX,
+          $sformatf("submit into the started head's slot answered after %0d cycles, at most %0d",
+                    done_cycle - write_cycle, FULL_SUBMIT_MAX));
     $display("sweepstart submit into the started head's slot answered %0d cycles after its write began",
              done_cycle - write_cycle);
+    wait_heads(8'h01, 200);
+    check(held_job, "the started head was prepared from its held fields");
     axi_gap     = 3;
     start_watch = 1'b0;
     take_enable = 1'b1;
