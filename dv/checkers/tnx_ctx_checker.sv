@@ -49,6 +49,7 @@ module tnx_ctx_checker (
     input logic [  `TNX_CTX_W-1:0] submit_ctx,
     input logic [  `TNX_CTX_N-1:0] pop,
     input logic [  `TNX_CTX_N-1:0] next_valid,
+    input logic [  `TNX_CTX_N-1:0] prep_wait,
     input logic                    pending_full
 );
 
@@ -198,8 +199,10 @@ module tnx_ctx_checker (
     // ------------------------------------------------------------------------
     // Preparation of a queue head
     // ------------------------------------------------------------------------
-    // A head that has been next in its queue for PREP_BOUND cycles is
-    // prepared, so a sweep end that starts it swaps it in at once.
+    // A head that has been next in its queue for PREP_BOUND cycles behind a
+    // prepared sweep is prepared itself, so the end that starts it swaps it
+    // in at once. The time behind a sweep that waits for its own preparation
+    // does not count.
     localparam int PREP_BOUND = 1051;
 
     int head_age[CN];
@@ -207,7 +210,7 @@ module tnx_ctx_checker (
     always_ff @(posedge clk) begin
         for (int c = 0; c < CN; c++) begin
             if (!rst_n || pop[c] || (o_abort_valid && (int'(o_abort_ctx) == c))
-                || (queue_count[c*3+:3] == 3'd0)) begin
+                || (queue_count[c*3+:3] == 3'd0) || prep_wait[c]) begin
                 head_age[c] <= 0;
             end else if (head_age[c] < PREP_BOUND) begin
                 head_age[c] <= head_age[c] + 1;
@@ -301,6 +304,7 @@ bind tnx_ctx tnx_ctx_checker u_tnx_ctx_checker (
     .submit_ctx      (submit_ctx),
     .pop             (pop),
     .next_valid      (next_valid),
+    .prep_wait       (prep_wait),
     .pending_full    (pending_full)
 );
 
