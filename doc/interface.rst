@@ -207,10 +207,18 @@ its value is (re + j im) x 2^exp.
 
 A sweep binds to the bank that is active in the cycle in which it starts, and
 every point of the sweep uses that bank, whatever swaps follow. A sweep starts
-when its descriptor leaves the queue (STATUS[3:1] of the context drops), which
-is when the previous sweep of the context ends, or within the bound of section
-8.3 after the submit's OKAY response when the context is idle. Firmware that
-needs a new table for a sweep must therefore swap before it submits the sweep.
+when its descriptor leaves the queue. A descriptor queued behind a running
+sweep leaves it in the cycle in which the last point of that sweep is
+selected, or, when a list error ends that sweep, in the cycle in which the
+failing entry would have become its next point (section 8.3). A descriptor
+submitted to an idle context leaves it within the bound of section 8.3 after
+the submit's OKAY response. Record responses have no effect on the start.
+STATUS[3:1] of the context still counts the descriptor in the start cycle, so
+a STATUS read taken in that cycle shows it queued and one taken in any later
+cycle does not. STATUS[0] stays set when a queued sweep follows the one ahead
+of it. A CAL_CTRL swap accepted in the start cycle is in force only from the
+next cycle (section 7.1), so it does not reach the sweep. Firmware that needs
+a new table for a sweep must therefore swap before it submits the sweep.
 For a point of tuning word F, with e the bit length of step and m =
 floor((2^(e+31) - 1) / step), the grid position is x = ((F - f0) x m) >> (e +
 23), so k = x >> 8 and the fraction is x[7:0] / 256. A point below f0 uses k =
@@ -337,6 +345,16 @@ accepted, or when the point is withdrawn by an abort. A context is backlogged
 when it has a point ready, its ring has room for one more record beyond those
 in flight, and it is not being aborted.
 
+The next sweep of every context is prepared ahead of its start while the
+sweep ahead of it runs, one preparation at a time over all contexts. A queued
+sweep whose descriptor has been next in its queue for at least J = 1,051
+cycles has its first point ready 7 to 10 cycles after its start. The J cycles
+count from the later of the cycle in which the descriptor became next and the
+first cycle in which the sweep ahead of it had a point ready. Any other sweep
+has its first point ready at most J + 7 = 1,058 cycles after its start, and a
+sweep started on an idle context at most 60 cycles after its start. The first
+point of a list sweep also waits for its first list entry (section 11).
+
 Selection is a smooth deficit-weighted round robin with a cost of one per
 point. At each selection every backlogged context is credited its weight and
 the selected context is charged the sum of those weights. The candidate is
@@ -346,9 +364,11 @@ synthesizer has its deficit reset to zero. After the credit and the charge,
 deficits are clamped to plus or minus twice the sum of the weights of the
 contexts that still have a sweep running (STATUS[0] set) after the
 selection, backlogged or not. A sweep whose last point is the one just
-selected therefore no longer counts. With all contexts backlogged
-and no conflicts, any window of 256 points serves each context within two
-points of 256 x w / W, where W is the sum of the weights.
+selected therefore no longer counts. When the next sweep of its context
+starts with that selection, the weight of the new sweep counts instead. With
+all contexts backlogged and no conflicts, any window of 256 points serves
+each context within two points of 256 x w / W, where W is the sum of the
+weights.
 
 If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next backlogged context that does not conflict
@@ -624,18 +644,21 @@ A list sweep reads P 64-bit entries from the list address, with the tuning
 word in bits [47:0] of each little-endian entry and bits [63:48] ignored. An
 entry above 800 MHz or a read error ends the sweep when that entry would
 become the next point, after every earlier entry has been selected, so the
-number of records never depends on memory timing. The error code is set, the
-error interrupt is raised, and the next queued descriptor then starts as
-usual.
+number of records never depends on memory timing. The next queued descriptor
+starts in the cycle in which that entry would have become the next point
+(section 5.3), and the error code is then set and the error interrupt raised.
 
 A context runs its descriptors in submission order. A descriptor submitted to
 an idle context (STATUS[3:0] = 0) starts, that is leaves the queue and binds
 its calibration bank (section 5.3), 1 to 1,147 cycles after the cycle in
 which the write response of its DESC7 write rises. The bound holds for linear
-and list sweeps and while calibration and limit loads run. It covers the
-start of a sweep on each of the seven other contexts and a calibration load
-accepted before each of those starts. A list sweep reads its first entries
-after its start, so list reads delay its first point but not its start.
+and list sweeps and while calibration and limit loads run. It covers one
+preparation (section 6.3) of each of the seven other contexts, one
+preparation of a context with a running sweep that is served ahead of it, and
+the grid reciprocal m (section 5.3) of one accepted calibration load ahead of
+each of these and of its own preparation. A list sweep reads its first
+entries after its start, so list reads delay its first point but not its
+start.
 
 The point index counts from 0 within each sweep. The last flag marks the
 record of point P - 1 of a sweep, also when that point is cut by an abort. A
@@ -824,14 +847,16 @@ RAMP write and a submit                   serialized by the register port in
 RAMP write and a sweep start              no effect on the outcome, because the
                                           descriptor counts while queued and
                                           while running
+submit to a full queue in the cycle in    refused with code 1
+which that queue's next sweep starts
 RAMP write and an abort                   serialized. After the abort's
                                           response the discarded descriptors
                                           no longer count
 calibration swap and a running load       SLVERR, no effect
 calibration load and a bank in use        SLVERR, no effect
-calibration swap and a sweep start        the sweep binds to the bank active
-                                          before the swap, which applies
-                                          from the next cycle
+calibration swap and a sweep start in     the sweep binds to the bank active
+one cycle, also a queued sweep that       before the swap, which applies
+starts at the last selection ahead of it  from the next cycle
 calibration load and a sweep start        both proceed. The load fills the
                                           inactive bank, and the sweep binds
                                           to the active one
