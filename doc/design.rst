@@ -88,14 +88,14 @@ BANK_VALID   1     the bound bank held a valid table when bound
 head point. ``o_head_valid[c]`` is low in the cycle after a take and rises
 again when the next point is ready, so the scheduler never sees a stale head.
 
-The BANK and BANK_VALID fields are set when the sweep is loaded from the
-queue and never change while it runs, so the scheduler may copy the bundle
-when its claim rises, any number of cycles before the take. A running sweep
-marks its bank and line in use up to the take of its last point, and
+The BANK and BANK_VALID fields are set when the sweep leaves the queue
+(section 3.7) and never change while it runs, so the scheduler may copy the
+bundle when its claim rises, any number of cycles before the take. A running
+sweep marks its bank and line in use up to the take of its last point, and
 ``i_bank_busy`` and ``i_line_busy`` must cover a taken point from the cycle
 after its take. The mark of a starting sweep reaches the load check three
-cycles after the load from the queue. The register port accepts at most one
-write in five cycles, so a swap in or after the start cycle is always
+cycles after the sweep leaves the queue. The register port accepts at most
+one write in five cycles, so a swap in or after the start cycle is always
 followed by a load that sees the mark.
 
 An abort is a one-cycle ``o_abort_valid`` with ``o_abort_ctx``, never high
@@ -114,8 +114,10 @@ that a claim set when it passed the context over, while its urgency and
 deferral count stay with the head point. ``o_head_weight[c]`` is 0 while
 context c has no sweep running. The deficit clamp is twice the sum of
 ``i_head_weight`` as it stands in the cycle after the issue, which leaves out
-a sweep whose last point was just taken. The scheduler decides once every
-backlogged head has been scanned against the sideband, one context per cycle.
+a sweep whose last point was just taken. When that take starts the next
+sweep of the context, the weight of the new sweep counts instead. The
+scheduler decides once every backlogged head has been scanned against the
+sideband, one context per cycle.
 ``i_busy`` is high while any pipeline credit is held. ``i_bank_busy[b]`` and
 ``i_line_busy[l]`` are high while a held credit belongs to a point bound to a
 valid bank ``b`` (BANK_VALID set) or limited by line ``l`` (LIM_EN set).
@@ -311,6 +313,132 @@ and dropped. The last beat of a load is counted from the load's beat count,
 so a dropped beat never ends a load or reports a load error. A beat that
 arrives while a burst of its ID is open cannot be told from that burst's
 data and is taken as such.
+
+3.7 Sweep Start and Preparation
+-------------------------------
+
+``tnx_ctx_engine`` prepares the queue head of every context while the sweep
+ahead of it runs. A preparation job reads the head descriptor from the queue
+RAM and forms the linear step abs(f_stop - f_start) / (P - 1) in 48 steps of
+the shared divider ``tnx_ctx_div``. Beside it, a small divider of the engine
+forms the window increment floor(2^32 / D) in 25 steps from a remainder of
+128, which is enough because the submit check keeps D at 256 or more. A list
+sweep or a one-point sweep needs only the increment. ``tnx_ctx_sweep`` holds
+the results of each context until its next sweep starts, in about 114
+flip-flops a context. The shared divider also forms the grid reciprocal m of
+each accepted calibration load (Interface Specification, section 5.3), and a
+pending reciprocal goes ahead of every preparation.
+
+A sweep ends in the cycle t in which its last point is taken, or in which the
+generator writes back a list error in place of a point. A list error ends the
+sweep in the cycle in which the failing entry would have become the head, and
+the error is reported one cycle later. In cycle t the next descriptor of the
+context leaves the queue (the pop) and binds the calibration bank active in
+t. At the clock edge that ends t, STATUS[3:1] drops, STATUS[0] stays set, and
+the limit line, settle summary and weight move from the queue slot to the
+running sweep. The new weight is on ``o_head_weight`` from t + 1, so it
+counts in the deficit clamp of the take in t (section 3.1), and the queue and
+running settle summaries of the RAMP check change at the same edge. A swap
+accepted in t is in force only after that edge, so the sweep keeps the old
+bank. Record responses take no part in the start.
+
+A prepared head is swapped in at the pop. The fields that travel with each
+point (kind, standard, mask, phase, start word, dwell and settle) come from a
+descriptor read of the queue RAM, which takes turns over the contexts and
+comes at most 10 cycles after the pop. The first point may be granted to the
+generator in the cycle of that read. It is ready 7 cycles after t, or up to
+10 when several contexts end together. A head whose preparation has not
+finished at t still pops and binds in t, and its sweep runs without points
+until the job ends. When the job ends in cycle d, the first point is ready in
+cycle d + 8.
+
+An idle context starts its head in the LOAD cycle of the preparation job for
+it, two cycles after the job is picked and at the earliest one cycle after
+the submit's write response. The first point of a linear sweep of more than
+one point is ready 60 cycles after that start, and that of a one-point sweep
+about 34 cycles after it. The list reads of a list sweep begin two cycles
+after the start, so its first point also waits for its first entry.
+
+A context wants a job while it has a queued descriptor and no prepared head,
+or while its running sweep waits for its preparation. Jobs are served in the
+order in which the contexts began to want them, and among contexts that
+began in the same cycle the lower index goes first. A context whose sweep is
+running may go ahead of the waiting idle contexts once. When the oldest
+waiting context is idle and has not been passed yet, the oldest running
+context is served first, and that pass marks every waiting idle context,
+which no running context passes again. A running context is never passed.
+The job of a started sweep takes the stop word, point count and list flag
+held from the descriptor read at its start, and the start word and dwell
+from the sweep's own registers, because its queue slot may already hold a
+new submit. No submit is therefore held back, and no register write waits
+on a preparation. The queue RAM port serves the job read first, then the
+descriptor read of a started sweep, then a submit.
+
+The submit check samples the queue count two cycles before it decides. A
+submit whose sample falls in the pop cycle of a full queue is therefore
+refused with code 1 (queue full).
+
+At a list-error end or an abort, ``tnx_ctx_list`` flushes the entry buffer of
+the context and counts the list beats still on their way as drops, which it
+discards on arrival. The count is exact because list reads use one ARID and
+return in order. A list request of the context is issued only while its live
+and dropped beats number fewer than two, so the prefetch of the next sweep
+never takes a beat of the sweep before it.
+
+The job lengths, from the cycle in which the engine picks a job to the cycle
+in which it can pick the next, are listed in the following table. A job cut
+short by an abort of its context is shorter.
+
+============================== ====== ==========================================
+Job                            Cycles Steps
+============================== ====== ==========================================
+preparation of a linear sweep  55     pick, queue read, load, span in two
+of more than one point                halves, linear step (48 steps) beside the
+                                      window increment (25 steps), result
+preparation of a list sweep or 29     the same without the linear step
+a one-point sweep
+calibration reciprocal         68     pick, normalize, 32 steps of two cycles
+============================== ====== ==========================================
+
+The bounds of the following table follow from these lengths and the job
+order. They were derived by reading the RTL and are not proved. The bound
+assertions of ``tnx_ctx_checker`` check (a) and (b) (Tayberry-NEXT
+Signal-Path Verification Plan, section 14).
+
+=== ============================================ ====== ==========================
+Id  Bound                                        Cycles Sum
+=== ============================================ ====== ==========================
+(a) submit response of an idle context to its    1,120  -1 + 67 + 8 x 55 + 9 x 68
+    start                                               + 2
+(b) J, from the first cycle in which a head      1,051  67 + 7 x 55 + 8 x 68 + 55
+    behind a prepared sweep wants a job to its
+    results
+(c) start of a sweep not prepared at its start   1,058  J + 7
+    to its first point
+=== ============================================ ====== ==========================
+
+For (a), the context wants a job from the cycle after its queue write, one
+cycle before the write response. Ahead of its own job come the rest of the
+job under way (at most 67 cycles), one preparation of each of the seven
+other contexts and the one pass of a running context, and a reciprocal ahead
+of each of these eight jobs and of its own. The start follows its own pick by
+two cycles. The bound lies within the 1,147 cycles of Interface
+Specification, section 8.3. The longest start of an idle context seen is 841
+cycles after the response in ``make test-ctl_start_bound`` and 840 in
+``make test-ctx-cal``.
+
+For (b), only the seven other contexts can be served ahead of a running
+context, each once, and its results are in place 55 cycles after its own
+pick. A head that has been next for J cycles behind a prepared sweep is
+therefore prepared when the last point of that sweep is taken.
+
+For (c), the context of a started sweep that waits for its preparation has
+wanted that job since before the start, so the job ends within J - 1 cycles
+of the start and the first point follows eight cycles after the end of the
+job. The first point comes earlier by the time the sweep was already next
+before its start. A head behind an unprepared sweep rejoins the order as the
+youngest once the sweep ahead of it is prepared, so its own preparation can
+take up to about 2 J.
 
 4 Memories and Tables
 =====================
@@ -518,11 +646,11 @@ figure is obtained with an empty parameter list, for example
 ===== ========= ============================================ ====== ======================
 Unit  Full size Layout size                                  Cells  SRAM macros
 ===== ========= ============================================ ====== ======================
-ctx   62,101    ``CONTEXTS=2``                               24,608 one fakeram7_64x256
+ctx   62,101    ``CONTEXTS=2``                               26,340 one fakeram7_64x256
 sched 30,746    full                                         30,746 none
 dds   50,322    ``LANES=2``                                  26,193 none
 demod 163,844   ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,390 none
-vec   67,139    ``SLOTS=1``, ``tnx_vec_cmac`` as a block     33,239 seven fakeram7_2048x39
+vec   67,139    ``SLOTS=1``, ``tnx_vec_cmac`` as a block     34,641 seven fakeram7_2048x39
 db    38,002    full                                         38,002 one fakeram7_2048x39
 dma   32,868    full                                         32,868 none
 ===== ========= ============================================ ====== ======================
@@ -530,9 +658,11 @@ dma   32,868    full                                         32,868 none
 The full-size figures of ``tnx_ctx``, ``tnx_demod``, ``tnx_db`` and
 ``tnx_dma`` were taken before the size parameters were added, and that of
 ``tnx_demod`` also before the window table of section 4. The layout-size
-figures of ``tnx_ctx`` and ``tnx_dds`` predate the split of the context
-register block and the synthesizer's per-point ramp length. The vector
-unit's figure leaves out its multiply-add block (section 6.1), which is
+figure of ``tnx_dds`` predates the synthesizer's per-point ramp length. That
+of ``tnx_ctx`` includes the heads prepared ahead (section 3.7) but predates
+the job order by wait age and the held descriptor fields, which add about
+600 flip-flops. The vector unit's figure, from the synthesis step of ``make
+pnr-synth-vec``, leaves out its multiply-add block (section 6.1), which is
 laid out on its own and placed as a hard block. The cells after placement of
 every unit laid out are given in section 6.3.
 
@@ -540,8 +670,8 @@ What each reduced size leaves out is given below.
 
 - ``tnx_ctx`` builds contexts 0 and 1 (``CONTEXTS``, default eight). The
   state of contexts 2 to 7 repeats theirs. The layout does not show the full
-  width of the context read mux and of the round robins, which select among
-  two contexts here and eight in the instance. The descriptor queue macro
+  width of the context read mux, of the round robins and of the job wait
+  order, which select among two contexts here and eight in the instance. The descriptor queue macro
   keeps the slots of all eight contexts.
 - ``tnx_dds`` builds lanes 0 and 1 (``LANES``, default four). Lanes 2 and 3
   and their phase offsets are left out, and the control outputs drive two
@@ -900,9 +1030,12 @@ both banks of its source and writes both banks of its destination in the
 same cycle. The sample load and the output pass use one bank per cycle.
 
 Each bank holds its real and imaginary parts in two ``tnx_ram_sp`` of
-2,048 x 24 bits, in which a write takes the port. With ``TNX_SYNTH_MACROS``
-the wrapper maps each to one ``fakeram7_2048x39``, of which 24 bits are
-used. Three buffers of two banks and two components give twelve macros. The
+2,048 x 28 bits, in which a write takes the port. A component holds the
+24-bit stream value in its top bits and four bits below it. Stream words are
+written with those four bits zero, and the bins carry the top 24 bits, with
+the bits below floored away. With ``TNX_SYNTH_MACROS`` the wrapper maps each
+RAM to one ``fakeram7_2048x39``, of which 28 bits are used. Three buffers of
+two banks and two components give twelve macros. The
 prep unit's entry store (section 7.5) is a ``tnx_ram_sp`` of 2,048 x 37
 bits and maps to a thirteenth ``fakeram7_2048x39``. Every FIFO of the block
 stays below 4,096 bits and is built from flip-flops.
@@ -916,16 +1049,27 @@ and a - b W. For the butterfly at offset j within its group, in a stage of
 span 2^k, W is exp(j 2 pi j / 2^(k+1)), read from ``tnx_sincos`` at the exact
 24-bit phase as an 18-bit cosine and sine. The generator peaks at 2^17 - 1, so
 each twiddle product is raised by 2^-17 of itself. The complex multiplier
-``tnx_dtf_cmul`` forms 13 x 18-bit partial products in three stages.
+``tnx_dtf_cmul`` splits each 29-bit operand into a signed high part and an
+unsigned low part of 14 bits, so every partial product is at most 15 x 18
+bits, and forms the product in three stages. The products keep two fraction
+bits, and the adders after them are 33, 34 and 35 bits wide.
 
 The first stage of the inverse pass is the product stage. Its twiddles are
 1, the second multiplier forms Y x H for the first word and the butterfly
 multiplier takes H for the second, giving Y0 H0 + Y1 H1 and Y0 H0 - Y1 H1.
-H is rounded to 18 bits there and clipped to +/-131,071.
+The second multiplier takes only the top 24 bits of Y, as 15 x 18 and
+11 x 18-bit partial products. Each H word is shifted left by a scale of its
+own, 0 to 10, from the leading zeros of its two components, then rounded
+half up to 18 bits and clipped to +/-131,071. Stage 7 shifts the products
+back by the same scale. The kernel transform of a chirp that repeats every
+few entries holds a few large bins and the rest 60 to 70 dB below them, and
+the scale keeps the precision of those small bins (Tayberry-NEXT Design
+Review Results, section 5, DTF-6).
 
 Every stage shifts its outputs right by s bits, s from 0 to 2, rounds them
-half up and clips them to 24 bits. It takes s from the largest ones'
-complement magnitude among its inputs, compared with (2^23 - 512) x 2^s / g.
+half up and clips them to 28 bits. It takes s from the largest ones'
+complement magnitude of the top 24 bits of its inputs, compared with
+(2^23 - 512) x 2^s / g.
 The growth g is 2 sqrt 2 for a forward stage and 1 + sqrt 2 for an inverse
 one (Tayberry-NEXT Design Review Results, section 5, DTF-4), so no stage can
 overflow whatever the data. The 512 steps cover the twiddle magnitude error
@@ -950,10 +1094,10 @@ during the load.
 The sequencer carries the exponent. The kernel pass starts at -22, because
 both streams carry 1.0 at 2^22, and the input pass at -22 less the sample
 headroom. Every stage adds its shift. The product stage sums the kernel and
-input exponents less their headrooms and adds 23 for the 17 bits of
-coefficient scale and the 6 bits of rounding that it drops. The bin exponent
-is the final exponent less log2 L, which applies the 1/L of the inverse
-transform.
+input exponents less their headrooms and adds 23, because in units of the
+top 24 bits of a component it divides Y x H by 2^23. Exponents and headrooms
+count the top 24 bits throughout. The bin exponent is the final exponent
+less log2 L, which applies the 1/L of the inverse transform.
 
 The bin stream carries the engine's block floating point word
 (``TNX_BFP_*``) with the real mantissa in [23:0], the imaginary one in
@@ -1194,28 +1338,24 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. One run gave 164,909 cells and 61,804 um2, of which 40,247 um2 are
-the twelve ``fakeram7_2048x39`` macros, and no failing path. The worst setup
-slack before placement is +342.2 ps, from the sequencer's product select into
-the butterfly's twiddle multiplier. The run predates the change of the register
-block that acts on a write in the cycle it is accepted and the entry store
-of the prep unit (section 7.5), and the block was not synthesized again
-after them. The entry store adds a thirteenth macro, one above the twelve
-of Distance-to-Fault Engine Architecture, section 6. At the 3,354 um2 a
-macro of that run, that is about 43,600 um2 of macros and about 65,160 um2
-for the block. It also adds about 240 flip-flops to the prep unit, 143 for
-the store, read and level registers and the read count and 96 for two more
-sample FIFO words. Its logic is a
-21-bit subtractor for the level shift, a 21-bit adder on the read path, a
-20-bit comparator for the level and a 12-bit read counter, and the post unit
-gains a 28-bit subtractor in its first stage. The units of that run are
-listed in the following table.
+pins only. The run on the committed RTL gave 171,723 cells and 65,998.6 um2
+with thirteen ``fakeram7_2048x39`` macros, the twelve buffer macros and the
+entry store of the prep unit (section 7.5), one above the twelve of
+Distance-to-Fault Engine Architecture, section 6. The worst setup slack
+before placement is +204.1 ps, from the product select of the sequencer into
+a 15 x 18-bit partial product of the butterfly's twiddle multiplier. The FFT
+unit ``u_fft`` takes 52,495 cells, of which the butterfly takes 39,794.
+
+The other units are listed in the following table from an earlier run of
+the same target (164,909 cells and 61,804 um2), made before the register
+block acted on a write in the cycle it is accepted, before the entry store
+and before the 28-bit buffer components. The figures of the other units in
+the run on the committed RTL are not given here.
 
 ================= ======= ========= ======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= ======================================
 ``tnx_dtf_prep``  55,906  6,902.8   857.7
-``tnx_dtf_fft``   47,310  46,319.9  342.2
 ``tnx_dtf_post``  34,917  4,696.8   934.4
 ``tnx_dtf_wr``    14,328  2,088.7   1,114.5
 ``tnx_dtf_regs``  7,896   1,181.7   1,087.1
@@ -1223,17 +1363,17 @@ Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ports                               1,065.6
 ================= ======= ========= ======================================
 
-The largest submodules of that run are the butterfly (34,656 cells, with two
-complex multipliers), the kernel generator (24,816, with two sine generators
-for one pair per cycle), the CORDIC (21,002), the write side's beat buffer
-(12,926, 20 beats of 129 bits in flip-flops) and the window tables (7,741).
+In that run the largest submodules after the butterfly were the kernel
+generator (24,816 cells, with two sine generators for one pair per cycle),
+the CORDIC (21,002), the write side's beat buffer (12,926, 20 beats of 129
+bits in flip-flops) and the window tables (7,741).
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 164,909 cells (section 7.10), and the
+- Area. ``make synth-dtf`` gives 171,723 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
   block. It has not been laid out. The larger reductions would cost rate or
   change the engine's cells. One multiplier for both words of the product
@@ -1241,15 +1381,17 @@ The following limits are known and were left in the design.
   kernel would halve the kernel rate. The CORDIC and the sine generators are
   the engine's cells at the engine's widths, and the FIFOs of the block sit
   in flip-flops.
-- Accuracy near impulses. The 18-bit twiddles and the 18-bit H of the
-  product stage set the error floor near strong reflections, at -89.4 dB
-  relative to P in ``make test-dtf-fft-tones``. In ``make
-  test-dtf-level_20db``, ``test-dtf-level_40db`` and ``test-dtf-level_60db``
-  the worst complex error over all bins is -88.1 dB relative to P in each,
-  at the bins next to the single reflection, while the bins outside the
-  band within 40 dB of P stay at -110.1, -109.1 and -97.5 dB. The limit is
-  85 dB below P (Interface Specification, section 14.4.3). Random
-  coefficients reach -106.1 dB in ``make test-dtf-fft-random``.
+- Accuracy near impulses. The 18-bit twiddles and the 18-bit coefficients
+  of the product stage set the error floor near strong reflections, at
+  -88.9 dB relative to P in ``make test-dtf-fft-tones``, and at -91.7 dB for
+  kernels concentrated in a few bins in ``make test-dtf-fft-concentrated``.
+  In ``make test-dtf-level_20db``, ``test-dtf-level_40db`` and
+  ``test-dtf-level_60db`` the worst complex error over all bins is -88.1 dB
+  relative to P in each, at the bins next to the single reflection, while
+  the bins outside the band within 40 dB of P stay at -110.1, -109.1 and
+  -97.5 dB. The limit is 85 dB below P (Interface Specification, section
+  14.4.3). Random coefficients reach -110.2 dB in ``make
+  test-dtf-fft-random``.
 - Input level at the window edge. The level follows the largest code, not
   the largest windowed sample, and the window value has an absolute step of
   2^-17. Where the largest entry sits near the edge of a tapered window, the
