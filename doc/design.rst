@@ -1352,16 +1352,16 @@ block acted on a write in the cycle it is accepted, before the entry store
 and before the 28-bit buffer components. The figures of the other units in
 the run on the committed RTL are not given here.
 
-================= ======= ========= ======================================
+================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
-================= ======= ========= ======================================
+================= ======= ========= =======================================
 ``tnx_dtf_prep``  55,906  6,902.8   857.7
 ``tnx_dtf_post``  34,917  4,696.8   934.4
 ``tnx_dtf_wr``    14,328  2,088.7   1,114.5
 ``tnx_dtf_regs``  7,896   1,181.7   1,087.1
 ``tnx_dtf_fetch`` 4,611   613.8     866.0
 ports                               1,065.6
-================= ======= ========= ======================================
+================= ======= ========= =======================================
 
 In that run the largest submodules after the butterfly were the kernel
 generator (24,816 cells, with two sine generators for one pair per cycle),

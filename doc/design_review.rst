@@ -27,9 +27,9 @@ The findings of the first review are listed in the following table.
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
 DR-1  Shortest points with AWREADY low for    high     Eight pipeline credits, taken at     ``test-ctl_dr1_awstall``,
-      600 cycles. The record path fills and            issue and returned at the last W     ``test-sig_dr1_aborts`` (fails on
-      the demodulator, which cannot stall,             beat or at a withdrawal. The         the point gap, a known issue),
-      drops a result. Eight aborts in one LAT          pending-start queue and the record   ``test-dma_stall``,
+      600 cycles. The record path fills and            issue and returned at the last W     ``test-sig_dr1_aborts``
+      the demodulator, which cannot stall,             beat or at a withdrawal. The         (fails on the point gap, a known
+      drops a result. Eight aborts in one LAT          pending-start queue and the record   issue), ``test-dma_stall``,
       window overflow a four-entry queue the           buffer hold eight each               ``test-demod-cut``
       same way
 DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f0 and the   ``test-vec-cal``,
@@ -38,9 +38,9 @@ DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f
       point uses k = 0                                 shift. The fraction has 8 bits
 DR-3  An exact sine rounded to 14 bits gives  high     Triangular dither of one LSB from    ``test-dds-sfdr``
       spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point start
-DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts`` (fails on
-      demodulator running LAT behind aborts a          point's slot, and the demodulator    the point gap, a known issue),
-      finished point or records silence                emits a zero result with the flag in ``test-demod-cut``,
+DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``
+      demodulator running LAT behind aborts a          point's slot, and the demodulator    (fails on the point gap, a known
+      finished point or records silence                emits a zero result with the flag in issue), ``test-demod-cut``,
       without the flag                                 order                                ``test-dds-abort``
 DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-cal_dr5_release``,
       no point in flight is never released. A          and points in flight and are         ``test-cal_swap_live``,
@@ -165,6 +165,50 @@ IR-11 A RING_TAIL write onto the slot just    low      The credit unit drops the
       The credit unit measured the new tail            head moves onto that slot in that
       from the old head and withheld the               cycle
       ring's credit for that cycle
+IR-12 A POINTS_DONE or WORST_MARGIN clear     medium   A points or margin event in the      ``test-ctl_clear_points_meet``,
+      whose AW and W are taken in cycle                cycle of its clear counts after the  ``test-ctl_clear_worst_meet``,
+      Y - 1, where Y is the cycle of a                 clear                                ``test-ctx-race``
+      record's OKAY response. The clear had
+      priority in the registered cycle, so
+      the count was lost (read 0, expected 1)
+IR-13 Calibration terms that are not          high     Both terms are normalized by their   ``test-vec-cal``,
+      normalized. The interpolator aligned             redundant sign bits before they are  ``test-cal_terms_zero_e29``,
+      t(k) and t(k + 1) by their stored                aligned, a zero term never sets the  ``test-cal_terms_zero_e28``,
+      exponents with 8 guard bits. A zero              exponent, and the smaller term is    ``test-cal_terms_zero_e1_5``,
+      term with exponent 29 beside ordinary            shifted with 12 guard bits. The      ``test-cal_terms_short``,
+      terms gave -119.71 dB where the formula          latency stays at 10 cycles           ``test-cal_terms_unnorm``
+      gives -9.01 dB. Exponents 1 to 5 gave
+      errors of 0.09 to 0.4 dB, a short table
+      0.017 dB and mantissas of 1 to 15 bits
+      0.35 dB
+IR-14 A queued sweep left its queue only      high     The queue head of every context is   ``test-ctl_queued_bind``,
+      after the last take of the sweep ahead,          prepared while the sweep ahead runs, ``test-ctl_queued_bind_alone``,
+      through one sequencer that served one            and the next descriptor leaves the   ``test-ctl_gap_queued_r16``,
+      context at a time with two divisions in          queue and binds the active bank in   ``test-ctl_gap_queued_r32``,
+      a row. STATUS[3:1] stayed up for up to           the cycle of the last take           ``test-fair_queued_topup``,
+      462 cycles after the last selection,             (Tayberry-NEXT Engine Design         ``test-ctx-sweepstart``
+      and a swap written 20 cycles after the           Description, section 3.7)
+      first sample of the last point was
+      bound by the next sweep (-7.999 dB
+      against -10.556 dB). The first point of
+      a queued sweep started 11 to 29 cycles
+      after the last sample ahead of it, and
+      with queued sweeps topped up a context
+      of weight 15 was 5.4 points off its
+      share
+IR-15 A legal RING_SIZE write (63 records in  low      Checker fault. The assertion leaves  ``test-ctl_ring_resize``
+      a ring of 512 slots, then size 4) fired          out the ring restart cycle only
+      ``a_credit_room`` of the record
+      writer's checker, because the
+      assertion's settle count was armed
+      through a register
+IR-16 ``make pnr`` passed on the reports of   medium   Every unit layout starts from an     ``make pnr``, outside CI
+      an earlier run. The unit flows ran with          empty work folder and records its
+      their failures ignored, and the reports          commit, a checksum of every file it
+      of an earlier run were read whenever             reads and its flow status. The
+      the layout size had not changed                  report fails a unit whose flow
+                                                       failed or whose sources changed, and
+                                                       ``make pnr`` fails on any failure
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review
@@ -180,7 +224,8 @@ alternation for odd and even log2 L, the bank parity scheme for every L from
 the read bandwidth (about 6,500 cycles for 1,601 entries, hidden under the
 kernel pass), twelve 2,048 x 39 macros, and errors of 0.0007 dB and 0.003
 degree with a floor 113 dB down in ordinary cases. The findings are listed
-in the following table, and the plan carries each fix.
+in the following table. The plan carries the fixes of DTF-1 to DTF-5, and
+DTF-6 was found after the block was built.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
@@ -217,6 +262,18 @@ DTF-5 r = 0.5 at 300.5 bins. With a symmetric medium   The peak is the lowest bi
       the design and reference break the tie           a peak whose reference code is       ``test-dtf-single_between``,
       differently in 16 of 20 cases                    within 0.05 dB of the largest        ``test-dtf-double_between``
                                                        reference code
+DTF-6 CHIRP_B 0x80000000 (b = -1/2), N = 2,   high     Buffer components of 28 bits (28 of  ``test-dtf-fft-concentrated``
+      M = 2,048, Hann window. The kernel               the 39 bits of each macro), 29-bit   (floor -91.7 dB),
+      repeats every two entries, so H has two          butterfly operands as 15 x 18-bit    ``test-dtf-chirp_half_n2``,
+      peaks near L/2 and the rest lies 60 to           partial products with two product    ``test-dtf-chirp_half_n21``,
+      70 dB lower. H rounded to 18 bits                fraction bits, the top 24 bits of Y  ``test-dtf-chirp_half_windows``
+      against the block exponent, and H and            into the product multiplier, and
+      Y x H held in 24-bit components, left a          each H word shifted by its own scale
+      floor of -59 to -84 dB relative to P             (0 to 10) before it is rounded to 18
+      against -85 dB (complex error 1.623e-4           bits, with the products shifted back
+      against 1.008e-4), and b of 0, 1 and             in stage 7. Latency and cycle counts
+      1/4 did the same. The transform unit's           are unchanged
+      concentrated case gave -59.2 dB
 ===== ======================================= ======== ==================================== ================================
 
 The plan also checked that N + M - 1 is at most 4,096. With N and M at most
@@ -293,20 +350,16 @@ IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, wh
       The floor is 80.9 dB below P, and 71.8
       dB with the others at -90 dB, against
       85 dB
-IL-3  The plan budgets twelve 2,048 x 39      low      Accepted. The plan's twelve macros   ``make synth-dtf``, not run
-      macros. The entry store makes thirteen,          are a guide figure, and the budget   since the change
-      about 43,600 um2 of macros against               is exceeded by one macro (about
-      40,247, and about 65,160 um2 for the             3,354 um2). The codes must be held
-      block against 61,804, at the 3,354 um2           until the level is known. Buffer C
-      a macro of the last synthesis run                is not used for them, because the
-      (Tayberry-NEXT Engine Design                     load writes each sample to C's
-      Description, section 7.10)                       single-port banks a few cycles after
-                                                       its code would be read from them, so
-                                                       the two would collide and stall the
-                                                       load. The design description gives
-                                                       thirteen macros and says that the
-                                                       block was not synthesized since the
-                                                       change
+IL-3  The plan budgets twelve 2,048 x 39      low      Accepted. The plan's twelve macros   ``make synth-dtf``, thirteen
+      macros. The entry store makes thirteen,          are a guide figure, and the budget   macros (Tayberry-NEXT Engine
+      one macro of about 3,354 um2 more                is exceeded by one macro. The codes  Design Description, section
+                                                       must be held until the level is      7.10)
+                                                       known. Buffer C is not used for
+                                                       them, because the load writes each
+                                                       sample to C's single-port banks a
+                                                       few cycles after its code would be
+                                                       read from them, so the two would
+                                                       collide and stall the load
 IL-4  The conversion as written, with raised  low      Fixed in the text. It now gives the  ``test-dtf-level_20db``,
       code 6,144, the rectangular window and           right shift of 11 - I and the        ``test-dtf-input_level_floor``
       phase 0. The mantissa is 261,521, its            rounding of the bit below the
@@ -317,4 +370,69 @@ IL-4  The conversion as written, with raised  low      Fixed in the text. It now
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated
+===== ======================================= ======== ==================================== ================================
+
+7 Sweep Start Change Review
+===========================
+
+The plan of the change that starts a queued sweep in the cycle of the last
+take ahead of it, with its queue head prepared in advance (Tayberry-NEXT
+Engine Design Description, section 3.7), was reviewed in the same way, by one
+reviewer who had no part in it. The reviewer worked cases through the plan
+with its job lengths, at R = 16, S = 64 and D = 256, so that a point takes 84
+cycles. The review found these sound: the bank
+binding in the cycle of the last take, the move of the line, settle and
+weight accounting at one clock edge, many sweeps ending together, the
+preparation rate (about 35 % of the sequencer's time without calibration
+loads), the bound after a submit to an idle context, the widths of the
+increment divider, the requests that meet in one cycle, and aborts.
+
+The findings are listed in the following table. ST-3 and ST-5 needed no
+change to the RTL, and ST-4 was a fault of the checker.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+ST-1  Context 0 runs a two-point sweep with a medium   Jobs are served in wait order, and a ``test-ctx-sweepstart``, the
+      prepared one-point sweep and a                   running context may pass the waiting review's case, with the first
+      three-point sweep queued behind it,              idle contexts once                   point 7 cycles after the end
+      while idle contexts 1 to 7 each submit
+      a three-point sweep, 16 cycles apart.
+      The job round robin served the seven
+      first, so the head behind the one-point
+      sweep was prepared about 175 cycles
+      late and the DAC idled. The context
+      could leave the backlog and lose its
+      deficit
+ST-2  A submit into the slot of a started     medium   The job of a started sweep uses      ``test-ctx-sweepstart``, a
+      sweep whose descriptor its job had not           fields held from its descriptor      submit into the started slot
+      yet read was held until the job read             read, so no submit is held           answered within 20 cycles
+      it, up to about 929 cycles. The
+      register port takes one write at a
+      time, so the writes of other clients
+      waited as well
+ST-3  A list sweep of 16 entries whose entry  medium   No change. The entry buffer is       ``test-ctx-list``, list errors
+      6 is above 800 MHz, list latency above           flushed at the end, beats on their   with latency up to 90 cycles,
+      10 cycles and a prepared list sweep              way are counted and dropped on       ``test-ctl_list_stale_error``
+      queued. Beats still outstanding at the           arrival (one ARID, in order), and
+      list-error end could reach the next              the next prefetch waits for the
+      sweep, which now starts a few cycles             drops
+      later under the same ARID
+ST-4  The queue checker expected the          low      Checker fault. The checker compares  ``test-ctx-sweepstart``, eight
+      descriptor load two cycles after the             each load with a shadow descriptor   ends in consecutive cycles
+      pop. With the last take of one context           per context and asserts the load
+      and the list-error end of another in             within 10 cycles of its pop
+      one cycle and a job read in the next, a
+      load comes later, and the checker
+      failed a correct design
+ST-5  A settle log2 of four bits would        low      No change. The stored value is       ``test-ctx-ramp``, settles of
+      truncate S = 2^16, so every RAMP write           capped at 10                         2^16 and 2^20
+      would be refused while that descriptor
+      is held
+ST-6  The specification gave no outcome for a low      Specification text. The submit is    ``test-ctx-sweepstart``, a
+      submit to a full queue in its pop cycle          refused with code 1 (Interface       submit to a full queue in the
+      or for a held submit answered late, and          Specification, section 12), a held   pop cycle
+      Interface Specification, section 8.3             submit no longer occurs, and section
+      counted the start of a sweep on each of          8.3 counts one preparation of each
+      the seven other contexts                         context and the single pass
 ===== ======================================= ======== ==================================== ================================
