@@ -377,10 +377,14 @@ whose previous point started no later than the previous point of the gap, on
 a ring whose tail was never written and whose records up to that point fit
 in size - 1 slots. The first point of a surely queued linear sweep (section
 1) counts in the same way after the last point of the sweep ahead of it,
-because the sweep starts at that point's selection. The Interface
-Specification does not say when the first point of a started sweep is
-ready, and the check takes it as ready from the start. List sweeps are left
-out, because their reads may hold a point back. The next-start rule is also left out where the enable may have
+because the sweep starts at that point's selection. The check takes that
+first point as ready from the start. The Interface Specification, section
+6.3, has it ready within 10 cycles of the start only when its descriptor has
+been next for J cycles after the sweep ahead of it had a point ready. The
+check does not test that condition, so a surely queued sweep that was next
+for a shorter time can fail the rule on a design that meets the
+specification. List sweeps are left out, because their reads may hold a
+point back. The next-start rule is also left out where the enable may have
 been low (from a reset to the first point after the first write that sets
 it, and between the reads around a write that clears it and those around the
 next write that sets it), within 32 cycles after the reads around an abort
@@ -950,16 +954,13 @@ back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start_even,
 sig_dr1_aborts and sig_dr4_aborts still fail it, by up to 8, 6 and 19 cycles,
 where another context enters the backlog shortly before the last dwell cycle
 of a point, because the scheduler makes no choice until the new head has been
-scanned for conflicts. The three are listed as known issues. On the
-committed RTL ctl_gap_queued_r16 and ctl_gap_queued_r32 fail it as well,
-because the first point of a queued sweep of two or three points starts 7 to
-27 cycles (R 16) and 6 to 25 cycles (R 32) after the last sample of the sweep
-ahead of it. ctl_queued_bind fails, because its STATUS read still shows the
-second sweep queued and the sweep binds the bank swapped in after the read.
-ctl_queued_bind_alone passes, and its STATUS read shows the second sweep
-started. In ctl_halt_credits only the gaps of context 0 before the first dropped record
-count, so a credit lost after a halt still fails the case only if it stops a
-sweep from ending.
+scanned for conflicts. The three are listed as known issues.
+ctl_gap_queued_r16, ctl_gap_queued_r32, ctl_queued_bind and
+ctl_queued_bind_alone check the start of a queued sweep in the cycle of the
+last selection ahead of it (Tayberry-NEXT Design Review Results, section 4,
+IR-14). This plan gives no figures of their runs. In ctl_halt_credits only
+the gaps of context 0 before the first dropped record count, so a credit lost
+after a halt still fails the case only if it stops a sweep from ending.
 
 4 Four-Instance Cases
 =====================
@@ -1401,6 +1402,27 @@ cal_terms cases are written by ``dv/model/gen_term_cases.py``, which builds
 every term word from its three fields as stored and asserts that the model
 decodes it to (re + j im) x 2^exp. Their corrected channels are judged by
 the value tolerance of section 2.2.
+
+The vector unit's bench case vec-cal (``make test-vec-cal``) also
+interpolates eleven term tables of these kinds at the unit and compares each
+channel pair with the formula of Interface Specification, section 5.3. The
+tables are listed below.
+
+- Seven six-point tables whose point 4 holds every term as zero mantissas
+  with exponent 29, 28, 1, 2, 3, 4 or 5 between ordinary terms.
+- A 64-point table written for 40 points, so that the last points read as
+  zero words with exponent 0.
+- An eight-point table of terms from 2^-6 to 2^3 with 1 to 15 significant
+  mantissa bits, with N_1 of (-32768 + 32767j) x 2^-22 at point 6 beside
+  (5 - 7j) x 2^-5 at point 7.
+- An eight-point table of the same kind whose neighbouring terms lie
+  anywhere from 2^-16 to 2^8.
+- An eight-point table whose neighbours nearly cancel nine exponents apart,
+  swept at fractions 1/256, 2/256, 128/256, 254/256 and 255/256 of every
+  interval.
+
+An exact zero numerator or denominator is accepted where the formula gives
+one, and the worst error of each table is reported.
 
 cal_load_page, cal_load_high and cal_load_edge are copies of cal_limits, not
 written by the generator. Only their table addresses and seeds differ, and
@@ -2177,13 +2199,17 @@ demod-ctrl   ``tnx_demod_ctrl`` at full   a point taken only when armed and whil
 demod-fifo   ``tnx_fifo`` at the depth    results leave in push order with their own   smtbmc          unbounded
              of the result FIFO (4),      aborted flag, count follows the handshakes,  bitwuzla        (k-induction)
              4-bit results                at most 4 held, ready exactly below 4
-ctx-queue    ``tnx_ctx_engine`` with 2    first in, first out per context, count       smtbmc          unbounded
-             contexts of 4 descriptors,   equal to submitted less loaded, at most 4    bitwuzla        (k-induction)
-             queue RAM and divider        held, an abort empties only its own queue
-                                          and stops its own load in the same cycle,
-                                          a sweep preparation only for a load no
-                                          abort has ended, used lines equal to those
-                                          of the queued descriptors
+ctx-queue    ``tnx_ctx_engine`` with 2    first in, first out per context, count equal smtbmc          unbounded
+             contexts of 4 descriptors,   to submitted less popped, at most 4 held, a  bitwuzla        (k-induction)
+             queue RAM and divider        pop only from a queue that holds a
+                                          descriptor, each descriptor load in pop
+                                          order, an abort empties only its own queue
+                                          and stops its own load in the same cycle, a
+                                          preparation only for an unprepared head or a
+                                          started sweep that waits for it, a job on
+                                          held fields only for a started sweep whose
+                                          descriptor was read last, used lines equal
+                                          to those of the queued descriptors
 ============ ============================ ============================================ =============== =============
 
 The harnesses assume the rules that the neighbouring units keep. A start takes
@@ -2490,10 +2516,11 @@ The cases are written by ``dv/model/gen_fair_cases.py`` on fixed seeds. Every
 point is of the shortest kind (S = 64, D = 256, R = 16), every ring holds
 4,096 records, and each context of the measured instance sweeps its own band
 of 88 MHz with 12 points more than its share of the measured span (1,024
-points on one instance, 480 on four). The first
-point of a sweep is ready some cycles after its submit, a delay that the
-specification does not bound, so every case waits 2,000 cycles between the
-last submit and the enable. The cases are listed in the following table.
+points on one instance, 480 on four). Every case waits 2,000 cycles between
+the last submit and the enable, longer than the start bound of Interface
+Specification, section 8.3, and the first point bounds of its section 6.3
+together, so every first sweep has its first point ready at the enable. The
+cases are listed in the following table.
 
 ================== ===== ========================================================
 Case               Inst  Stimulus
@@ -2555,6 +2582,10 @@ test-fair_defer_high       PASS   instance 3 of 578 points, 139 passed over,
                                   worst deferral 3 points, longest wait 9
                                   points, 32 passed on a tie
 ========================== ====== ===========================================
+
+The figures of test-fair_queued_topup were taken before a queued sweep
+started in the cycle of the last selection ahead of it (Tayberry-NEXT Design
+Review Results, section 4, IR-14), and this plan gives none of a later run.
 
 ``python3 dv/model/fair_faults.py build/tb <scratch>`` copies the output
 folders of fair_weights_a, fair_defer_equal and fair_defer_high, plants one
@@ -2750,49 +2781,34 @@ acceptance is not logged.
 
 Interface Specification, section 8.3, lets a sweep submitted to an idle
 context start at most 1,147 cycles after the cycle in which the response of
-its DESC7 write rises. The bound was derived from the RTL of ``tnx_ctx``.
-One engine starts the sweeps of all contexts in round-robin order and computes
-the calibration reciprocal in the same shared divider, one job at a time, and
-a pending reciprocal goes ahead of a start. The job lengths, from the cycle in
-which the engine picks a job to the cycle in which it can pick the next, are
-listed in the following table. A job cut short by an abort of its context is
-shorter.
-
-============================== ====== ==========================================
-Job                            Cycles Steps
-============================== ====== ==========================================
-start of a linear sweep,       86     pick, queue read, load, span, window
-more than one point                   increment (32 steps), linear step
-                                      (48 steps), result
-start of a list sweep or a     37     the same without the linear step
-one-point sweep
-calibration reciprocal         68     pick, normalize, 32 steps of two cycles
-============================== ====== ==========================================
-
-The submit is written into the queue two cycles before its response rises, and
-the context asks for a start from the next cycle. At most the seven other
-contexts start ahead of it, each once, because the round robin moves past
-every context it serves. A reciprocal is requested only by an accepted
-calibration load, and the next load is accepted only after the table of the
-last one has been read, which begins after its reciprocal. At most one
-reciprocal therefore runs between two starts, and at most eight run ahead of
-the context, the first of them picked as late as the first cycle in which the
-context asks. The start comes two cycles after the context is picked, so it
-comes at the latest 1 + 8 x 68 + 7 x 86 + 2 = 1,149 cycles after the queue
-write, which is 1,147 cycles after the response. The earliest start is in the
-cycle after the response. List reads and limit loads do not use the engine, so
-a list sweep starts before its first list read.
+its DESC7 write rises, and its section 5.3 starts a queued sweep in the cycle
+of the last selection of the sweep ahead of it. The design keeps two tighter
+bounds, derived from the job lengths of the shared engine (Tayberry-NEXT
+Engine Design Description, section 3.7). An idle context starts at most
+1,120 cycles after the response, and a head that has been next for J = 1,051
+cycles behind a prepared sweep is prepared when the last point of that sweep
+is taken. The bound assertions check the design's bounds, and the record
+checker the specification's.
 
 14.2 Checks
 -----------
 
-``tnx_ctx_checker`` holds two bound assertions, compiled into the context
+``tnx_ctx_checker`` holds the bound assertions, compiled into the context
 bench and both top-level builds. A queue write for a context with nothing
-queued or running arms the check, and the next rise of ``s_axil_bvalid``
-starts the count. ``a_start_bound`` requires the load from the queue within
-1,147 cycles of that rise, and ``a_start_after_response`` forbids it before
+queued or running arms the start check, and the next rise of
+``s_axil_bvalid`` starts the count. ``a_start_bound`` requires the pop within
+1,120 cycles of that rise, and ``a_start_after_response`` forbids it before
 the rise. An abort of the context ends the check. The checker prints every
 start delay that is the longest of the run so far.
+
+``a_start_at_last_take`` requires the take of a sweep's last point to pop
+the next descriptor when one is queued, and ``a_pop_queued`` forbids a pop
+from an empty queue. ``a_head_prepared`` requires a head that has been next
+for 1,051 cycles to be prepared at its pop. Its count restarts at every pop
+and abort of the context and while the sweep ahead waits for its own
+preparation. ``tnx_ctx_queue_checker`` compares every descriptor load with a
+shadow descriptor of its context and requires the load within 10 cycles of
+the pop (``a_load_bound``).
 
 The record checker sees no write cycles, so it checks the bound on STATUS
 reads (section 2.1). A context is known to be idle after a reset, an accepted
@@ -2805,63 +2821,62 @@ taken after the latest start. Its queued count must not exceed the accepted
 submits to the context between the two.
 
 The context bench case ``cal`` ends with a start after a submit to an idle
-context behind a busy engine. A start of context 0 leaves the round robin
-just past it, and with the enable low no sweep ever ends. A calibration load
-occupies the divider while contexts 1 to 7 submit, then context 0 submits,
-and a new calibration load is accepted as soon as the last one is answered.
-The top-level case ``ctl_start_bound`` does the same on one instance through
-the host model, with a calibration table of two points at a memory latency
-of one cycle. It then waits 1,200 cycles, reads ID and reads STATUS of every
-context, so that the record checker checks the bound on those reads.
+context behind a busy engine. With the enable low no sweep ever ends. A
+calibration load occupies the divider while contexts 1 to 7 submit, then
+context 0 submits, and a new calibration load is accepted as soon as the
+last one is answered. The top-level case ``ctl_start_bound`` does the same on
+one instance through the host model, with a calibration table of two points
+at a memory latency of one cycle. It then waits 1,200 cycles, reads ID and
+reads STATUS of every context, so that the record checker checks the bound
+on those reads. The context bench case ``sweepstart`` (section 18.2) checks
+the starts at the end of a sweep and the first points that follow.
 
 14.3 Results
 ------------
 
-The results are listed in the following table.
+The longest starts after a submit to an idle context are listed in the
+following table.
 
-=============================== ====== ==========================================
-Run                             Result Figures
-=============================== ====== ==========================================
-``make test-ctx-cal``           PASS   context 0 started 1,058 cycles after its
-                                       submit response, with six starts ahead
-                                       and eight calibration loads accepted
-``make test-ctl_start_bound``   PASS   context 0 started 1,058 cycles after its
-                                       submit response, the other seven after
-                                       1 to 917 cycles, record checker PASS
-                                       with 9 STATUS reads checked
-the same case with the          FAIL   ``a_start_bound`` at 3,614,083 ps
-reciprocal at 40 steps
-=============================== ====== ==========================================
+=============================== ===============================================
+Run                             Longest start after the submit response
+=============================== ===============================================
+``make test-ctx-cal``           840 cycles
+``make test-ctl_start_bound``   841 cycles
+=============================== ===============================================
 
-The reciprocal at 40 steps was a deliberate test bug, applied to a copy of
-the RTL outside the repository and not part of ``make test``. It lengthens
-each reciprocal by 16 cycles, and the start of context 0 then passes the
-bound. The record checker was also run on a copy of the logs of
-``ctl_start_bound`` in which the STATUS read of context 0 after the wait
-showed one descriptor queued. It failed with the bound, and the checker
-without the rule passed the same logs.
+The deliberate test bug of a reciprocal at 40 steps, applied to a copy of the
+RTL outside the repository and not part of ``make test``, lengthens each
+reciprocal by 16 cycles. It was run against the engine before the heads were
+prepared ahead, where ``a_start_bound`` failed at its bound of 1,147 cycles,
+and has not been run against the current engine and its bound of 1,120. The
+record checker was also run on a copy of the logs of ``ctl_start_bound`` in
+which the STATUS read of context 0 after the wait showed one descriptor
+queued. It failed with the bound, and the checker without the rule passed
+the same logs.
 
 14.4 Limits
 -----------
 
-The bound was derived by reading the RTL and is not proved formally. The
-longest start seen in simulation is 1,058 cycles, because in both cases one of
-the seven other starts is already under way when context 0 submits, so the
-worst case of 1,147 cycles has not been reached.
+The bounds were derived by reading the RTL and are not proved formally. The
+longest start seen in simulation is 841 cycles, so the worst case of 1,120
+cycles has not been reached. No run reports how long a head waited for its
+preparation, so how close the design comes to J is not known.
 
 The record checker checks the bound only where a case reads STATUS late
 enough, and with a margin of the cycles between the response and the next
 logged event and between the last logged event and the read. A design that
 passes the bound by a few cycles is found only by the assertion.
 
-A descriptor queued behind a running sweep starts through the same engine, by
-the same count within 1,148 cycles after the first cycle in which STATUS[0] of
-the context is low. The Interface Specification, section 5.3, starts it when
-the sweep ahead of it ends, that is at the selection of that sweep's last
-point. The bound assertions do not cover that start, and the record checker
-checks it only on STATUS reads taken after the first DAC sample of that
-point (queued start, section 2.1). The model's bank window after a submit is
-described in section 1.
+``a_start_at_last_take`` covers the start at the last take of the sweep
+ahead, not the start after a list error, which only the ``sweepstart`` case
+of the context bench checks. The record checker checks the
+start of a queued sweep only on STATUS reads taken after the first DAC
+sample of the last point ahead of it (queued start, section 2.1). The first
+point bounds of Interface Specification, section 6.3, are asserted only for
+a prepared head, through ``a_head_prepared``. The bound of J + 7 cycles for
+a sweep that starts unprepared and that of an idle start are checked only by
+the ``sweepstart`` case, on its own scenarios. The model's bank window after
+a submit is described in section 1.
 
 15 Continuous Integration
 =========================
@@ -2988,7 +3003,10 @@ read from the buffers after their passes, against NumPy. Its limit for
 them, 90 dB below full scale, belongs to the bench and not to the
 specification. It was first set at 100 dB, and was lowered to 90 dB from
 the noise of the 18-bit twiddles after the first run failed for L of 1,024
-and above. The worst value seen is 91.7 dB.
+and above. The worst value seen is 91.7 dB. Its case ``concentrated`` runs
+kernels with b of -1/2, 1/4, 0 and 2^-32, whose transforms hold a few large
+bins and the rest 60 to 70 dB lower, with N = 2, N = 21 and an impulse
+(Tayberry-NEXT Design Review Results, section 5, DTF-6).
 
 The measured figures are listed in the following table. Its accuracy limits
 are referred to P, the sum of w_k abs(G_k). A floor is the worst complex error
@@ -3038,9 +3056,14 @@ bins, printed as ``error``, also takes the bins of the band.
 | reference maximum, each      |                |                          | ``test-dtf-half_bin_window3``  |
 | window                       |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Transform unit against       |                | 106.1 dB, and 89.4 dB    | ``test-dtf-fft-random``,       |
-| NumPy, random data at every  |                | for tones and            | ``test-dtf-fft-tones``         |
-| L, floor below P             |                | impulse-like inputs      |                                |
+| Transform unit against       |                | 110.2 dB random, 88.9    | ``test-dtf-fft-random``,       |
+| NumPy, worst floor below P   |                | tones, 98.0 growth, 90.9 | ``test-dtf-fft-tones``,        |
+| of each unit case            |                | extremes, 107.0 stall,   | ``test-dtf-fft-growth``,       |
+|                              |                | 100.7 abort, 116.4 rate  | ``test-dtf-fft-extremes``,     |
+|                              |                | and 91.7 concentrated    | ``test-dtf-fft-stall``,        |
+|                              |                |                          | ``test-dtf-fft-abort``,        |
+|                              |                |                          | ``test-dtf-fft-rate``,         |
+|                              |                |                          | ``test-dtf-fft-concentrated``  |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Reference model, direct sum  |                | within 2.2e-10 of P      | every ``test-dtf-*`` case      |
 | against SciPy's chirp-Z      |                |                          |                                |
@@ -3717,6 +3740,25 @@ exactly when context 5 holds the bank that has become inactive. ``reset`` now
 also asserts reset in each of six cycles of a register write, after which no
 write response may follow and the register must read its reset value.
 
+The case ``sweepstart`` (``make test-ctx-sweepstart``) checks the start of
+queued sweeps (Interface Specification, sections 5.3 and 6.3). Every context
+runs a two-point sweep with a prepared sweep queued behind it, and the last
+points are taken in consecutive cycles, with the list sweep of context 7
+ending on a bad entry instead and a calibration swap right after the ends.
+Each queued sweep must leave its queue in the cycle of its end, bind the bank
+active then, show in STATUS as running with one descriptor fewer queued, and
+have its first point ready no later than a point within a sweep after its
+take. The case then runs a sweep submitted just before an end, a submit into
+the slot of a started sweep whose preparation waits, which must be answered
+within 20 cycles, a submit to a full queue in its pop cycle, which must be
+refused with code 1, and an idle start, whose first point must follow within
+60 cycles. Last, a head waits behind a one-point sweep of context 0 while the
+seven other contexts, idle, submit 16 cycles apart (Tayberry-NEXT Design
+Review Results, section 7, ST-1). The case ``list`` also ends list sweeps on
+a bad entry with list latency up to 90 cycles, so that beats are still on
+their way at the end, and ``ramp`` holds descriptors with settles of 2^16
+and 2^20 against RAMP writes.
+
 The results are listed in the following table.
 
 ======================== ====== =================================================
@@ -3731,10 +3773,11 @@ Run                      Result Figures
 ``make test-ctx-reset``  PASS   3,495 checks
 ======================== ====== =================================================
 
-``race`` also passed with seeds 1 to 3. On a copy of the RTL with two
-deliberate test bugs, a deferral presented in the clear cycle dropped and an
-interrupt clear winning over an event in its cycle, ``race`` failed on both
-counts while ``counters`` passed.
+``sweepstart`` and the list-error and settle parts of ``list`` and ``ramp``
+have no figures in this table. ``race`` also passed with seeds 1 to 3. On a
+copy of the RTL with two deliberate test bugs, a deferral presented in the
+clear cycle dropped and an interrupt clear winning over an event in its
+cycle, ``race`` failed on both counts while ``counters`` passed.
 
 18.3 Limits
 -----------
