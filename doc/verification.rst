@@ -1695,8 +1695,8 @@ in the following table.
 ======================================= ========================================= ==========================
 Lines                                   Exclusion                                 Proof
 ======================================= ========================================= ==========================
-``tnx_ctx_engine.v`` 442                default of the queue engine state, codes  ``formal-ctx-states``
-                                        0 to 10 used
+``tnx_ctx_engine.v`` 611                default of the queue engine state, codes  ``formal-ctx-states``
+                                        0 to 6 and 8 to 10 used
 ``tnx_ctx_regs.v`` 310                  default of the register write state,      ``formal-ctx-states``
                                         codes 0 to 5 used
 ``tnx_db_limit.v`` 254-255              default of the limit load state, codes    ``formal-db-limit``

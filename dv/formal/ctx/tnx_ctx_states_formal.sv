@@ -212,7 +212,7 @@ module tnx_ctx_states_formal #(
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (rst_n) begin
-            engine_state_known: assert (u_engine.state_reg <= 4'd10);
+            engine_state_known: assert (u_engine.state_reg <= 4'd10 && u_engine.state_reg != 4'd7);
             write_state_known: assert (u_regs.ws_reg <= 3'd5);
         end
     end
