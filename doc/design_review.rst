@@ -38,10 +38,10 @@ DR-2  A 1,024-point grid from 1 to 800 MHz    high     The load registers take f
       point uses k = 0                                 shift. The fraction has 8 bits
 DR-3  An exact sine rounded to 14 bits gives  high     Triangular dither of one LSB from    ``test-dds-sfdr``
       spurs near -82 dBc at fs/6 and fs/8              LFSRs restarted at every point start
-DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``
-      demodulator running LAT behind aborts a          point's slot, and the demodulator    (fails on the point gap, a known
-      finished point or records silence                emits a zero result with the flag in issue), ``test-demod-cut``,
-      without the flag                                 order                                ``test-dds-abort``
+DR-4  An abort applied in DAC time to a       high     The synthesizer marks the cut        ``test-sig_dr4_aborts``,
+      demodulator running LAT behind aborts a          point's slot, and the demodulator    ``test-demod-cut``,
+      finished point or records silence                emits a zero result with the flag in ``test-dds-abort``
+      without the flag                                 order
 DR-5  A bank bound to an aborted sweep with   high     Banks and lines count bound sweeps   ``test-cal_dr5_release``,
       no point in flight is never released. A          and points in flight and are         ``test-cal_swap_live``,
       swap during a load binds a half-loaded           released at any sweep end. A swap    ``test-ctl_tables``,

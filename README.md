@@ -360,10 +360,15 @@ as a known issue and does not fail the run.
   becomes active, and a design that took the point earlier within its claim
   would pass.
 - The submit-to-start bound of 1,147 cycles (Tayberry-NEXT Engine Interface
-  Specification, section 8.3) was derived by reading the RTL and is not
-  proved. The bound checker asserts it exactly, but the record checker sees
-  the start only through STATUS reads, so it catches only an excess that a
-  later read shows. The reference model takes a sweep's start as passed at
+  Specification, section 8.3) is met by the design's 1,120 cycles, and the
+  first-point bounds of section 6.3 (1,051 and 1,058 cycles), all derived by
+  reading the RTL and not proved. The context unit's bound checker asserts
+  1,120 and 1,051, but the record checker sees the start only through STATUS
+  reads, so it catches only an excess of 1,147 that a later read shows. Its
+  next-start check takes the first point of a surely queued sweep as ready
+  from the sweep's start, without the 1,051-cycle condition, so it could fail
+  a design that meets the specification. The job order that these bounds
+  rest on has no proof. The reference model takes a sweep's start as passed at
   the next command that waits on the design, so a calibration swap within
   the 1,147 cycles after a submit's response is judged against the banks
   before the swap only.
@@ -404,8 +409,8 @@ as a known issue and does not fail the run.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- ``test-ctl_gap_sweep_start_even``, ``test-sig_dr1_aborts`` and
-  ``test-sig_dr4_aborts`` fail. With R = 16 the next point starts later than
+- ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even`` and
+  ``test-sig_dr1_aborts`` fail. With R = 16 the next point starts later than
   four cycles after the previous point's last sample (Tayberry-NEXT Engine
   Interface Specification, section 4.1) when another context enters the
   backlog shortly before the previous point's last dwell cycle, by its sweep
@@ -418,18 +423,23 @@ as a known issue and does not fail the run.
   ``test-ctl_gap_sweep_start_even`` context 2 enters the backlog in cycle
   1,046, the synthesizer is ready in cycle 1,055, the choice is made in cycle
   1,059, and the next point starts 8 cycles after the last sample of cycle
-  1,068. The longest gaps are 8 cycles there, 6 in ``test-sig_dr1_aborts`` and
-  19 in ``test-sig_dr4_aborts``, whose submits on context 0 step through every
-  phase of the points of context 1. Before the synthesizer's ready was moved to
+  1,068. Queued and idle sweeps now start after their preparation, and
+  one-point sweeps on other contexts start about every 29 cycles, so these
+  starts reach that phase more often. The longest gaps are 14 cycles in
+  ``test-ctl_gap_sweep_start``, 13 in ``test-ctl_gap_sweep_start_even`` and
+  12 in ``test-sig_dr1_aborts``. ``test-sig_dr4_aborts``, whose submits on
+  context 0 step through every phase of the points of context 1, had gaps of
+  up to 19 cycles before and now passes, so the phase it reaches depends on
+  the start timing. Before the synthesizer's ready was moved to
   the last dwell cycle, every gap of that case was five cycles. The
   specification gives no exception for this. At SB_LAT = 3 four cycles
   cannot be met without announcing a point that may still be cut. There the
   next point starts five cycles after the last sample at R = 16 with every
   context backlogged, and one cycle from R = 32. These two figures were
   derived by reading the RTL, and no make target measures them, because none
-  builds the whole engine at SB_LAT = 3. While ``test-sig_dr1_aborts`` and
-  ``test-sig_dr4_aborts`` fail on the gap, a new failure of their other
-  checks would not change the pass count, so their logs must be read. The
+  builds the whole engine at SB_LAT = 3. While ``test-sig_dr1_aborts`` fails
+  on the gap, a new failure of its other checks would not change the pass
+  count, so its log must be read. The
   record checker checks the gap on one instance (Tayberry-NEXT Signal-Path
   Verification Plan, section 2.5). `make soak` was not run with the new
   checks. The scheduler bench's synthesizer model starts a point two cycles
