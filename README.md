@@ -39,7 +39,8 @@ its own that turns a swept return-loss measurement into a reflection profile
   instance top `tnx_top`.
 - Eight contexts with four-deep descriptor queues, linear sweeps (ascending or
   descending, exact tuning words) and list sweeps from memory, abort of one
-  context, status counters and interrupts.
+  context, status counters and interrupts. A queued sweep starts with the
+  selection of the last point ahead of it, prepared while that sweep runs.
 - Smooth deficit-weighted round robin at point granularity with eight
   pipeline credits and per-context ring credits, so a full ring holds back
   only its own context.
@@ -121,8 +122,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
 | Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.0346 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0439 dB. Over ten noise seeds, the worst mean is 0.0134 dB and the worst single run 0.0498 dB. | `test-quad_iso_steady`, `make iso-study` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0508 dB, missed (see known issues). Over ten noise seeds, the worst mean is 0.0232 dB and the worst single run 0.0518 dB. | `test-quad_iso_ramp`, `make iso-study` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0078 dB. Over ten noise seeds, on the RTL before the sweep start change, the worst mean is 0.0134 dB and the worst single run 0.0498 dB. | `test-quad_iso_steady`, `make iso-study` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0381 dB. Over ten noise seeds, on the RTL before the sweep start change, the worst mean is 0.0232 dB and the worst single run 0.0518 dB, missed (see known issues). | `test-quad_iso_ramp`, `make iso-study` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -311,17 +312,19 @@ as a known issue and does not fail the run.
   core, which phase-locks the far-end synthesizer over the cable for far-end
   crosstalk and insertion loss, is not built, and the repository holds no
   part of it.
-- ``test-quad_iso_ramp`` fails. One of its four -60 dB results moves by
-  -0.0508 dB against the target of 0.05 dB. Over ten other plant noise seeds
-  (`make iso-study`, Tayberry-NEXT Signal-Path Verification Plan, section
-  5.3) the mean shift of every result is within 0.024 dB, and one seed in
-  ten fails. Its neighbour's shift comes mostly from the ramp edges of a
-  neighbour placed exactly at the guard minimum, which the window does not
-  remove, and the spread from the ADC rounding, which the neighbour changes
-  sample by sample. In the NumPy trials of the same plant that `make
-  iso-study` runs, the single-run check fails on 7.5 % of noise draws. The
-  18-bit LO and window coefficients also leave rounding spurs of up to -114
-  dB (`test-demod-window`), so the demodulator as a whole does not reach the
+- The isolation target is met by `test-quad_iso_ramp` (-0.0381 dB) but not
+  over every noise seed. Over ten other plant noise seeds (`make iso-study`,
+  Tayberry-NEXT Signal-Path Verification Plan, section 5.3), run on the RTL
+  before the sweep start change, the mean shift of every result is within
+  0.024 dB, and one seed in ten fails with up to 0.0518 dB. The neighbour's
+  shift comes mostly from the ramp edges of a neighbour placed exactly at the
+  guard minimum, which the window does not remove, and the spread from the
+  ADC rounding, which the neighbour changes sample by sample. In the NumPy
+  trials of the same plant that `make iso-study` runs, the single-run check
+  fails on 7.5 % of noise draws. The case failed at -0.0508 dB before the
+  sweep start change moved its points against the noise. The 18-bit LO and
+  window coefficients also leave rounding spurs of up to -114 dB
+  (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
 - `bash .ci/run` on two cores (`taskset -c 0,1`) took 4,996 s, 83.3
   minutes, with synthesis and the gate-level tests on the other six cores.
@@ -409,8 +412,8 @@ as a known issue and does not fail the run.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even`` and
-  ``test-sig_dr1_aborts`` fail. With R = 16 the next point starts later than
+- ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even``,
+  ``test-sig_dr1_aborts`` and ``test-sig_abort_burst`` fail. With R = 16 the next point starts later than
   four cycles after the previous point's last sample (Tayberry-NEXT Engine
   Interface Specification, section 4.1) when another context enters the
   backlog shortly before the previous point's last dwell cycle, by its sweep
@@ -426,8 +429,11 @@ as a known issue and does not fail the run.
   1,068. Queued and idle sweeps now start after their preparation, and
   one-point sweeps on other contexts start about every 29 cycles, so these
   starts reach that phase more often. The longest gaps are 14 cycles in
-  ``test-ctl_gap_sweep_start``, 13 in ``test-ctl_gap_sweep_start_even`` and
-  12 in ``test-sig_dr1_aborts``. ``test-sig_dr4_aborts``, whose submits on
+  ``test-ctl_gap_sweep_start``, 13 in ``test-ctl_gap_sweep_start_even``, 12
+  in ``test-sig_dr1_aborts`` and 8 in ``test-sig_abort_burst``, where the
+  contexts aborted in its bursts start their next sweeps about 180 cycles
+  before the two late starts. The cause in ``test-sig_abort_burst`` is taken
+  to be the same from its timing and was not traced. The case sig_dr4_aborts, whose submits on
   context 0 step through every phase of the points of context 1, had gaps of
   up to 19 cycles before and now passes, so the phase it reaches depends on
   the start timing. Before the synthesizer's ready was moved to
