@@ -1153,6 +1153,12 @@ rounds and clips as the plant does and demodulates in double precision.
 Without noise the trials give the record shifts of the quiet pairs to within
 0.001 dB.
 
+The study below was run on the RTL before queued and idle sweeps started
+after their preparation, and it was not run again. That change moved the
+points of both cases against the plant noise, and their committed runs now
+give a worst shift of -0.0078 dB (steady) and -0.0381 dB (ramp), both
+within the target (``test-quad_iso_steady``, ``test-quad_iso_ramp``).
+
 The results of ``make iso-study JOBS=2 ISO_SEEDS="1 2 3 4 5 6 7 8 9 10"
 ISO_BENCH_SEEDS="1 2 3"`` are listed per result in the following table, in
 dB. The results are points 0 to 3 of context 0 of instance 0, channel 2. The
