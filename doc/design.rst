@@ -514,27 +514,27 @@ whatever the window.
 ======
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
-and per instance one level below it. The instance comes to 487,667 cells,
-of which 53,464 are flip-flops. The following table gives the units of the
+and per instance one level below it. The instance comes to 498,481 cells,
+of which 55,153 are flip-flops. The following table gives the units of the
 run on the committed RTL, with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
 ========== ======== ========== ================================================
-tnx_demod  181,188  22,664     five channels of eight 12 x 18 multipliers and
+tnx_demod  180,766  22,625     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    69,073   33,044     seven calibration macros (23,500 um2), complex
+tnx_vec    70,411   33,186     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    63,080   10,218     registers and staging (22,800), sweep state,
+tnx_ctx    71,427   11,399     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
-tnx_dds    53,945   6,496      four lanes (12,100 each): sine generator, ramp
+tnx_dds    53,968   6,508      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     43,737   9,483      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    41,026   5,774      record writer (32,200) with its buffer of
+tnx_db     45,571   9,656      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    41,223   5,777      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  35,402   4,946      per-context deficits and head information,
+tnx_sched  34,899   4,903      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -807,10 +807,10 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-The run on the committed RTL gave 487,667 cells, of which 53,464 are
+The run on the committed RTL gave 498,481 cells, of which 55,153 are
 flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
-area is 92,657 um2, of which 28,320 um2 are macros. No path fails. The worst
-setup slack before placement is +578.5 ps, from the demodulator's result
+area is 94,087 um2, of which 28,320 um2 are macros. No path fails. The worst
+setup slack before placement is +545.4 ps, from the demodulator's result
 FIFO into the vector unit's grid position. The hierarchy keeps logic behind
 an unused output of a kept module, such as the synthesizer's cosine path, so
 the unit figures are somewhat above those of a flat synthesis (section 5).
@@ -821,13 +821,13 @@ slack of each unit before placement is listed in the following table.
 =========== ================================
 Unit        Worst setup slack (ps)
 =========== ================================
-tnx_demod   646.8
-tnx_vec     578.5
-tnx_ctx     900.7
-tnx_dds     1,003.6
-tnx_db      989.5
-tnx_dma     867.5
-tnx_sched   1,008.4
+tnx_demod   617.0
+tnx_vec     545.4
+tnx_ctx     869.3
+tnx_dds     986.7
+tnx_db      1,067.5
+tnx_dma     818.9
+tnx_sched   964.7
 ports       1,224.4
 =========== ================================
 
@@ -839,16 +839,16 @@ cycle (section 5).
 =================================== ====== ======== ===========================
 Submodule                           Cells  Area um2 Content
 =================================== ====== ======== ===========================
-``u_dma.u_writer``                  31,986 4,548    record assembly and the
+``u_dma.u_writer``                  32,183 4,555    record assembly and the
                                                     32 x 128 record buffer,
                                                     which at 4,096 bits stays
                                                     in flip-flops
-``u_ctx.u_regs``                    23,094 3,030    registers, staging areas
+``u_ctx.u_regs``                    22,869 3,007    registers, staging areas
                                                     and checks of the eight
                                                     contexts
-``u_vec.u_cmac``                    20,640 2,785    complex multiply-accumulate
+``u_vec.u_cmac``                    20,481 2,769    complex multiply-accumulate
                                                     of the correction
-``u_db.u_cordic``                   19,104 2,527    pipelined CORDIC, 18 steps
+``u_db.u_cordic``                   20,881 2,697    pipelined CORDIC, 18 steps
 ``u_demod.gen_lane[0]`` to ``[3]``  17,913 2,140    LO phase, sine generator,
                                     each   each     window table and LO-window
                                                     products of one lane

@@ -147,9 +147,9 @@ same stream alone moves the result by more than the target.
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
 at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
-487,667 cells, of which 53,464 are flip-flops, with eight `fakeram7_2048x39`
-and one `fakeram7_64x256`, and 92,657 um2 of area, of which 28,320 um2 are
-macros. The worst setup slack before placement is +578.5 ps, and no path
+498,481 cells, of which 55,153 are flip-flops, with eight `fakeram7_2048x39`
+and one `fakeram7_64x256`, and 94,087 um2 of area, of which 28,320 um2 are
+macros. The worst setup slack before placement is +545.4 ps, and no path
 fails. The figures of each unit and of the largest submodules are given in
 the Tayberry-NEXT Engine Design Description, sections 5 and 6.4.
 
@@ -173,21 +173,34 @@ its submodules. The reduced layouts are listed in the following table.
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | four channels, three LO lanes with their products and the lane-sum adders, six start-queue entries |
 | tnx_vec | `SLOTS=1`, with `tnx_vec_cmac` laid out first as a block of its own | two of three point slots, so the slot operand selection is a third as wide. The multiply-add block is placed from its abstract views, and the paths into it are timed against its timing models |
 
-At `SLOTS=1` the vector unit without its multiply-add block is 33,239 cells
-(`make pnr-synth-vec`), and the block 21,403 after layout.
+At `SLOTS=1` the vector unit without its multiply-add block is 34,641 cells
+after synthesis (`make pnr-synth-vec`), and the block 21,403 after layout.
+
+Every layout run starts from an empty work folder and records its commit, a
+checksum of every file it reads and the flow's exit status, and
+`syn/pnr_report.py` fails a unit whose flow failed or whose sources changed
+since its run (Tayberry-NEXT Engine Design Description, section 6.1).
 
 The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
 `syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Each ran in one
-piece, the dB unit's with six threads and the others with four.
+piece, the dB unit's with six threads and the others with four. The rows of
+tnx_ctx and tnx_vec_cmac come from runs with the recorded sources, tnx_ctx
+from commit f77748b and the block from commit b689397, whose files are those
+of the committed tree. The other three rows come from runs before the flow
+recorded its sources, on RTL, configuration and SDC that have not changed
+since, so `make pnr` must run them again before its report can take them.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
 | tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 89.9 |
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 72.1 |
-| tnx_ctx | `CONTEXTS=2` | 27,455 | 5,295.2 | +325.9 | +73.0 | +677.1 | +24.6 | 0 | 0 | 137.9 |
-| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 61.7 |
+| tnx_ctx | `CONTEXTS=2` | 29,808 | 5,615.6 | +436.8 | +75.2 | +685.6 | +17.8 | 0 | 0 | 113.6 |
+| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 45.4 |
+
+The context unit's 113.6 minutes include 17 minutes in which its detailed
+route was held, to stay within memory beside the vector unit's route.
 
 Three units have no passing layout on the committed RTL, so `make pnr` has
 not passed:
@@ -203,11 +216,15 @@ not passed:
   fix for a tail write at head + 1. A run on the committed RTL at 30 %
   utilization left 8,262 violations after the first routing iteration,
   against 6,358 at 40 %, and was stopped, so the unit is back at 40 %.
-- tnx_vec (the unit around its multiply-add block) has no finished run. Its
-  block passed on its own (table above).
+- tnx_vec (the unit around its multiply-add block) has no finished run. The
+  run on the committed RTL reached detailed routing, ended its first
+  iteration with 5,490 violations at 16.8 GB after 55 minutes, and was
+  stopped in its second iteration, where the count had risen to 7,842, to
+  give the context unit's route the memory. Its block passed on its own
+  (table above).
 
 Detailed routes held 8.3 to 12.6 GB with four threads (the context unit's
-9.8 GB) and 16.7 GB with six, and took one to four hours on a shared
+11.0 GB, the vector unit's 16.8 GB) and 16.7 GB with six, and took one to four hours on a shared
 machine, so at most two run beside each other on 24 GB.
 
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
@@ -336,8 +353,11 @@ as a known issue and does not fail the run.
 - `make pnr` has not passed for tnx_dds, tnx_dma and tnx_vec (section
   Layout). The synthesizer's and the record writer's layouts passed on
   earlier RTL and must be run again on the committed RTL. The vector unit
-  around its multiply-add block has had no finished run, and its last run
-  was stopped at the start of detailed routing. The record writer's route at
+  around its multiply-add block has had no finished run. Its run on the
+  committed RTL left 5,490 violations after the first detailed-routing
+  iteration at 40 % utilization and 16.8 GB, rose to 7,842 early in the
+  second, and was stopped, so it needs a lower utilization or density and a
+  run with the machine to itself. The record writer's route at
   30 % utilization was stopped after its first iteration with more
   violations than at 40 %.
 - The reduced unit layouts leave out parts of their units (section Layout).
