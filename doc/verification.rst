@@ -1761,7 +1761,7 @@ cov_defer_saturate  a context with three deferrals that returns to the
 =================== ==========================================================
 
 cov_deficit_clamp and cov_defer_saturate run on the four-instance build, and
-the other coverage cases on one instance. Of the engine's 126 top-level
+the other coverage cases on one instance. Of the engine's 139 top-level
 cases, 20 run on the four-instance build: ctl_four_inst, ctl_err_four_inst,
 the two coverage cases above, the three fair_defer cases of section 12 and
 the 13 quad cases of section 4.
@@ -1769,15 +1769,15 @@ the 13 quad cases of section 4.
 9.4 Results
 -----------
 
-``make coverage`` merges the 126 top-level cases of ``dv/tests/cases``. Its
+``make coverage`` merges the 139 top-level cases of ``dv/tests/cases``. Its
 figures in the two-core CI run of section 15 are given in the following
 table.
 
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
-line         90 %     100.00 % (697 of 697)
-branch       90 %     100.00 % (979 of 979)
+line         90 %     100.00 % (731 of 731)
+branch       90 %     100.00 % (1023 of 1023)
 cover points all      22 of 22
 ============ ======== ===========================
 
@@ -3464,8 +3464,8 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). In the two-core CI run of section 15 the 93 cases measured 99.68 % of
-lines (311 of 312) and 99.76 % of branches (409 of 410), with 27 of 27 cover
+15.1). In the two-core CI run of section 15 the 96 cases measured 99.68 % of
+lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover
 points.
 
 16.5 Mutants
