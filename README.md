@@ -241,12 +241,11 @@ on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
 record checker as the RTL. On the netlist of section Synthesis, `make
-gate-reset` passed and saw no unknown control output in 297 cycles. `make
-gate-case` was not finished on that netlist. On the netlist of an earlier
-run, before the window, credit, register-split and synthesizer changes, it
-wrote 67 records without error in 61,112 cycles, with records and register
-reads byte-identical to those of the RTL run (Tayberry-NEXT Testbench,
-section 8). The case's build takes about 23 minutes and 7 GB.
+gate-reset` passed and saw no unknown control output in 297 cycles, and
+`make gate-case` passed with 67 records written without error in 61,014
+cycles, its records and register reads byte-identical to those of the RTL
+run of the same tree (Tayberry-NEXT Testbench, section 8). The case's build
+took 24 minutes and needs about 7 GB.
 
 ## Distance-to-fault engine
 
@@ -309,9 +308,8 @@ given in the Tayberry-NEXT Engine Design Description, section 7.10.
 
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
-except for the cases listed under known issues. `make synth` and `make
-gate-reset` passed outside CI on the committed RTL, and `make gate-case`
-only on earlier RTL. `make pnr` has passed on the committed RTL for the
+except for the cases listed under known issues. `make synth`, `make
+gate-reset` and `make gate-case` passed outside CI on the committed RTL. `make pnr` has passed on the committed RTL for the
 scheduler, the dB unit, the demodulator, the context unit and the vector
 unit's multiply-add block, and not for the synthesizer, the record writer and
 the vector unit (section Layout). A release must pass `make pnr` on its own RTL, so no
