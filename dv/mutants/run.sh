@@ -84,7 +84,9 @@ if [ "$1" = summary ]; then
     shift
     waivers=$(rows | awk -F'\t' '$10 ~ /^waived: ./' | wc -l)
     for id in "$@"; do
-        outcome=$(cat "$WORK/$id/outcome" 2>/dev/null || printf '%s\tnot run\t-\t-' "$id")
+        # An empty outcome file, as a full disk leaves it, is no outcome
+        outcome=$(cat "$WORK/$id/outcome" 2>/dev/null)
+        [ -n "$outcome" ] || outcome=$(printf '%s\tnot run\t-\t-' "$id")
         printf '%s\t%s\n' "$outcome" "$(field "$id" 10)"
     done | awk -F'\t' -v waivers="$waivers" '
         $2 == "killed"                        { killed++; next }
