@@ -2896,18 +2896,21 @@ after another, and each spreads its own jobs over the cores.
 
 ``.ci/run`` was run on a clean clone of main with an empty HOME, restricted
 to two cores (``taskset -c 0,1``), while synthesis and the gate-level tests
-ran on the other six cores. It ended with exit 0 after 4,996 s, about 36
-minutes for lint, elab, test and coverage, 6 for formal and 41 for mutants.
-It printed 295 passed and 6 failed in ``make test``, all six listed as known
-issues, passed both coverage reports and 28 of 28 proofs, and ended ``make
-mutants`` with 100 killed, 7 proved equivalent, 1 waived and 0 survived.
-Earlier runs on fewer cases took 2,660 s on two cores and 1,427 s on six.
-No run on eight cores was made on this tree.
+ran on other cores. It took about 31 minutes for lint, elab, test and
+coverage, 5 for formal and 42 for mutants, and ended with exit 2 after
+4,646 s, because a full disk, filled by other work on the machine, left the
+last five mutant rows (m114 to m118) without an outcome. It printed 313
+passed and 6 failed in ``make test``, all six listed as known issues, passed
+both coverage reports and 28 of 28 proofs, and killed every other mutant row
+or proved it equivalent, with m76 waived. The five rows were then run again
+on the same tree and killed. Earlier runs on fewer cases took 4,996 s and
+2,660 s on two cores and 1,427 s on six. No run on eight cores was made on
+this tree.
 
-``make test`` holds 301 tests: 82 unit-bench targets (57 of the engine, the
-model self-test included, and 25 of the distance-to-fault engine) and 219
-top-level cases (126 of the engine, of which 20 run on the four-instance
-build, and 93 of the distance-to-fault engine). ``make formal`` holds 28
+``make test`` holds 319 tests: 84 unit-bench targets (58 of the engine, the
+model self-test included, and 26 of the distance-to-fault engine) and 235
+top-level cases (139 of the engine, of which 20 run on the four-instance
+build, and 96 of the distance-to-fault engine). ``make formal`` holds 28
 entries, and ``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and
 30 of the distance-to-fault engine.
 
