@@ -1814,9 +1814,10 @@ it follows the tail as written.
 ===================
 
 Deliberate one-line faults check that the tests detect a wrong line of RTL.
-The engine has 78 rows. Sixty were drawn at random, one of which has left the
-table, and 19 more (m61 to m66 and m97 to m109) were picked by hand on logic
-added after the second draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
+The engine has 83 rows. Sixty were drawn at random, four of which have left
+the table because their lines are gone, and 27 more (m61 to m66, m97 to
+m110 and m112 to m118) were picked by hand on logic added after the second
+draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
 the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank
 lines, declarations without logic, loop headers, port connections and
 generated tables are left out. A line counts as control logic (state machines,
@@ -2092,16 +2093,23 @@ m109   ``tnx_demod_lane.v``       window arch term taken one bit       ``test-de
                                   higher from its product
 ====== ========================== ==================================== ===========================
 
-The outcome of the 78 rows is given in the following table, from the result
-column of ``dv/mutants/mutants.tsv``. The 65 rows up to m66 have this outcome
-in ``make mutants`` on the RTL with the split register block. The CI runs of
-section 15 predate rows m97 to m109, which the table records as killed by
-their tests. No row is waived and none survived.
+Rows m110 and m112 to m118 were picked by hand on the start of a queued
+sweep at the last selection ahead of it, the job order with its one pass
+for running contexts, the held descriptor fields of a started sweep and the
+list beats dropped at the end of a sweep. Rows m10, m19 and m32 left the
+table with the sequencer lines they mutated, and m111, picked on a submit
+hold that was then removed, left with its line. Every test of these rows is
+a context unit bench test (``test-ctx-sweepstart``, ``test-ctx-checks``,
+``test-ctx-list``).
+
+The outcome of the 83 rows is given in the following table, from the result
+column of ``dv/mutants/mutants.tsv`` and the two-core CI run of section 15.
+No row is waived and none survived.
 
 ================ ====== ==================================================
 Result           Rows   Mutants
 ================ ====== ==================================================
-killed           73     every row not listed below
+killed           78     every row not listed below
 equivalent       5      m05, m08, m34, m52, m56
 ================ ====== ==================================================
 
