@@ -518,21 +518,27 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 164,909 cells (`make
+- The distance-to-fault engine synthesizes to 171,723 cells (`make
   synth-dtf`), well above the estimate of 40,000 to 60,000 in
   Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, and the CORDIC and the two complex multipliers of the
   butterfly are built at full width. It has not been laid out (`make pnr`
   does not take it yet), so the block cannot be part of a release, and above
-  40,000 cells it needs reduced sizes or a layout by units. That run had
-  twelve `fakeram7_2048x39` macros. The entry store of the prep unit adds a
-  thirteenth, one above the twelve of the same section, and the block has
-  not been synthesized since.
+  40,000 cells it needs reduced sizes or a layout by units. It has thirteen
+  `fakeram7_2048x39` macros, because the entry store of the prep unit adds
+  one to the twelve of the same section. Its worst setup slack before
+  placement is +204.1 ps, on the product select into the twiddle
+  multiplier's 15 x 18 partial product.
 - The distance-to-fault engine's accuracy margin is thinnest for
-  impulse-like inputs, where every bin equals P. The transform unit's bench
-  reaches an error floor 89.4 dB below P (`test-dtf-fft-tones`) against the
-  85 dB of the specification, from the 18-bit twiddles and kernel values.
+  impulse-like inputs, where every bin equals P, and for concentrated kernel
+  spectra. The transform unit's bench reaches error floors 88.9 dB below P
+  (`test-dtf-fft-tones`) and 91.7 dB (`test-dtf-fft-concentrated`, chirp
+  words b = -1/2, 1/4, 0 and 2^-32) against the 85 dB of the specification,
+  from the 18-bit twiddles and kernel values. The limit for every chirp word
+  rests on those cases, the three top-level half-turn cases and a NumPy
+  model of the fixed-point path over 756 chirp and input combinations
+  (worst 88.8 dB), not on a proof.
   The Kaiser beta 13 table meets its 2^-17 error limit with 0.3 % to spare
   (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
   bits because it cannot measure its stream ahead, so H loses about one bit
