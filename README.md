@@ -287,22 +287,20 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 277 jobs of the top-level cases other than the two window edge cases | 0.05 dB, 0.3 degree | 0.0049 dB, 0.031 degree | `test-dtf-chirp_edges`, `test-dtf-ring_wrap` (worst cases) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.556 of the limit | `test-dtf-full_scale` (worst case) |
-| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.1 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
+| Bins within 40 dB of P, worst over the 290 jobs of the top-level cases other than the two window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.545 of the limit | `test-dtf-length_boundaries` (worst case) |
+| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
 | Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Hann: every bin a zero result. Kaiser beta 13: 26.7 dB, and 0.394 dB off in the band. Missed (see known issues). | `test-dtf-il_edge_alone` |
 | Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 82.4 dB at -80 dB, 72.3 dB at -90 dB (and 0.142 dB, 0.861 degree off in the band). Missed (see known issues). | `test-dtf-il_edge_high` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
-times it before placement at 450 MHz on the slow-corner libraries. One run
-gave 164,909 cells and 61,804 um2, of which 40,247 um2 are the twelve
-`fakeram7_2048x39` macros, with a worst setup slack of +342.2 ps before
-placement and no failing path. The run predates later changes to the block's
-RTL, among them the entry store of the prep unit, which adds a thirteenth
-`fakeram7_2048x39` (about 3,354 um2, one macro above the twelve of the plan),
-and the block has not been synthesized since. The figures of each unit are
-given in the Tayberry-NEXT Engine Design Description, section 7.10.
+times it before placement at 450 MHz on the slow-corner libraries. The run
+on the committed RTL gave 171,723 cells and 65,999 um2 for its six units,
+with thirteen `fakeram7_2048x39` macros (one above the twelve of the plan,
+for the entry store of the prep unit), a worst setup slack of +204.1 ps
+before placement and no failing path. The figures of each unit are given in
+the Tayberry-NEXT Engine Design Description, section 7.10.
 
 ## Release status
 
