@@ -1388,8 +1388,7 @@ The following limits are known and were left in the design.
   In ``make test-dtf-level_20db``, ``test-dtf-level_40db`` and
   ``test-dtf-level_60db`` the worst complex error over all bins is -88.1 dB
   relative to P in each, at the bins next to the single reflection, while
-  the bins outside the band within 40 dB of P stay at -110.1, -109.1 and
-  -97.5 dB. The limit is 85 dB below P (Interface Specification, section
+  the bins outside the band within 40 dB of P stay at -110.6 dB in each. The limit is 85 dB below P (Interface Specification, section
   14.4.3). Random coefficients reach -110.2 dB in ``make
   test-dtf-fft-random``.
 - Input level at the window edge. The level follows the largest code, not

@@ -3039,17 +3039,17 @@ bins, printed as ``error``, also takes the bins of the band.
 | 1,601, M = 2,048, reads      |                | response at the ports    |                                |
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0049 dB, 0.031 degree  | ``test-dtf-chirp_edges``,      |
-| worst over the 277 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
+| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0031 dB, 0.0254 degree | ``test-dtf-chirp_half_windows``|
+| worst over the 290 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
 | the top-level cases other    |                |                          | cases)                         |
 | than the two window edge     |                |                          |                                |
 | cases                        |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Complex error of every bin,  | 85 dB below P  | 0.556 of the limit, and  | ``test-dtf-full_scale`` (worst |
-| worst share of the allowed   | plus output    | -90.1 dB below P outside | case)                          |
-| error                        | rounding       | the band                 |                                |
+| Complex error of every bin,  | 85 dB below P  | 0.545 of the limit       | ``test-dtf-length_boundaries`` |
+| worst share of the allowed   | plus output    |                          | (worst case)                   |
+| error                        | rounding       |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Single reflections at -20,   | 85 dB          | 110.1 dB in the bins     | ``test-dtf-level_20db``,       |
+| Single reflections at -20,   | 85 dB          | 110.6 dB in the bins     | ``test-dtf-level_20db``,       |
 | -40 and -60 dB, complex      |                | more than 40 dB below P  | ``test-dtf-level_40db``,       |
 | error below P                |                | and 88.1 dB over all     | ``test-dtf-level_60db``        |
 |                              |                | bins, at each level      |                                |
