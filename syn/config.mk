@@ -104,7 +104,9 @@ BLOCK_LEF_vec                 = $(BLOCK_DIR_vec)/tnx_vec_cmac.lef
 BLOCK_LIB_WC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_WC.lib
 BLOCK_LIB_BC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_BC.lib
 BLOCK_GDS_vec                 = $(BLOCK_DIR_vec)/6_final.gds
-PDN_TCL_vec                   = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# The vector unit's grid also connects its SRAM macros, whose power pins are
+# on M4, to the M5 straps (syn/pnr_pdn_vec.tcl).
+PDN_TCL_vec                   = $(SYN_ROOT)pnr_pdn_vec.tcl
 PDN_TCL_vec_cmac              = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 ifeq ($(UNIT),vec_cmac)
 export MAX_ROUTING_LAYER      = M5

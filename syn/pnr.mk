@@ -26,16 +26,19 @@ pnr-report:
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
 
 # Sources of a unit's layout
-# The stamp names the commit and holds a checksum of every file the layout
-# reads, so the report can refuse a layout whose sources have changed since.
+# The stamp names the commit and holds a checksum of the unit's flow
+# variables from syn/config.mk and of every file the layout reads, so the
+# report can refuse a layout whose sources have changed since.
 PNR_QUERY  = $(MAKE) --no-print-directory -s -f syn/config.mk UNIT=$(1) \
              --eval 'print-%: ; @echo $$($$*)' print-VERILOG_FILES
 PNR_STAMP  = sources="$$($(call PNR_QUERY,$(1)))" && \
              headers="$$(sed -n 's/^ *`include "\(.*\)".*/rtl\/\1/p' $$sources | sort -u)" && \
              files="$$sources $$headers $(wildcard rtl/tnx_$(1).f) \
-             $(abspath syn/config.mk syn/constraint.sdc syn/pnr_block.tcl syn/pnr_corners.tcl) \
+             $(abspath syn/constraint.sdc syn/pnr_block.tcl syn/pnr_corners.tcl $(PNR_TCL_$(1))) \
              $(if $(PNR_BLOCK_$(1)),$(PNR_WORK)/$(PNR_BLOCK_$(1))/source.txt)" && \
+             config="$$($(PYTHON) syn/pnr_report.py --config-digest $(1))" && \
              { echo "commit $$(git rev-parse HEAD 2>/dev/null || echo unknown)$$(git diff --quiet HEAD -- rtl syn 2>/dev/null || echo ' with local changes')"; \
+               echo "config $$config"; \
                sha256sum $$files | sed "s|  $(CURDIR)/|  |"; } > $(PNR_WORK)/$(1)/source.txt
 
 # Every run starts from an empty work folder, so no report of an earlier run
@@ -51,6 +54,7 @@ PNR_CLEAN  = mkdir -p $(PNR_WORK)/$(1) && \
 # the block's finished layout if it was made from the current sources.
 PNR_AFTER_vec_cmac := generate_abstract
 PNR_BLOCK_vec      := vec_cmac
+PNR_TCL_vec        := syn/pnr_pdn_vec.tcl
 
 ifneq ($(filter pnr-vec_cmac,$(MAKECMDGOALS)),)
 pnr-vec: pnr-vec_cmac

@@ -7,7 +7,9 @@
 import argparse
 import hashlib
 import json
+import os
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -71,8 +73,30 @@ def run_time(log_dir):
     return total
 
 
-def read_source(unit_dir):
-    # Commit line, then one checksum line per file the layout read
+def flow_config(unit):
+    # Every variable syn/config.mk exports for the unit, with the repository
+    # as ".", so that a change for one unit leaves the others' layouts valid
+    command = ["make", "--no-print-directory", "-s", "-f", "syn/config.mk", f"UNIT={unit}",
+               "REPO_ROOT=.", "SYN_ROOT=syn/", "--eval", "flow-config: ; @env", "flow-config"]
+    result = subprocess.run(command, env={"PATH": os.environ.get("PATH", "")},
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise ReportError(f"syn/config.mk gave no configuration of {unit}: {result.stderr.strip()}")
+    shell = {"PATH", "PWD", "OLDPWD", "SHLVL", "_", "MFLAGS"}
+    lines = sorted(line for line in result.stdout.splitlines()
+                   if line.split("=", 1)[0] not in shell and not line.startswith("MAKE"))
+    if not any(line.startswith("DESIGN_NAME=") for line in lines):
+        raise ReportError(f"syn/config.mk gave no design name for {unit}")
+    return "".join(line + "\n" for line in lines)
+
+
+def config_digest(unit):
+    return hashlib.sha256(flow_config(unit).encode()).hexdigest()
+
+
+def read_source(unit_dir, unit):
+    # Commit line, the configuration digest, then one checksum line per file
+    # the layout read
     path = unit_dir / "source.txt"
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -80,9 +104,11 @@ def read_source(unit_dir):
     if not lines or not lines[0].startswith("commit "):
         raise ReportError(f"{path}: no commit line")
     commit = lines[0].split()[1]
-    if len(lines) < 2:
-        raise ReportError(f"{path}: no source checksums")
-    for line in lines[1:]:
+    if len(lines) < 3 or not lines[1].startswith("config "):
+        raise ReportError(f"{path}: no configuration digest or source checksums")
+    if lines[1].split()[1] != config_digest(unit):
+        raise ReportError(f"the configuration of {unit} in syn/config.mk changed since the layout")
+    for line in lines[2:]:
         fields = line.split(None, 1)
         if len(fields) != 2:
             raise ReportError(f"{path}: unparsed line '{line}'")
@@ -115,7 +141,7 @@ def unit_row(work, unit):
         raise ReportError(f"missing {size_file}")
     size = size_file.read_text().strip() or "unknown"
     read_status(work / unit)
-    commit = read_source(work / unit)
+    commit = read_source(work / unit, unit)
 
     cells = read_json(logs / "6_report.json", "finish__design__instance__count")
     area = read_json(logs / "6_report.json", "finish__design__instance__area")
@@ -139,9 +165,20 @@ def unit_row(work, unit):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", type=Path, required=True)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--work", type=Path)
+    parser.add_argument("--config-digest", metavar="UNIT")
+    parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+
+    if args.config_digest:
+        try:
+            print(config_digest(args.config_digest))
+        except ReportError as error:
+            print(error, file=sys.stderr)
+            return 1
+        return 0
+    if args.work is None or not args.units:
+        parser.error("--work and at least one unit are needed")
 
     header = (f"{'unit':<8} {'size':<12} {'cells':>8} {'area um2':>10} "
               + " ".join(f"{c + ' ' + k:>9}" for c in CORNERS for k in CHECKS)
