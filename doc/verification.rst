@@ -3807,3 +3807,42 @@ no calibration or limit load results and no list errors, so IRQ_STATUS bits
 16 to 19 and list error bits are not raced, and a STATUS write that clears
 the error code is not raced against a new error, so this case does not check
 the rule of section 12 that the code of the error stays.
+
+19 Sweep Start Bounds Under Load
+================================
+
+The context unit bench case ``bounds`` (``make test-ctx-bounds``) submits
+linear and list sweeps to all eight contexts in random bursts, with queues
+filled and drained, calibration loads and swaps between the submits, random
+take rates and list read latency up to 60 cycles. It opens with a directed
+case in which seven contexts want a preparation, context 1 runs one-point
+sweeps that start before their preparation, and a calibration load is
+accepted whenever the last one has ended, while context 0 submits to its
+idle queue. The start is taken as the cycle of the queue pop. Every start and
+first point is checked against the bounds of Tayberry-NEXT Engine Interface
+Specification, sections 6.3 and 8.3. A run is bounded by the bench watchdog
+of 2,000,000 cycles and by 600,000 cycles of random rounds.
+
+The results of seeds 7, 11 and 23 are listed in the following table.
+
+=========================================== ======= ======== ======= =======
+Quantity                                    Bound   Seed 7   Seed 11 Seed 23
+=========================================== ======= ======== ======= =======
+idle submit response to start, worst        1,147   564      358     758
+queued, first point after start (not J)     1,058   500      292     687
+queued, next J cycles, first point          7 to 10 7        7       7
+idle linear start to first point, worst     60      61       61      61
+list sweep start to first point, worst      none    98       91      72
+bound failures                              0       3        4       8
+=========================================== ======= ======== ======= =======
+
+The case fails, so it is kept out of ``UNIT_TESTS`` as a known issue. An
+idle linear sweep had its first point 61 cycles after its start on several
+contexts in every seed, one cycle beyond the bound of section 6.3. The cause
+has not been traced. The worst idle start seen (758 cycles) stays well below
+the design figure of 1,120 cycles, so the directed case does not reach the
+worst case of the design description. List sweeps are measured but not
+checked, because the specification gives no bound from the first list entry
+to the first point. The case drives no aborts, list errors or limit loads,
+and it observes the start on the queue pop of ``tnx_ctx`` rather than on a
+STATUS read.

@@ -953,6 +953,7 @@ module tb_ctx;
             "guard":    test_guard();
             "race":     test_race();
             "sweepstart": test_sweepstart();
+            "bounds":   test_bounds();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

@@ -1991,3 +1991,271 @@ task automatic start_full();
     take_enable = 1'b1;
     drain(200000);
 endtask
+
+// ----------------------------------------------------------------------------
+// Sweep start and first point bounds under random load
+// ----------------------------------------------------------------------------
+localparam int IDLE_START_BOUND  = 1147;
+localparam int IDLE_START_CLAIM  = 1120;
+localparam int PREP_J            = 1051;
+localparam int FIRST_POINT_BOUND = PREP_J + 7;
+localparam int PREPARED_MIN      = 7;
+localparam int PREPARED_MAX      = 10;
+localparam int IDLE_FIRST_BOUND  = 60;
+localparam int BOUNDS_CYCLES     = 600_000;
+
+bit     bounds_on = 1'b0;
+int     bounds_submit_ctx = -1;
+bit     bounds_submit_idle = 1'b0;
+longint bounds_response [CN];
+bit     bounds_idle [CN];
+longint bounds_next [CN];
+longint bounds_ahead_ready [CN];
+longint bounds_pop [CN];
+bit     bounds_queued [CN];
+longint bounds_age [CN];
+bit     bounds_list_q [CN][$];
+bit     bounds_list [CN];
+int     bounds_cal_wait = -1;
+int     max_idle_start = 0;
+int     max_idle_first = 0;
+int     max_list_first = 0;
+int     max_queued_first = 0;
+int     max_prepared_first = 0;
+int     max_age = 0;
+int     n_idle = 0;
+int     n_queued = 0;
+int     n_prepared = 0;
+int     n_list = 0;
+int     bounds_failures = 0;
+
+task automatic bounds_fail(input int c, input string what, input int expected, input int seen);
+    bounds_failures++;
+    check(1'b0, $sformatf("bounds ctx %0d cycle %0d: %s, expected at most %0d, seen %0d",
+                          c, cycle, what, expected, seen));
+endtask
+
+// Submit responses, starts and first points
+always @(posedge clk) begin
+    bit bvalid_prev;
+    if (bounds_on && rst_n) begin
+        if (bounds_submit_ctx >= 0 && bvalid && !bvalid_prev && bresp == `TNX_RESP_OKAY) begin
+            bounds_response[bounds_submit_ctx] = cycle;
+            bounds_idle[bounds_submit_ctx]     = bounds_submit_idle;
+        end
+        for (int c = 0; c < CN; c++) begin
+            int count;
+            count = int'(dut.queue_count[c*3+:3]);
+
+            // First point of the sweep that started last
+            if (bounds_pop[c] >= 0 && cycle > bounds_pop[c] && head_valid[c]) begin
+                int wait_cycles;
+                wait_cycles = int'(cycle - bounds_pop[c]);
+                if (bounds_list[c]) begin
+                    n_list++;
+                    if (wait_cycles > max_list_first) max_list_first = wait_cycles;
+                end else if (!bounds_queued[c]) begin
+                    if (wait_cycles > max_idle_first) max_idle_first = wait_cycles;
+                    if (wait_cycles > IDLE_FIRST_BOUND)
+                        bounds_fail(c, "idle first point", IDLE_FIRST_BOUND, wait_cycles);
+                end else if (bounds_age[c] >= PREP_J) begin
+                    n_prepared++;
+                    if (wait_cycles > max_prepared_first) max_prepared_first = wait_cycles;
+                    if (wait_cycles < PREPARED_MIN || wait_cycles > PREPARED_MAX)
+                        bounds_fail(c, "prepared first point", PREPARED_MAX, wait_cycles);
+                end else begin
+                    if (wait_cycles > max_queued_first) max_queued_first = wait_cycles;
+                    if (wait_cycles > FIRST_POINT_BOUND)
+                        bounds_fail(c, "queued first point", FIRST_POINT_BOUND, wait_cycles);
+                end
+                if (bounds_queued[c]) n_queued++;
+                bounds_pop[c] = -1;
+                if (bounds_ahead_ready[c] < 0) bounds_ahead_ready[c] = cycle;
+            end
+
+            // Start
+            if (dut.pop[c]) begin
+                bounds_queued[c] = dut.running[c];
+                bounds_list[c]   = (bounds_list_q[c].size() > 0) ? bounds_list_q[c].pop_front() : 1'b0;
+                if (!dut.running[c]) begin
+                    int delay;
+                    delay = int'(cycle - bounds_response[c]);
+                    if (bounds_idle[c] && bounds_response[c] >= 0) begin
+                        n_idle++;
+                        if (delay > max_idle_start) max_idle_start = delay;
+                        if (delay < 1 || delay > IDLE_START_BOUND)
+                            bounds_fail(c, "idle submit to start", IDLE_START_BOUND, delay);
+                    end
+                    bounds_age[c] = 0;
+                end else begin
+                    longint from;
+                    from = (bounds_next[c] > bounds_ahead_ready[c]) ? bounds_next[c] : bounds_ahead_ready[c];
+                    bounds_age[c] = (bounds_ahead_ready[c] < 0 || bounds_next[c] < 0) ? 0 : int'(cycle - from);
+                    if (bounds_age[c] > max_age) max_age = bounds_age[c];
+                end
+                bounds_idle[c]        = 1'b0;
+                bounds_response[c]    = -1;
+                bounds_pop[c]         = cycle;
+                bounds_ahead_ready[c] = -1;
+                bounds_next[c]        = (count > 1) ? cycle + 1 : -1;
+            end else if (bounds_next[c] < 0 && count > 0 && dut.running[c]) begin
+                bounds_next[c] = cycle;
+            end
+        end
+    end
+    bvalid_prev = bvalid;
+end
+
+// Calibration loads end 1 to 60 cycles after their start
+always @(negedge clk) begin
+    cal_load_done = 1'b0;
+    if (bounds_on && rst_n) begin
+        if (cal_load_start) begin
+            model_bank_valid[cal_load_bank] = 1'b0;
+            bounds_cal_wait = $urandom_range(1, 60);
+        end else if (bounds_cal_wait > 0) begin
+            bounds_cal_wait--;
+        end else if (bounds_cal_wait == 0) begin
+            cal_load_done = 1'b1;
+            model_bank_valid[cal_load_bank] = 1'b1;
+            bounds_cal_wait = -1;
+        end
+    end
+end
+
+always @(posedge clk) begin
+    if (bounds_on && rst_n && dut.u_regs.accept_cal_swap) model_active_bank <= !model_active_bank;
+end
+
+task automatic bounds_submit(input int c, input bit list);
+    desc_t         d;
+    logic [1:0]    resp;
+    logic [AW-1:0] base;
+    int            code;
+    if (list) begin
+        base = {8'($urandom_range(0, 255)), 28'($urandom), 4'h0};
+        d = linear_desc(c, $urandom_range(0, 1), 48'd0, 48'd0, $urandom_range(1, 24), 256, 64);
+        for (int i = 0; i < int'(d[1][31:16]) + 1; i++) list_mem[base + AW'(8 * i)] = {16'($urandom), random_fcw()};
+        d[0][12] = 1'b1;
+        d[2] = base[31:0];
+        d[3] = {24'($urandom), base[AW-1:32]};
+    end else begin
+        d = linear_desc(c, $urandom_range(0, 1), random_fcw(), random_fcw(), random_points(), 256, 64);
+    end
+    d[0][14] = 1'b0;
+    for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), d[w], `TNX_RESP_OKAY, "staging");
+    if (int'(dut.queue_count[c*3+:3]) >= 4) return;
+    bounds_submit_idle = (dut.queue_count[c*3+:3] == 0) && !dut.running[c] && !dut.pop[c];
+    bounds_submit_ctx  = c;
+    axi_write(creg(c, `TNX_CR_DESC7), d[7], resp);
+    bounds_submit_ctx  = -1;
+    check(resp == `TNX_RESP_OKAY, $sformatf("bounds: submit to ctx %0d answered %0d", c, resp));
+    if (resp == `TNX_RESP_OKAY) begin
+        bounds_list_q[c].push_back(list);
+        if (list) model_list(c, d, code);
+        else model_linear(c, d);
+    end
+endtask
+
+// A calibration load or swap, refused when a bank is busy
+task automatic bounds_cal();
+    logic [1:0] resp;
+    axi_write(`TNX_REG_CAL_CTRL, ($urandom_range(0, 2) == 0) ? 32'd2 : 32'd1, resp);
+endtask
+
+// Worst case for an idle start: seven other contexts want a preparation,
+// context 1 also runs one-point sweeps that are prepared after their start,
+// and a reciprocal is pending ahead of every job
+task automatic bounds_worst();
+    desc_t      d[CN];
+    logic [1:0] resp;
+    take_enable = 1'b0;
+    axi_gap     = 0;
+    for (int c = 0; c < CN; c++) begin
+        d[c] = linear_desc(c, 0, 48'd1000 * (c + 1), 48'd1000 * (c + 1) + 48'd700, 9, 256, 64);
+        for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), d[c][w], `TNX_RESP_OKAY, "staging");
+    end
+    submit_linear(1, linear_desc(1, 0, 48'd500, 48'd500, 1, 256, 64));
+    bounds_list_q[1].push_back(1'b0);
+    wait_heads(8'h02, 2000);
+    for (int n = 0; n < 3; n++) begin
+        submit_linear(1, linear_desc(1, 0, 48'd600 + 48'(n), 48'd600 + 48'(n), 1, 256, 64));
+        bounds_list_q[1].push_back(1'b0);
+    end
+    for (int w = 0; w < 7; w++) wr(creg(1, 8'(4 * w)), d[1][w], `TNX_RESP_OKAY, "staging");
+    bounds_cal();
+    for (int c = 2; c < CN; c++) begin
+        axi_write(creg(c, `TNX_CR_DESC7), d[c][7], resp);
+        if (resp == `TNX_RESP_OKAY) begin
+            model_linear(c, d[c]);
+            bounds_list_q[c].push_back(1'b0);
+        end
+    end
+    take_once = 1;
+    bounds_submit_idle = 1'b1;
+    bounds_submit_ctx  = 0;
+    axi_write(creg(0, `TNX_CR_DESC7), d[0][7], resp);
+    bounds_submit_ctx  = -1;
+    check(resp == `TNX_RESP_OKAY, "bounds: worst-case submit to ctx 0");
+    model_linear(0, d[0]);
+    bounds_list_q[0].push_back(1'b0);
+    for (int n = 0; n < 1300 && bounds_pop[0] < 0 && !dut.running[0]; n++) begin
+        if (bounds_cal_wait < 0 && !cal_load_start) bounds_cal();
+        if (head_valid[1] && $urandom_range(0, 3) == 0) take_once = 1;
+        @(negedge clk);
+    end
+    axi_gap     = 3;
+    take_enable = 1'b1;
+    take_pct    = 100;
+    drain(200000);
+endtask
+
+task automatic test_bounds();
+    for (int c = 0; c < CN; c++) begin
+        bounds_response[c]    = -1;
+        bounds_idle[c]        = 1'b0;
+        bounds_next[c]        = -1;
+        bounds_ahead_ready[c] = -1;
+        bounds_pop[c]         = -1;
+        bounds_queued[c]      = 1'b0;
+        bounds_age[c]         = 0;
+    end
+    cal_program(48'd1000, 48'd777, 64, 40'h400);
+    bounds_on = 1'b1;
+
+    // Directed worst case first, on an idle unit
+    bounds_worst();
+    $display("bounds worst case: idle start %0d cycles after the response", max_idle_start);
+
+    // Random rounds
+    list_latency_max = 60;
+    for (int round = 0; round < 40 && cycle < BOUNDS_CYCLES; round++) begin
+        int burst;
+        axi_gap  = $urandom_range(0, 1) ? 0 : 3;
+        take_pct = $urandom_range(0, 3) == 0 ? 100 : $urandom_range(2, 60);
+        take_enable = $urandom_range(0, 4) != 0;
+        burst = $urandom_range(1, 12);
+        for (int n = 0; n < burst; n++) begin
+            bounds_submit($urandom_range(0, CN - 1), $urandom_range(0, 3) == 0);
+            if ($urandom_range(0, 2) == 0) bounds_cal();
+        end
+        take_enable = 1'b1;
+        repeat ($urandom_range(0, 800)) @(negedge clk);
+        if ($urandom_range(0, 3) == 0) begin
+            take_pct = 100;
+            repeat ($urandom_range(100, 3000)) @(negedge clk);
+        end
+    end
+    take_pct = 100;
+    drain(400000);
+    bounds_on = 1'b0;
+    list_latency_max = 20;
+
+    $display("bounds idle starts %0d, worst %0d cycles after the response, bound %0d, design figure %0d",
+             n_idle, max_idle_start, IDLE_START_BOUND, IDLE_START_CLAIM);
+    $display("bounds queued starts %0d, longest time next %0d, prepared %0d with first point up to %0d cycles, others up to %0d cycles, bound %0d",
+             n_queued, max_age, n_prepared, max_prepared_first, max_queued_first, FIRST_POINT_BOUND);
+    $display("bounds idle first point up to %0d cycles, bound %0d, list sweeps %0d up to %0d cycles",
+             max_idle_first, IDLE_FIRST_BOUND, n_list, max_list_first);
+    $display("bounds failures %0d", bounds_failures);
+endtask

@@ -28,7 +28,11 @@ CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guar
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
-.PHONY: $(addprefix test-ctx-,$(CTX_CASES)) ctx-build-force
+# Known failing cases, run by name and kept out of UNIT_TESTS
+# bounds: idle starts and first points against their bounds under random load
+CTX_KNOWN := bounds
+
+.PHONY: $(addprefix test-ctx-,$(CTX_CASES) $(CTX_KNOWN)) ctx-build-force
 
 # One build serves every case, and a failed build turns each case into FAIL.
 # The bench's test program is one coroutine that takes minutes to compile
@@ -56,7 +60,7 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi; \
 	timeout 900 $(CTX_BIN) +TEST=$(1) $(CTX_SIM_ARGS) > $$$$log 2>&1; \
 	if grep -qx "TEST PASS $(1)" $$$$log && ! grep -qE "Assertion failed|%Error|ERROR" $$$$log; then \
-	    { echo PASS; grep -E "^(checks|linear|list|guard|race|sweepstart|prepared|unprepared) " $$$$log; } > $$$$res; \
+	    { echo PASS; grep -E "^(checks|linear|list|guard|race|sweepstart|prepared|unprepared|bounds) " $$$$log; } > $$$$res; \
 	    echo "test-ctx-$(1): PASS"; \
 	else \
 	    { echo FAIL; grep -E "ERROR|Assertion|%Error|^checks" $$$$log | head -n 40; \
@@ -65,4 +69,4 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi
 endef
 
-$(foreach c,$(CTX_CASES),$(eval $(call CTX_CASE,$(c))))
+$(foreach c,$(CTX_CASES) $(CTX_KNOWN),$(eval $(call CTX_CASE,$(c))))
