@@ -2108,8 +2108,8 @@ end
 
 // Calibration loads end 1 to 60 cycles after their start
 always @(negedge clk) begin
-    cal_load_done = 1'b0;
     if (bounds_on && rst_n) begin
+        cal_load_done = 1'b0;
         if (cal_load_start) begin
             model_bank_valid[cal_load_bank] = 1'b0;
             bounds_cal_wait = $urandom_range(1, 60);
