@@ -628,6 +628,13 @@ ctl_clear_worst_meet     WORST_MARGIN of a limited point read 175 to 225 cycles
                          a clear, then cleared 175 to 225 cycles after the DAC
                          word. The clears up to the one that meets the margin
                          update must keep the margin (``worstmeet``)
+ctl_clear_overflows_meet context 2 with a full ring is submitted one cycle
+                         after the first DAC word of a long point on context 0,
+                         and its OVERFLOWS counter is read or cleared 1 to 120
+                         cycles later. The reads place the count of the head
+                         point. A clear of context 2 must keep the count when it
+                         acts in or before its cycle, and a clear of context 3
+                         must never touch it (``overmeet``)
 ctl_cut_ramp             two-point sweeps whose second point is aborted in its
                          ramp up, settle or dwell at R 1,024, in its settle or
                          dwell at R 64 and in its dwell at R 16, against the
@@ -943,8 +950,8 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
                          RAMP write must both be accepted
 ======================== ========================================================
 
-ctl_clear_points_meet and ctl_clear_worst_meet are written by
-``dv/model/gen_meet_cases.py``.
+ctl_clear_points_meet, ctl_clear_worst_meet and ctl_clear_overflows_meet are
+written by ``dv/model/gen_meet_cases.py``.
 
 The next-start rule of section 2.5 checks the gap between a point's last
 sample and the next start in every one-instance case with the DAC trace.

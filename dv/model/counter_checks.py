@@ -203,4 +203,70 @@ def worst_meet_directive(checker, number, args):
                          f"from + {min(o for o, _, _ in clears)} to + {max(o for o, _, _ in clears)} checked")
 
 
-DIRECTIVES = {"worstmeet": (worst_meet_directive, 2)}
+# =============================================================================
+# OVERFLOWS against the count of a waiting head point
+# =============================================================================
+def over_meet_directive(checker, number, args):
+    """Each trial submits one point to a context with a full ring, then reads
+    or clears an OVERFLOWS counter a known number of cycles after the submit.
+    The reads place the count, and a clear of the context's own counter must
+    keep it exactly when the clear acts in or before that cycle. A clear of
+    the other context's counter must leave the count alone."""
+    inst, ctx, other = (int(a, 0) for a in args)
+    own = tm.context_register(ctx, tm.CR_OVERFLOWS)
+    neighbour = tm.context_register(other, tm.CR_OVERFLOWS)
+    submit_address = tm.context_register(ctx, tm.CR_DESC7)
+    plain = sorted((checker.read_command[p], a, data) for p, (i, _, a, data, _) in enumerate(checker.reads)
+                   if i == inst and a in (own, neighbour) and checker.read_command[p] not in checker.timed)
+
+    trials, submit = [], None
+    for index, access in sorted(checker.timed.items()):
+        if access.inst != inst:
+            continue
+        if access.kind == "DW" and access.addr == submit_address:
+            submit = access
+        elif submit is not None and access.addr in (own, neighbour):
+            trials.append((index, submit, access))
+            submit = None
+
+    probes = [(a.taken - s.taken, a.data != 0) for _, s, a in trials if a.kind == "DR"]
+    if not probes:
+        checker.fail(f"line {number}: overmeet found no reads timed from a submit")
+        return
+    first_seen = switch_offset(checker, number, "reads after the submit", probes)
+    if first_seen is None:
+        return
+
+    # A read taken in cycle a returns the counter of cycle a + 2
+    count_after = first_seen + 1
+    spans = {own: set(), neighbour: set()}
+    for index, submit, access in trials:
+        if access.kind != "DW":
+            continue
+        line = checker.model.commands[index].line
+        later = {a: data for i, a, data in reversed(plain) if i > index}
+        if own not in later or neighbour not in later:
+            checker.fail(f"line {line}: no read of both OVERFLOWS counters after the clear")
+            continue
+        offset = access.acts - (submit.taken + count_after)
+        spans[access.addr].add(offset)
+        if access.addr == own:
+            expected_own = 1 if offset <= 0 else 0
+        else:
+            expected_own = 1
+            if later[neighbour] != 0:
+                checker.fail(f"line {line}: ctx {other} OVERFLOWS {later[neighbour]} after its clear")
+        if later[own] != expected_own:
+            checker.fail(f"line {line}: clear of 0x{access.addr:04x} acting in cycle {access.acts}, count of "
+                         f"ctx {ctx} in cycle {submit.taken + count_after} (clear at {offset:+d}): ctx {ctx} "
+                         f"OVERFLOWS {later[own]}, expected {expected_own}")
+    for address, offsets in spans.items():
+        missing = [o for o in range(-3, 4) if o not in offsets]
+        if missing:
+            checker.fail(f"line {number}: no clear of 0x{address:04x} at {missing} from the count")
+    checker.notes.append(f"overmeet: count of ctx {ctx} first seen by a read taken {first_seen} cycles after "
+                         f"the submit; clears from {min(spans[own])} to {max(spans[own])} of ctx {ctx} and "
+                         f"{min(spans[neighbour])} to {max(spans[neighbour])} of ctx {other} checked")
+
+
+DIRECTIVES = {"worstmeet": (worst_meet_directive, 2), "overmeet": (over_meet_directive, 3)}

@@ -143,9 +143,71 @@ def ctl_clear_worst_meet():
 
 
 # =============================================================================
+# OVERFLOWS
+# =============================================================================
+# The head point of a context whose ring is full counts once in OVERFLOWS.
+# Its submit and the clear are both timed from the first DAC word of a long
+# point on ctx 0, so that the clear can be placed at any cycle near the count.
+OVERFLOW_SUBMIT  = 1
+OVERFLOW_OFFSETS = range(1, 121)
+OVERFLOW_DWELL   = 1024
+
+
+def fill_ring(case, ctx, frequency):
+    case.ring(ctx, size_log2=4)
+    case.submit(ctx, points=15, f_start=frequency, f_stop=frequency, dwell=POINT_DWELL,
+                settle=POINT_SETTLE, comment=f"ctx {ctx}: fifteen points fill its ring")
+    case.add(f"waitrec 0 {ctx} 15 200000")
+    case.idle(ctx, 20000)
+
+
+def ctl_clear_overflows_meet():
+    case = Case("ctl_clear_overflows_meet", "OVERFLOWS clears taken beside the count of a head point")
+    case.setup(seed=83, timeout=900000, latency=LATENCY)
+    case.ring(0, size_log2=10)
+    case.enable()
+    fill_ring(case, 2, mhz(200))
+    fill_ring(case, 3, mhz(260))
+    overflows = {ctx: ctx_reg(ctx, tm.CR_OVERFLOWS) for ctx in (2, 3)}
+
+    case.blank("ctx 3 keeps a head point waiting on its full ring")
+    staging(case, 3, WEIGHT | MASK_OWN, mhz(260))
+    submit(case, 3)
+    case.add("wait 200")
+    case.add(f"rdlog 0x{overflows[3]:04x}")
+
+    words = [WEIGHT | MASK_OWN, 1 << 16, mhz(100) & 0xFFFFFFFF, mhz(100) >> 32,
+             mhz(100) & 0xFFFFFFFF, mhz(100) >> 32, OVERFLOW_DWELL]
+    for i, word in enumerate(words):
+        case.wr(ctx_reg(0, 4 * i), word)
+    staging(case, 2, WEIGHT | MASK_OWN, mhz(200))
+
+    trials = [("dacrd", 2, offset) for offset in OVERFLOW_OFFSETS]
+    trials += [("dacwr", 2, offset) for offset in OVERFLOW_OFFSETS]
+    trials += [("dacwr", 3, offset) for offset in OVERFLOW_OFFSETS]
+    for kind, target, offset in trials:
+        action = "read" if kind == "dacrd" else f"clear of ctx {target}"
+        case.blank(f"{action} at + {offset} from the submit of ctx 2")
+        case.wr(overflows[2], 0)
+        submit(case, 0)
+        case.add(f"dacwr {OVERFLOW_SUBMIT} 0x{ctx_reg(2, tm.CR_DESC7):04x} 0x{POINT_SETTLE:x}")
+        if kind == "dacrd":
+            case.add(f"dacrd {offset} 0x{overflows[2]:04x}")
+        else:
+            case.add(f"dacwr {offset} 0x{overflows[target]:04x} 0x0")
+        case.add("wait 100")
+        case.abort(2, bracket=False)
+        settle_down(case, 0)
+        case.add(f"rdlog 0x{overflows[2]:04x}")
+        case.add(f"rdlog 0x{overflows[3]:04x}")
+    case.lines.append("#@ overmeet 0 2 3")
+    return case.write()
+
+
+# =============================================================================
 # Main
 # =============================================================================
-GENERATORS = [ctl_clear_points_meet, ctl_clear_worst_meet]
+GENERATORS = [ctl_clear_points_meet, ctl_clear_worst_meet, ctl_clear_overflows_meet]
 
 
 def main():
