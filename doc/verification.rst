@@ -3843,8 +3843,8 @@ list sweep start to first point, worst      none    98       91      72
 bound failures                              0       3        4       8
 =========================================== ======= ======== ======= =======
 
-The case fails, so it is kept out of ``UNIT_TESTS`` as a known issue. An
-idle linear sweep had its first point 61 cycles after its start on several
+The case fails and is listed among the known issues of the README, so
+``make test`` runs it without failing on it. An idle linear sweep had its first point 61 cycles after its start on several
 contexts in every seed, one cycle beyond the bound of section 6.3. The cause
 has not been traced. The worst idle start seen (758 cycles) stays well below
 the design figure of 1,120 cycles, so the directed case does not reach the

@@ -24,15 +24,12 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # guard: guard settings write flag against accepted, refused and other writes
 # race: counter and interrupt clears, reads and a calibration swap against events in one cycle
 # sweepstart: queued sweeps start at the end of the previous one, bound to the bank active then
-CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race sweepstart
+# bounds: idle starts and first points against their bounds under random load
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race sweepstart bounds
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
-# Known failing cases, run by name and kept out of UNIT_TESTS
-# bounds: idle starts and first points against their bounds under random load
-CTX_KNOWN := bounds
-
-.PHONY: $(addprefix test-ctx-,$(CTX_CASES) $(CTX_KNOWN)) ctx-build-force
+.PHONY: $(addprefix test-ctx-,$(CTX_CASES)) ctx-build-force
 
 # One build serves every case, and a failed build turns each case into FAIL.
 # The bench's test program is one coroutine that takes minutes to compile
@@ -69,4 +66,4 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi
 endef
 
-$(foreach c,$(CTX_CASES) $(CTX_KNOWN),$(eval $(call CTX_CASE,$(c))))
+$(foreach c,$(CTX_CASES),$(eval $(call CTX_CASE,$(c))))

@@ -469,6 +469,22 @@ as a known issue and does not fail the run.
   Verification Plan, section 2.5). `make soak` was not run with the new
   checks. The scheduler bench's synthesizer model starts a point two cycles
   too early, so `test-sched-fairness` reports 3 cycles.
+- ``test-ctx-bounds`` fails. Under random load in the context unit bench an
+  idle linear sweep has its first point ready 61 cycles after its start on
+  several contexts in each of seeds 7, 11 and 23, one cycle beyond the 60 of
+  Tayberry-NEXT Engine Interface Specification, section 6.3. The cause has
+  not been traced. The case reached idle starts of at most 758 cycles
+  (bound 1,147) and queued first points of at most 687 cycles (bound 1,058),
+  so it does not reach the design's worst cases of 1,120 and 1,058 cycles.
+- ``test-ctl_clear_overflows_meet`` fails. An OVERFLOWS clear of context 2
+  that acts one cycle before or in the cycle in which the waiting head point's
+  overflow counts reads back 0 where 1 is expected (case lines 2110 and 2122).
+  Every other offset from -51 to +68 cycles and every clear of context 3 agree
+  with section 7.3. It is not settled whether the counter loses the event or
+  the case places the count one cycle late, because the case takes the
+  count's cycle from reads through the specification's read timing and was
+  not calibrated by a timed read as ``test-ctl_clear_worst_meet`` is.
+  DEFERRALS clears are still not timed against deferrals at the top level.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
