@@ -774,7 +774,10 @@ last stage) before its credit fix for a tail write at head + 1 (section
 3.5). A run of the committed record writer at 30 % utilization left 8,262
 violations after its first routing iteration, more than the 6,358 of an
 earlier run at 40 %, and was stopped, so the unit stays at 40 %. The vector
-unit around its multiply-add block has no finished run.
+unit around its multiply-add block passed at ``SLOTS=1`` (``make pnr-vec``,
+44,557 cells, +202.6 and +656.8 ps setup, +57.0 and +30.2 ps hold, 124.0
+minutes). It has its own power grid script, because the platform's block
+strategy left the M4 power pins of its SRAM macros unconnected.
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
 Its hold repair after clock tree synthesis stopped at the buffer limit with

@@ -185,12 +185,13 @@ since its run (Tayberry-NEXT Engine Design Description, section 6.1).
 The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
 `syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Each ran in one
-piece, the dB unit's with six threads and the others with four. The rows of
-tnx_ctx and tnx_vec_cmac come from runs with the recorded sources, tnx_ctx
-from commit f77748b and the block from commit b689397, whose files are those
-of the committed tree. The other three rows come from runs before the flow
-recorded its sources, on RTL, configuration and SDC that have not changed
-since, so `make pnr` must run them again before its report can take them.
+piece, the dB unit's and the vector unit's with six threads and the others
+with four. The rows of tnx_ctx, tnx_vec_cmac and tnx_vec come from runs with
+the recorded sources, tnx_ctx from commit f77748b, the block from commit
+adb5cdb and the vector unit from commit 304d4ac, whose files are those of the
+committed tree. The other three rows come from runs before the flow recorded
+its sources, on RTL, configuration and SDC that have not changed since, so
+`make pnr` must run them again before its report can take them.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -198,12 +199,20 @@ since, so `make pnr` must run them again before its report can take them.
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 72.1 |
 | tnx_ctx | `CONTEXTS=2` | 29,808 | 5,615.6 | +436.8 | +75.2 | +685.6 | +17.8 | 0 | 0 | 113.6 |
-| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 45.4 |
+| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 |
+| tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
 
 The context unit's 113.6 minutes include 17 minutes in which its detailed
 route was held, to stay within memory beside the vector unit's route.
 
-Three units have no passing layout on the committed RTL, so `make pnr` has
+The vector unit's area includes its seven SRAM macros and the block. Its
+detailed route ended its iterations with 8,011, 775 and fewer violations and
+reached none, with a peak of 18.9 GB. The unit has its own power grid script
+(`syn/pnr_pdn_vec.tcl`), because the platform's block strategy connects
+macros on M5 and M6 only and left the M4 power pins of the SRAM macros
+unconnected, which the final report's power grid check refused.
+
+Two units have no passing layout on the committed RTL, so `make pnr` has
 not passed:
 
 - tnx_dds passed at `LANES=2` (26,218 cells, 3,177.2 um2, setup +687.9 and
@@ -217,15 +226,9 @@ not passed:
   fix for a tail write at head + 1. A run on the committed RTL at 30 %
   utilization left 8,262 violations after the first routing iteration,
   against 6,358 at 40 %, and was stopped, so the unit is back at 40 %.
-- tnx_vec (the unit around its multiply-add block) has no finished run. The
-  run on the committed RTL reached detailed routing, ended its first
-  iteration with 5,490 violations at 16.8 GB after 55 minutes, and was
-  stopped in its second iteration, where the count had risen to 7,842, to
-  give the context unit's route the memory. Its block passed on its own
-  (table above).
 
 Detailed routes held 8.3 to 12.6 GB with four threads (the context unit's
-11.0 GB, the vector unit's 16.8 GB) and 16.7 GB with six, and took one to four hours on a shared
+11.0 GB) and 16.7 to 18.9 GB with six (the vector unit's 18.9 GB), and took one to four hours on a shared
 machine, so at most two run beside each other on 24 GB.
 
 The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
@@ -309,8 +312,8 @@ lint, elab, coverage, formal and mutants pass in CI. `make test` passes
 except for the cases listed under known issues. `make synth`, `make
 gate-reset` and `make gate-case` passed outside CI on the committed RTL. `make pnr` has passed on the committed RTL for the
 scheduler, the dB unit, the demodulator, the context unit and the vector
-unit's multiply-add block, and not for the synthesizer, the record writer and
-the vector unit (section Layout). A release must pass `make pnr` on its own RTL, so no
+unit with its multiply-add block, and not for the synthesizer and the record
+writer (section Layout). A release must pass `make pnr` on its own RTL, so no
 release is tagged. The distance-to-fault engine's top-level, unit,
 coverage, formal and mutant checks run in CI, and it has not been laid out
 or simulated at gate level.
@@ -349,16 +352,13 @@ as a known issue and does not fail the run.
   companion block. The mutants take about 40 minutes of it, because each row
   rebuilds its bench (Tayberry-NEXT Signal-Path Verification Plan, section
   15). No run on eight cores was made on this tree.
-- `make pnr` has not passed for tnx_dds, tnx_dma and tnx_vec (section
-  Layout). The synthesizer's and the record writer's layouts passed on
-  earlier RTL and must be run again on the committed RTL. The vector unit
-  around its multiply-add block has had no finished run. Its run on the
-  committed RTL left 5,490 violations after the first detailed-routing
-  iteration at 40 % utilization and 16.8 GB, rose to 7,842 early in the
-  second, and was stopped, so it needs a lower utilization or density and a
-  run with the machine to itself. The record writer's route at
+- `make pnr` has not passed for tnx_dds and tnx_dma (section Layout). The
+  synthesizer's and the record writer's layouts passed on earlier RTL and
+  must be run again on the committed RTL. The record writer's route at
   30 % utilization was stopped after its first iteration with more
-  violations than at 40 %.
+  violations than at 40 %. The scheduler, dB unit and demodulator rows come
+  from runs before the flow recorded its sources, so `make pnr` lays them
+  out again before its report takes them.
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
