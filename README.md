@@ -483,7 +483,7 @@ as a known issue and does not fail the run.
   with section 7.3. It is not settled whether the counter loses the event or
   the case places the count one cycle late, because the case takes the
   count's cycle from reads through the specification's read timing and was
-  not calibrated by a timed read as ``test-ctl_clear_worst_meet`` is.
+  not calibrated by a timed read as `test-ctl_clear_worst_meet` is.
   DEFERRALS clears are still not timed against deferrals at the top level.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
