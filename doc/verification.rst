@@ -1105,25 +1105,24 @@ with a 12-bit converter, whatever the engine does. The ramping case keeps the
 neighbour at the guard minimum computed for D = 4096, which is wider than the
 D = 65,536 capture needs, and about twenty edges fall into each capture.
 
-The measured shifts are listed in the following table. They were taken by
-the record checker from runs of the cases that the make targets named run.
+The measured shifts of the committed runs are listed in the following
+table. They were taken by the record checker from runs of the cases that the
+make targets named run.
 
 ==================== =============== ============= ==================== ======
 Make target          Record shift    Mean shift    Without the ADC      Result
 ==================== =============== ============= ==================== ======
-test-quad_iso_steady -0.0439 dB      -0.0024 dB    +0.0046 dB           PASS
-test-quad_iso_ramp   -0.0508 dB      -0.0083 dB    -0.0173 dB           FAIL
+test-quad_iso_steady -0.0078 dB      -0.0044 dB    +0.0046 dB           PASS
+test-quad_iso_ramp   -0.0381 dB      -0.0186 dB    -0.0173 dB           PASS
 ==================== =============== ============= ==================== ======
 
-With the Kaiser window of beta 14 both cases gave a record shift of -0.0508
-dB, with +0.0115 and -0.0159 dB without the ADC, and before the scheduler's
-head was made ready one cycle later they gave -0.0273 and -0.0186 dB. The
-window of beta 16 brings the steady neighbour's own contribution from 0.0115
-to 0.0046 dB. The ramping neighbour's contribution comes mostly from the
-splatter of its ramp edges, and it changes little, from 0.0159 to 0.0173 dB.
-Section 5.3 shows that the record shift of a single run moves by more than
-these changes with the noise. The ramping case stays in the suite with its
-check and is listed as a known issue in the README.
+The Kaiser window of beta 16 brings the steady neighbour's own contribution
+to 0.0046 dB, against 0.0115 dB with beta 14. The ramping neighbour's
+contribution comes mostly from the splatter of its ramp edges, and it
+changes little with the window. Section 5.3 shows that the record shift of a
+single run moves by more than these contributions with the noise, so both
+cases miss the target on a small share of noise draws. That miss is listed
+as a known issue in the README.
 
 5.3 Seed Study
 --------------
@@ -1160,71 +1159,65 @@ rounds and clips as the plant does and demodulates in double precision.
 Without noise the trials give the record shifts of the quiet pairs to within
 0.001 dB.
 
-The study below was run on the RTL before queued and idle sweeps started
-after their preparation, and it was not run again. That change moved the
-points of both cases against the plant noise, and their committed runs now
-give a worst shift of -0.0078 dB (steady) and -0.0381 dB (ramp), both
-within the target (``test-quad_iso_steady``, ``test-quad_iso_ramp``).
-
-The results of ``make iso-study JOBS=2 ISO_SEEDS="1 2 3 4 5 6 7 8 9 10"
-ISO_BENCH_SEEDS="1 2 3"`` are listed per result in the following table, in
-dB. The results are points 0 to 3 of context 0 of instance 0, channel 2. The
-seed columns are taken over the ten noise seeds, and the trial columns over
-the 200 draws. The last column is the mean error with which the run without
-the neighbour converts the -60 dB tone, from the same draws.
+The study was run on the committed RTL with ``make iso-study JOBS=3
+ISO_TRIALS=2500 ISO_BENCH_SEEDS="1 2 3"``. Its results are listed per result
+in the following table, in dB. The results are points 0 to 3 of context 0 of
+instance 0, channel 2. The seed columns are taken over the ten noise seeds,
+and the trial columns over the 2,500 draws. The last column is the mean
+error with which the run without the neighbour converts the -60 dB tone,
+from the same draws.
 
 ====== ===== ========= ======= ====== ======= ======= ====== ======= =======
 Case   Point Committed Seeds   Seeds  Seeds   Trials  Trials Without Run
                        mean    std    worst   mean    std    the ADC alone
 ====== ===== ========= ======= ====== ======= ======= ====== ======= =======
-steady 0     +0.0215   +0.0017 0.0142 +0.0215 +0.0009 0.0171 +0.0045 +0.0031
-steady 1     +0.0234   +0.0067 0.0131 +0.0264 -0.0005 0.0160 +0.0046 +0.0038
-steady 2     -0.0107   -0.0014 0.0206 -0.0400 -0.0001 0.0164 +0.0042 +0.0048
-steady 3     -0.0439   -0.0134 0.0203 -0.0498 -0.0083 0.0167 -0.0020 +0.0061
-ramp   0     +0.0127   -0.0069 0.0126 -0.0254 -0.0036 0.0166 +0.0002 +0.0031
-ramp   1     -0.0078   +0.0136 0.0126 +0.0322 +0.0132 0.0156 +0.0171 +0.0038
-ramp   2     -0.0508   -0.0232 0.0196 -0.0518 -0.0227 0.0168 -0.0173 +0.0048
-ramp   3     +0.0127   -0.0085 0.0119 -0.0283 -0.0063 0.0172 +0.0002 +0.0061
+steady 0     -0.0068   +0.0023 0.0137 +0.0244 -0.0010 0.0162 +0.0046 +0.0047
+steady 1     -0.0039   -0.0023 0.0159 -0.0332 -0.0060 0.0163 -0.0008 +0.0046
+steady 2     +0.0010   -0.0045 0.0195 -0.0410 -0.0067 0.0161 -0.0023 +0.0044
+steady 3     -0.0078   -0.0102 0.0130 -0.0342 -0.0093 0.0162 -0.0041 +0.0051
+ramp   0     +0.0059   -0.0063 0.0215 -0.0479 -0.0048 0.0163 +0.0002 +0.0047
+ramp   1     -0.0381   +0.0144 0.0126 +0.0322 +0.0115 0.0164 +0.0171 +0.0046
+ramp   2     -0.0195   -0.0208 0.0155 -0.0410 -0.0214 0.0162 -0.0173 +0.0044
+ramp   3     -0.0225   -0.0120 0.0169 -0.0381 -0.0051 0.0159 +0.0002 +0.0051
 ====== ===== ========= ======= ====== ======= ======= ====== ======= =======
 
-How often a run of four results misses the target is listed in the following
-table.
+How often a result or a run of four results misses the target is listed in
+the following table.
 
-====== =============== =========== =========== ========== ==================
-Case   Committed run   Noise seeds Bench seeds Trials     Without noise
-====== =============== =========== =========== ========== ==================
-steady -0.0439, passes 0 of 10     0 of 3      2 of 200   -0.493 to -0.542
-ramp   -0.0508, fails  1 of 10     0 of 3      15 of 200  -0.508 to -0.516
-====== =============== =========== =========== ========== ==================
+====== =============== =========== =========== ============ ================ ==================
+Case   Committed run   Noise seeds Bench seeds Trial runs   Trial results    Without noise
+====== =============== =========== =========== ============ ================ ==================
+steady -0.0078, passes 0 of 10     0 of 3      42 of 2,500  42 of 10,000     -0.507 to -0.527
+ramp   -0.0381, passes 0 of 10     0 of 3      128 of 2,500 129 of 10,000    -0.508 to -0.516
+====== =============== =========== =========== ============ ================ ==================
 
-The mean shift of every result is within 0.024 dB, less than half the target,
-so the design meets the target on average with margin. The mean is not zero.
-It is the neighbour's own contribution without the ADC, at most 0.0046 dB
-with the steady neighbour and 0.0173 dB with the ramping one, less the 0.003
-to 0.006 dB by which the run without the neighbour reads the -60 dB tone
-high, because 0.5 LSB of noise does not fully linearize the rounding of a
-tone of about 2 LSB. With the neighbour present its own swing does, and that
-run converts to within 0.0013 dB.
+The worst single results of the trials are -0.0670 dB (steady) and
+-0.0767 dB (ramp). The mean shift of every result is within 0.022 dB, less
+than half the target, so the design meets the target on average with
+margin. The mean is not zero. It is the neighbour's own contribution without
+the ADC, at most 0.0046 dB with the steady neighbour and 0.0173 dB with the
+ramping one, less the 0.004 to 0.005 dB by which the run without the
+neighbour reads the -60 dB tone high, because 0.5 LSB of noise does not fully
+linearize the rounding of a tone of about 2 LSB. With the neighbour present
+its own swing does, and that run converts to within 0.0009 dB.
 
-Noise spreads a single result by a standard deviation of 0.012 to 0.021 dB
-over the seeds and 0.016 to 0.017 dB over the trials, about a third of the
-target. The noise samples are the same in both runs of a pair, so the spread
-comes from the rounding, which the neighbour's swing changes sample by sample.
-The committed ramping case therefore fails on noise on top of a systematic
-shift. Its failing result sits on the point with the largest negative mean
-and lies 1.7 standard deviations of the trials beyond it. A single run of
-four results misses the target in 1 % (steady) and 7.5 % (ramp) of the
-trials.
+Noise spreads a single result by a standard deviation of 0.013 to 0.022 dB
+over the seeds and 0.016 dB over the trials, about a third of the target.
+The noise samples are the same in both runs of a pair, so the spread comes
+from the rounding, which the neighbour's swing changes sample by sample. A
+single result misses the target in 0.4 % (steady) and 1.3 % (ramp) of the
+trials, and a run of four results in 1.7 % and 5.1 %. Ten noise seeds are
+too few to show rates of this size, and they show none.
 
-In the traced pairs the records differ from the double-precision demodulation
-of the same ADC samples by at most 0.0011 dB, so the excess is in the
-converted samples and not in the engine. The bench seeds move the neighbour's
-phase at the captures. One of three reverses the sign of its contribution in
-the ramping case and all three reverse it in the steady case, and its size
-stays at 0.0046 dB (steady) and 0.0184 dB (ramp) or less. Without noise the
-results shift by -0.49 to -0.54 dB, because the run without the neighbour
-then rounds the weak tone without any dither. The quiet pairs therefore
-measure the converter and not the neighbour.
+In the traced pairs the records differ from the double-precision
+demodulation of the same ADC samples by at most 0.0014 dB, so the excess is
+in the converted samples and not in the engine. The bench seeds move the
+neighbour's phase at the captures. One of three reverses the sign of its
+contribution in the ramping case, the steady contribution is unchanged, and
+its size stays at 0.0046 dB (steady) and 0.0184 dB (ramp) or less. Without
+noise the results shift by -0.51 to -0.53 dB, because the run without the
+neighbour then rounds the weak tone without any dither. The quiet pairs
+therefore measure the converter and not the neighbour.
 
 6 Checker Self-Test
 ===================
@@ -3845,8 +3838,10 @@ bound failures                              0       3        4       8
 
 The case fails and is listed among the known issues of the README, so
 ``make test`` runs it without failing on it. An idle linear sweep had its first point 61 cycles after its start on several
-contexts in every seed, one cycle beyond the bound of section 6.3. The cause
-has not been traced. The worst idle start seen (758 cycles) stays well below
+contexts in every seed, one cycle beyond the bound of section 6.3. In each
+failing start another context had its point taken in the cycle in which the
+preparation result was swapped in, and the round robin of the shared point
+generator served that context's next point first. The worst idle start seen (758 cycles) stays well below
 the design figure of 1,120 cycles, so the directed case does not reach the
 worst case of the design description. List sweeps are measured but not
 checked, because the specification gives no bound from the first list entry

@@ -122,8 +122,8 @@ seeds. The shared machines are noisy, so no time figure is given.
 | CORDIC and log against double precision | 0.004 dB, 0.02 degree | 0.00056 dB, 0.0035 degree | `test-db` |
 | Calibration interpolation and correction | 0.002 dB, 0.01 degree | 0.000018 dB, 0.00008 degree | `test-vec-cal` |
 | Corrected return loss of a known termination after an open/short/load calibration | | 0.0048 dB, 0.0346 degree | `test-cal_flow_rl` |
-| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0078 dB. Over ten noise seeds, on the RTL before the sweep start change, the worst mean is 0.0134 dB and the worst single run 0.0498 dB. | `test-quad_iso_steady`, `make iso-study` |
-| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0381 dB. Over ten noise seeds, on the RTL before the sweep start change, the worst mean is 0.0232 dB and the worst single run 0.0518 dB, missed (see known issues). | `test-quad_iso_ramp`, `make iso-study` |
+| Isolation, steady tone 8 bins away, -60 dB result (D = 65,536) | 0.05 dB | 0.0078 dB in the committed run, and at worst 0.0410 dB over ten other noise seeds. Over 2,500 NumPy noise draws on the committed run, 42 of 10,000 results (0.4 %) move by more than 0.05 dB, up to 0.0670 dB, missed (see known issues). | `test-quad_iso_steady`, `make iso-study ISO_TRIALS=2500 ISO_BENCH_SEEDS="1 2 3"` |
+| Isolation, neighbour ramping at the guard minimum (R = 1024, D = 65,536) | 0.05 dB | 0.0381 dB in the committed run, and at worst 0.0479 dB over ten other noise seeds. Over 2,500 NumPy noise draws on the committed run, 129 of 10,000 results (1.3 %) move by more than 0.05 dB, up to 0.0767 dB, missed (see known issues). | `test-quad_iso_ramp`, `make iso-study ISO_TRIALS=2500 ISO_BENCH_SEEDS="1 2 3"` |
 | Bit identity alone against interleaved with seven contexts | identical | identical (20 records) | `test-sig_ident_mix` |
 | Bit identity with three busy neighbour instances | identical | identical (20 records) | `test-quad_ident_mix` |
 | Bit identity across a calibration swap of another context | identical | identical (30 records) | `test-cal_swap_live` |
@@ -132,7 +132,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | The same with every context running short sweeps and four more queued, topped up every 50 cycles (1,218 windows) | 2 points | 1.18 points | `test-fair_queued_topup` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also for the first point of a queued sweep and beside sweep starts on other contexts where the last sample is in lane 0. Up to 14 cycles at R = 16 when another context enters the backlog shortly before the end of a point, by its sweep start or its next point, missed (see known issues). The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (731) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 139 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
@@ -329,20 +329,33 @@ as a known issue and does not fail the run.
   core, which phase-locks the far-end synthesizer over the cable for far-end
   crosstalk and insertion loss, is not built, and the repository holds no
   part of it.
-- The isolation target is met by `test-quad_iso_ramp` (-0.0381 dB) but not
-  over every noise seed. Over ten other plant noise seeds (`make iso-study`,
-  Tayberry-NEXT Signal-Path Verification Plan, section 5.3), run on the RTL
-  before the sweep start change, the mean shift of every result is within
-  0.024 dB, and one seed in ten fails with up to 0.0518 dB. The neighbour's
-  shift comes mostly from the ramp edges of a neighbour placed exactly at the
-  guard minimum, which the window does not remove, and the spread from the
-  ADC rounding, which the neighbour changes sample by sample. In the NumPy
-  trials of the same plant that `make iso-study` runs, the single-run check
-  fails on 7.5 % of noise draws. The case failed at -0.0508 dB before the
-  sweep start change moved its points against the noise. The 18-bit LO and
-  window coefficients also leave rounding spurs of up to -114 dB
-  (`test-demod-window`), so the demodulator as a whole does not reach the
-  -130 dB of its window.
+- The isolation target is missed on a small share of noise draws, with the
+  steady neighbour as with the one ramping at the guard minimum. Both
+  committed cases pass, with shifts of at most 0.0078 dB (steady) and
+  0.0381 dB (ramp), and ten other plant noise seeds and three bench seeds
+  pass as well, with at most 0.0479 dB. Ten seeds are too few to show a rate
+  of the size that matters here, so `make iso-study ISO_TRIALS=2500
+  ISO_BENCH_SEEDS="1 2 3"` also repeats the conversion in NumPy on the DAC
+  words of each committed run over 2,500 draws of the bench plant's
+  Gaussian noise of 0.5 LSB rms (Tayberry-NEXT Signal-Path Verification
+  Plan, section 5.3). With the steady neighbour 42 of 10,000 results (0.4 %)
+  move by more than 0.05 dB, up to 0.0670 dB, and 1.7 % of runs of four
+  results miss the target. With the ramping neighbour 129 of 10,000 results
+  (1.3 %) do, up to 0.0767 dB, and 5.1 % of runs. A single result spreads by
+  a standard deviation of 0.016 dB in both cases. The mean shift of each
+  result is within 0.0093 dB (steady) and 0.0214 dB (ramp). It comes from
+  the neighbour's own contribution, at most 0.0046 dB without the ADC for
+  the steady neighbour and 0.0173 dB for the ramping one, whose ramp edges
+  at the guard minimum the window does not remove, and from the run alone,
+  which reads the weak tone about 0.005 dB high. The spread comes from the
+  ADC rounding of the 1.6 LSB path of the -60 dB result, which the
+  full-scale neighbour on the same stream changes sample by sample. The records of the traced pairs differ from a
+  double-precision demodulation of the same ADC samples by at most
+  0.0014 dB, so no change of the engine removes the spread at this dwell,
+  and its size depends on the plant's noise, which dithers the rounding. The
+  18-bit LO and window coefficients also leave rounding spurs of up to
+  -114 dB (`test-demod-window`), so the demodulator as a whole does not
+  reach the -130 dB of its window.
 - `bash .ci/run` on two cores (`taskset -c 0,1`) ran 4,646 s, 77.4
   minutes, with synthesis and the gate-level tests on other cores, and then
   failed, because a full disk had cut the last five mutant rows short (see
@@ -432,50 +445,96 @@ as a known issue and does not fail the run.
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
 - ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even``,
-  ``test-sig_dr1_aborts`` and ``test-sig_abort_burst`` fail. With R = 16 the next point starts later than
-  four cycles after the previous point's last sample (Tayberry-NEXT Engine
-  Interface Specification, section 4.1) when another context enters the
-  backlog shortly before the previous point's last dwell cycle, by its sweep
-  start or its next point. The scheduler makes no choice while a backlogged
-  head has not been scanned for conflicts. A head that enters the backlog
-  takes 8 to 13 cycles to be scanned and two more to settle, while the
-  synthesizer raises its ready in the last dwell cycle, four cycles before a
-  16-sample ramp down ends. No claim is up in that time, so the delay does not
-  come from a claim replaced by another context's claim (section 6.2). In
-  ``test-ctl_gap_sweep_start_even`` context 2 enters the backlog in cycle
-  1,046, the synthesizer is ready in cycle 1,055, the choice is made in cycle
-  1,059, and the next point starts 8 cycles after the last sample of cycle
-  1,068. Queued and idle sweeps now start after their preparation, and
-  one-point sweeps on other contexts start about every 29 cycles, so these
-  starts reach that phase more often. The longest gaps are 14 cycles in
+  ``test-sig_dr1_aborts`` and ``test-sig_abort_burst`` fail. With R = 16
+  the next point starts later than four cycles after the previous point's
+  last sample (Tayberry-NEXT Engine Interface Specification, section 4.1)
+  when another context enters the backlog shortly before the end of the
+  previous point, by its sweep start or its next point. The scheduler makes
+  no choice while a backlogged head has not been scanned for conflicts. A
+  head that enters the backlog is ready for the scan three cycles later,
+  waits up to seven more cycles for the scan pointer, which visits one
+  context per cycle, and is marked fresh three cycles after its visit. It is
+  therefore scanned 6 to 13 cycles after it enters, and the choice can
+  follow two cycles later. The synthesizer raises its ready in the last
+  dwell cycle, R / 4 cycles before the cycle of the last sample, whatever
+  the lane of that sample. No claim is up in that time, so the delay does
+  not come from a claim replaced by another context's claim (section 6.2).
+  In ``test-ctl_gap_sweep_start_even`` context 2 enters the backlog in cycle
+  1,046, the synthesizer is ready in cycle 1,055, the choice is made in
+  cycle 1,059, and the next point starts 8 cycles after the last sample of
+  cycle 1,068. The longest gaps are 14 cycles in
   ``test-ctl_gap_sweep_start``, 13 in ``test-ctl_gap_sweep_start_even``, 12
-  in ``test-sig_dr1_aborts`` and 8 in ``test-sig_abort_burst``, where the
-  contexts aborted in its bursts start their next sweeps about 180 cycles
-  before the two late starts. The cause in ``test-sig_abort_burst`` is taken
-  to be the same from its timing and was not traced. The case sig_dr4_aborts, whose submits on
-  context 0 step through every phase of the points of context 1, had gaps of
-  up to 19 cycles before and now passes, so the phase it reaches depends on
-  the start timing. Before the synthesizer's ready was moved to
-  the last dwell cycle, every gap of that case was five cycles. The
-  specification gives no exception for this. At SB_LAT = 3 four cycles
+  in ``test-sig_dr1_aborts`` and 8 in ``test-sig_abort_burst``. The cause
+  in ``test-sig_abort_burst``, whose aborted contexts start their next
+  sweeps about 180 cycles before the two late starts, is taken to be the
+  same from its timing and was not traced. Whether a case reaches this
+  phase depends on its start timing. The case sig_dr4_aborts had gaps of up
+  to 19 cycles on earlier RTL and now passes.
+  
+  The worst cases were derived by reading the RTL, and no make target
+  measures them. A head that enters the backlog between 14 cycles before the
+  synthesizer's ready and the cycle of the ready delays the choice. When it
+  enters in the cycle of the ready and the scan reaches it last, the choice
+  is held back by 15 cycles, and the next point starts 19 cycles after the
+  last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 (16) and 7 at
+  R = 64 (8). From R = 128 up it still starts one cycle after the last
+  sample. The scan does not depend on SB_LAT, which adds only to the claim
+  that follows the choice. A head of another context that enters by the
+  cycle in which the choice would be made holds it back again, by up to 15
+  cycles each. With seven contexts entering one after another the choice
+  waits 105 cycles, a gap of 109 cycles at R = 16. The sweep starts and
+  next points of linear sweeps on one instance cannot chain in this way, so
+  without aborts and with room in every ring the gap stays within 19 cycles
+  (20 at SB_LAT = 3). Random runs of that kind, with one to three point
+  sweeps submitted in turn to the eight contexts 0 to 150 cycles apart, were
+  made outside the repository on the engine's bench, 400 seeds at SB_LAT = 2
+  and 200 seeds at SB_LAT = 3 from a copy of the bench with that parameter
+  set, and reached 19 and 20 cycles and no more. An idle start waits for its preparation, and
+  the shared divider ends preparations at least 29 cycles apart. A queued
+  sweep starts with the selection of the last point of the sweep ahead of
+  it, and the next point of a running sweep enters soon after its take,
+  both early in a point. Heads can enter closer together from list sweeps
+  whose entries arrive from memory, from ring room returned by record writes
+  and tail writes, and from aborted contexts started again, and no bound
+  below 109 cycles was derived for these.
+
+  The specification gives no exception for this. At SB_LAT = 3 four cycles
   cannot be met without announcing a point that may still be cut. There the
   next point starts five cycles after the last sample at R = 16 with every
-  context backlogged, and one cycle from R = 32. These two figures were
-  derived by reading the RTL, and no make target measures them, because none
-  builds the whole engine at SB_LAT = 3. While ``test-sig_dr1_aborts`` fails
-  on the gap, a new failure of its other checks would not change the pass
-  count, so its log must be read. The
-  record checker checks the gap on one instance (Tayberry-NEXT Signal-Path
-  Verification Plan, section 2.5). `make soak` was not run with the new
-  checks. The scheduler bench's synthesizer model starts a point two cycles
-  too early, so `test-sched-fairness` reports 3 cycles.
+  context backlogged, and one cycle from R = 32. No make target builds the
+  whole engine at SB_LAT = 3, so the figures at SB_LAT = 3 were all derived
+  by reading the RTL. While ``test-sig_dr1_aborts`` fails on the gap, a new
+  failure of its other checks would not change the pass count, so its log
+  must be read. The record checker checks the gap on one instance
+  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak`
+  was not run with the new checks. The scheduler bench's synthesizer model
+  starts a point two cycles too early, so `test-sched-fairness` reports 3
+  cycles.
 - ``test-ctx-bounds`` fails. Under random load in the context unit bench an
-  idle linear sweep has its first point ready 61 cycles after its start on
-  several contexts in each of seeds 7, 11 and 23, one cycle beyond the 60 of
-  Tayberry-NEXT Engine Interface Specification, section 6.3. The cause has
-  not been traced. The case reached idle starts of at most 758 cycles
-  (bound 1,147) and queued first points of at most 687 cycles (bound 1,058),
-  so it does not reach the design's worst cases of 1,120 and 1,058 cycles.
+  idle linear sweep has its first point ready 61 cycles after its start, one
+  cycle beyond the 60 of Tayberry-NEXT Engine Interface Specification,
+  section 6.3, on 3, 4 and 8 starts in seeds 7, 11 and 23. The bench counts
+  from the queue pop, in which the sweep leaves its queue and binds its
+  bank, to the first cycle of `o_head_valid`, as the specification defines
+  the start and a ready point, and the same count gives the 7 cycles of a
+  prepared queued start. The RTL therefore misses the bound. The first point
+  of an idle linear sweep asks for the context unit's shared point generator
+  54 cycles after the pop and is ready 60 cycles after it when the generator
+  is free. A signal trace of the failing starts, which is not part of the
+  repository, showed in each of them another context whose point was taken
+  in the cycle the preparation result was swapped in, so that both contexts
+  asked for the generator in the same cycle and its round robin
+  (`gen_rr_reg`) served the other one first. By reading the RTL each of the
+  seven other contexts can be served once ahead, which gives up to 67
+  cycles, and whether the engine can line up more than one such request was
+  not worked out. Serving the first point after a preparation ahead of the
+  round robin would hold the bound and delay the other context's point by
+  one cycle, and it has not been done. The same grant follows the
+  preparation of a queued sweep that started unprepared, whose bound of
+  1,058 cycles was derived the same way and was not checked for this. The
+  case reached idle starts of at most 758 cycles (bound 1,147) and queued
+  first points of at most 687 cycles (bound 1,058), so it does not reach the
+  design's worst cases of 1,120 and 1,058 cycles.
 - ``test-ctl_clear_overflows_meet`` fails. An OVERFLOWS clear of context 2
   that acts one cycle before or in the cycle in which the waiting head point's
   overflow counts reads back 0 where 1 is expected (case lines 2110 and 2122).
