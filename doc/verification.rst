@@ -457,6 +457,22 @@ offset or earlier, and one of them must rise exactly there. Every trial runs
 the same point alone, and its record is the first of the context after its
 DAC start.
 
+The count of a head point that waits on a full ring has no cycle at the
+ports either, so the ``#@ overmeet INST CTX OTHER`` directive places it the
+same way. Reads of OVERFLOWS taken a known number of cycles after the
+submit's AW and W (``dacrd``) give the first offset U at which the count
+shows. Reads taken a known number of cycles after the write response of a
+clear of a counted point rose (``wrrd``) give the first lead C at which the
+clear shows, and C must be -2, as the register timing of Interface
+Specification, section 7.1, gives. Clears made by ``dacwr`` must keep the
+count exactly when their response rises at submit + U - C or earlier, and a
+clear of the other context must leave it alone. Every other clear carries a
+read taken at lead C - 1, which returns the counter of the cycle in which
+the clear acts and so tells within the trial whether the count came before
+the clear. The count must survive exactly those clears whose read does not
+show it yet. Both kinds of clear must be tried at every offset from -3 to +3
+from the count.
+
 3 Top-Level Cases
 =================
 
@@ -632,9 +648,13 @@ ctl_clear_overflows_meet context 2 with a full ring is submitted one cycle
                          after the first DAC word of a long point on context 0,
                          and its OVERFLOWS counter is read or cleared 1 to 120
                          cycles later. The reads place the count of the head
-                         point. A clear of context 2 must keep the count when it
-                         acts in or before its cycle, and a clear of context 3
-                         must never touch it (``overmeet``)
+                         point, and reads after clears of a counted point place
+                         the clear. A clear of context 2 must keep the count
+                         when it acts in or before its cycle, and a clear of
+                         context 3 must never touch it. A further 120 clears of
+                         context 2, each with a read in its acting cycle, must
+                         keep the count exactly when that read does not show it
+                         (``overmeet``)
 ctl_cut_ramp             two-point sweeps whose second point is aborted in its
                          ramp up, settle or dwell at R 1,024, in its settle or
                          dwell at R 64 and in its dwell at R 16, against the
@@ -1279,7 +1299,13 @@ Y + 2 (section 2.7), which the Interface Specification does not state. The
 same offset from the point's first DAC word and that the read path has one
 fixed latency. It finds the update only to within the offsets its case
 tries, so a design whose update moves outside 175 to 225 cycles fails
-ctl_clear_worst_meet rather than passing it.
+ctl_clear_worst_meet rather than passing it. The ``overmeet`` check makes the
+same assumption for the count of a head point in its clears made by
+``dacwr``, but not in its clears with a read in the acting cycle, which judge
+each trial by its own read. In a run of probe cases outside make, the first
+head point after the rings fill counted earlier than those of later trials,
+so the case opens with a read at a small offset, which does not see the
+count either way.
 
 Every write of the engine carries AWID 0 (Interface Specification, section
 10.3), so write responses are never reordered across IDs, and no case

@@ -12,11 +12,13 @@ import tnx_model as tm
 # Register port cycles
 # -----------------------------------------------------------------------------
 # A write is accepted two cycles before its response rises, and a counter
-# clear acts one cycle after its acceptance. A record response taken by the
+# clear acts one cycle after its acceptance. A read is taken by the register
+# block two cycles after its address. A record response taken by the
 # master in cycle Y counts in POINTS_DONE in cycle Y + 2. An event in the
 # cycle in which the clear acts is counted after the clear.
 CLEAR_ACTS   = -1
 POINTS_COUNT = 2
+READ_TAKEN   = 2
 
 TIMED_KINDS = {"bwr": "BW", "dacwr": "DW", "dacrd": "DR", "wrrd": "PR"}
 TIMED_ADDRESS = {"bwr": 2, "dacwr": 1, "dacrd": 1, "wrrd": 3}
@@ -209,9 +211,12 @@ def worst_meet_directive(checker, number, args):
 def over_meet_directive(checker, number, args):
     """Each trial submits one point to a context with a full ring, then reads
     or clears an OVERFLOWS counter a known number of cycles after the submit.
-    The reads place the count, and a clear of the context's own counter must
-    keep it exactly when the clear acts in or before that cycle. A clear of
-    the other context's counter must leave the count alone."""
+    Reads from the submit place the count, and reads from a clear of the
+    counted point place the clear, so a clear of the context's own counter
+    must keep the count exactly when it is first seen by the same read as
+    the count or by an earlier one. A clear with a read taken in its own
+    acting cycle must keep the count exactly when that read does not see it
+    yet. A clear of the other context's counter must leave the count alone."""
     inst, ctx, other = (int(a, 0) for a in args)
     own = tm.context_register(ctx, tm.CR_OVERFLOWS)
     neighbour = tm.context_register(other, tm.CR_OVERFLOWS)
@@ -224,49 +229,112 @@ def over_meet_directive(checker, number, args):
         if access.inst != inst:
             continue
         if access.kind == "DW" and access.addr == submit_address:
-            submit = access
+            submit = (index, access)
         elif submit is not None and access.addr in (own, neighbour):
-            trials.append((index, submit, access))
+            trials.append((index, submit[0], submit[1], access))
             submit = None
 
-    probes = [(a.taken - s.taken, a.data != 0) for _, s, a in trials if a.kind == "DR"]
-    if not probes:
-        checker.fail(f"line {number}: overmeet found no reads timed from a submit")
+    def line_of(index):
+        return checker.model.commands[index].line
+
+    def final_reads(index):
+        return {a: data for i, a, data in reversed(plain) if i > index}
+
+    # Paired clears and reads of the own counter
+    seen_pairs, beside = [], []
+    for index, submit_index, submit, access in trials:
+        if access.kind != "PR":
+            continue
+        written = tm.parse_number(checker.model.commands[index].args[1]) & ~3
+        if written != own or access.addr != own:
+            checker.fail(f"line {line_of(index)}: overmeet pairs clear and read only OVERFLOWS of ctx {ctx}")
+            continue
+        before = [data for i, a, data in plain if submit_index < i < index and a == own]
+        if before:
+            if before[-1] == 0:
+                checker.fail(f"line {line_of(index)}: the point was not counted before the clear")
+                continue
+            seen_pairs.append((access.taken - access.reference, access.data == 0))
+        else:
+            beside.append((index, submit, access))
+
+    probes = [(a.taken - s.taken, a.data != 0) for _, _, s, a in trials if a.kind == "DR"]
+    if not probes or not seen_pairs:
+        checker.fail(f"line {number}: overmeet needs reads timed from a submit and reads timed from a clear "
+                     f"of a counted point")
         return
     first_seen = switch_offset(checker, number, "reads after the submit", probes)
-    if first_seen is None:
+    clear_seen = switch_offset(checker, number, "reads after a clear", seen_pairs)
+    if first_seen is None or clear_seen is None:
         return
+    if clear_seen != CLEAR_ACTS + 1 - READ_TAKEN:
+        checker.fail(f"line {number}: a clear is first seen by a read taken {clear_seen:+d} cycles from its "
+                     f"response rise, the register timing gives {CLEAR_ACTS + 1 - READ_TAKEN:+d}")
 
-    # A read taken in cycle a returns the counter of cycle a + 2
-    count_after = first_seen + 1
+    # Offsets count the read that first sees the clear against the read
+    # that first sees the count, so they hold whatever the read latency
     spans = {own: set(), neighbour: set()}
-    for index, submit, access in trials:
+    for index, _, submit, access in trials:
         if access.kind != "DW":
             continue
-        line = checker.model.commands[index].line
-        later = {a: data for i, a, data in reversed(plain) if i > index}
+        later = final_reads(index)
         if own not in later or neighbour not in later:
-            checker.fail(f"line {line}: no read of both OVERFLOWS counters after the clear")
+            checker.fail(f"line {line_of(index)}: no read of both OVERFLOWS counters after the clear")
             continue
-        offset = access.acts - (submit.taken + count_after)
+        offset = (access.rise + clear_seen) - (submit.taken + first_seen)
         spans[access.addr].add(offset)
         if access.addr == own:
             expected_own = 1 if offset <= 0 else 0
         else:
             expected_own = 1
             if later[neighbour] != 0:
-                checker.fail(f"line {line}: ctx {other} OVERFLOWS {later[neighbour]} after its clear")
+                checker.fail(f"line {line_of(index)}: ctx {other} OVERFLOWS {later[neighbour]} after its clear")
         if later[own] != expected_own:
-            checker.fail(f"line {line}: clear of 0x{access.addr:04x} acting in cycle {access.acts}, count of "
-                         f"ctx {ctx} in cycle {submit.taken + count_after} (clear at {offset:+d}): ctx {ctx} "
-                         f"OVERFLOWS {later[own]}, expected {expected_own}")
+            checker.fail(f"line {line_of(index)}: clear of 0x{access.addr:04x} acting in cycle {access.acts}, "
+                         f"count of ctx {ctx} first seen by a read taken in cycle {submit.taken + first_seen} "
+                         f"(clear at {offset:+d}): ctx {ctx} OVERFLOWS {later[own]}, expected {expected_own}")
     for address, offsets in spans.items():
         missing = [o for o in range(-3, 4) if o not in offsets]
         if missing:
             checker.fail(f"line {number}: no clear of 0x{address:04x} at {missing} from the count")
+
+    # A read one before the first that sees the clear returns the counter of
+    # the cycle in which the clear acts, which holds the count only when the
+    # count came earlier. A paired access is logged as its read, with the
+    # rise of the clear's response as its reference.
+    beside_span = set()
+    for index, submit, access in beside:
+        clear_rise = access.reference
+        lead = access.taken - clear_rise
+        if lead != clear_seen - 1:
+            checker.fail(f"line {line_of(index)}: read taken {lead:+d} cycles from the clear's response rise, "
+                         f"not in the cycle in which the clear acts ({clear_seen - 1:+d})")
+            continue
+        later = final_reads(index)
+        if own not in later:
+            checker.fail(f"line {line_of(index)}: no read of OVERFLOWS of ctx {ctx} after the clear")
+            continue
+        counted_before = access.data != 0
+        acts = clear_rise + CLEAR_ACTS
+        offset = (clear_rise + clear_seen) - (submit.taken + first_seen)
+        beside_span.add(offset)
+        expected_own = 0 if counted_before else 1
+        if later[own] != expected_own:
+            state = "held the count" if counted_before else "did not hold the count yet"
+            checker.fail(f"line {line_of(index)}: clear of 0x{own:04x} acting in cycle {acts} (clear at "
+                         f"{offset:+d}), whose read in that cycle {state}: ctx {ctx} OVERFLOWS {later[own]}, "
+                         f"expected {expected_own}")
+    missing = [o for o in range(-3, 4) if o not in beside_span]
+    if missing:
+        checker.fail(f"line {number}: no clear with a read in its acting cycle at {missing} from the count")
+
+    def span(offsets):
+        return f"{min(offsets)} to {max(offsets)}" if offsets else "none"
+
     checker.notes.append(f"overmeet: count of ctx {ctx} first seen by a read taken {first_seen} cycles after "
-                         f"the submit; clears from {min(spans[own])} to {max(spans[own])} of ctx {ctx} and "
-                         f"{min(spans[neighbour])} to {max(spans[neighbour])} of ctx {other} checked")
+                         f"the submit and a clear by a read taken {clear_seen:+d} cycles from its response "
+                         f"rise; clears from {span(spans[own])} of ctx {ctx}, {span(spans[neighbour])} of ctx "
+                         f"{other}, and {span(beside_span)} with a read in the acting cycle checked")
 
 
 DIRECTIVES = {"worstmeet": (worst_meet_directive, 2), "overmeet": (over_meet_directive, 3)}

@@ -152,6 +152,16 @@ OVERFLOW_SUBMIT  = 1
 OVERFLOW_OFFSETS = range(1, 121)
 OVERFLOW_DWELL   = 1024
 
+# Clears of a counted point with a read LEAD cycles after the clear's AW and
+# W find the first read that sees a clear. The other clears each carry a
+# read one cycle after their AW and W. It lands in the cycle in which the
+# clear acts as long as the write response rises four cycles after AW and W,
+# as it does in timed.log, and the checker fails a trial whose read lands
+# elsewhere.
+OVERFLOW_LEADS   = range(-2, 7)
+OVERFLOW_WAITS   = range(1, 121)
+OVERFLOW_BESIDE  = 1
+
 
 def fill_ring(case, ctx, frequency):
     case.ring(ctx, size_log2=4)
@@ -182,19 +192,35 @@ def ctl_clear_overflows_meet():
         case.wr(ctx_reg(0, 4 * i), word)
     staging(case, 2, WEIGHT | MASK_OWN, mhz(200))
 
+    own = overflows[2]
     trials = [("dacrd", 2, offset) for offset in OVERFLOW_OFFSETS]
     trials += [("dacwr", 2, offset) for offset in OVERFLOW_OFFSETS]
     trials += [("dacwr", 3, offset) for offset in OVERFLOW_OFFSETS]
+    trials += [("seen", 2, lead) for lead in OVERFLOW_LEADS]
+    trials += [("beside", 2, wait) for wait in OVERFLOW_WAITS]
     for kind, target, offset in trials:
-        action = "read" if kind == "dacrd" else f"clear of ctx {target}"
-        case.blank(f"{action} at + {offset} from the submit of ctx 2")
+        if kind == "dacrd":
+            case.blank(f"read at + {offset} from the submit of ctx 2")
+        elif kind == "dacwr":
+            case.blank(f"clear of ctx {target} at + {offset} from the submit of ctx 2")
+        elif kind == "seen":
+            case.blank(f"clear of the counted point, read at {offset:+d} from the clear")
+        else:
+            case.blank(f"clear after a wait of {offset}, read in the cycle in which it acts")
         case.wr(overflows[2], 0)
         submit(case, 0)
         case.add(f"dacwr {OVERFLOW_SUBMIT} 0x{ctx_reg(2, tm.CR_DESC7):04x} 0x{POINT_SETTLE:x}")
         if kind == "dacrd":
-            case.add(f"dacrd {offset} 0x{overflows[2]:04x}")
-        else:
+            case.add(f"dacrd {offset} 0x{own:04x}")
+        elif kind == "dacwr":
             case.add(f"dacwr {offset} 0x{overflows[target]:04x} 0x0")
+        elif kind == "seen":
+            case.add("wait 200")
+            case.add(f"rdlog 0x{own:04x}")
+            case.add(f"wrrd {offset} 0x{own:04x} 0x0 0x{own:04x}")
+        else:
+            case.add(f"wait {offset}")
+            case.add(f"wrrd {OVERFLOW_BESIDE} 0x{own:04x} 0x0 0x{own:04x}")
         case.add("wait 100")
         case.abort(2, bracket=False)
         settle_down(case, 0)

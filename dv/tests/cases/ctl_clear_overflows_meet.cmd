@@ -4382,5 +4382,1691 @@ poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
 wait 20
 rdlog 0x1248
 rdlog 0x1348
+
+# clear of the counted point, read at -2 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd -2 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at -1 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd -1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +0 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 0 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +1 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +2 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 2 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +3 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 3 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +4 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 4 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +5 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 5 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear of the counted point, read at +6 from the clear
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 200
+rdlog 0x1248
+wrrd 6 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 1, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 1
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 2, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 2
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 3, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 3
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 4, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 4
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 5, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 5
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 6, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 6
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 7, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 7
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 8, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 8
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 9, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 9
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 10, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 10
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 11, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 11
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 12, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 12
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 13, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 13
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 14, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 14
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 15, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 15
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 16, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 16
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 17, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 17
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 18, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 18
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 19, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 19
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 20, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 20
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 21, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 21
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 22, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 22
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 23, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 23
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 24, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 24
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 25, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 25
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 26, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 26
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 27, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 27
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 28, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 28
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 29, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 29
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 30, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 30
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 31, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 31
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 32, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 32
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 33, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 33
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 34, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 34
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 35, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 35
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 36, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 36
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 37, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 37
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 38, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 38
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 39, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 39
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 40, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 40
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 41, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 41
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 42, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 42
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 43, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 43
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 44, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 44
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 45, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 45
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 46, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 46
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 47, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 47
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 48, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 48
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 49, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 49
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 50, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 50
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 51, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 51
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 52, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 52
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 53, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 53
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 54, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 54
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 55, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 55
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 56, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 56
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 57, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 57
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 58, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 58
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 59, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 59
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 60, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 60
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 61, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 61
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 62, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 62
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 63, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 63
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 64, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 64
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 65, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 65
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 66, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 66
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 67, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 67
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 68, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 68
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 69, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 69
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 70, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 70
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 71, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 71
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 72, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 72
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 73, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 73
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 74, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 74
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 75, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 75
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 76, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 76
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 77, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 77
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 78, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 78
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 79, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 79
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 80, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 80
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 81, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 81
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 82, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 82
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 83, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 83
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 84, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 84
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 85, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 85
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 86, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 86
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 87, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 87
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 88, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 88
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 89, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 89
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 90, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 90
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 91, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 91
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 92, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 92
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 93, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 93
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 94, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 94
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 95, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 95
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 96, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 96
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 97, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 97
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 98, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 98
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 99, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 99
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 100, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 100
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 101, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 101
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 102, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 102
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 103, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 103
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 104, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 104
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 105, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 105
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 106, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 106
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 107, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 107
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 108, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 108
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 109, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 109
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 110, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 110
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 111, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 111
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 112, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 112
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 113, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 113
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 114, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 114
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 115, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 115
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 116, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 116
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 117, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 117
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 118, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 118
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 119, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 119
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
+
+# clear after a wait of 120, read in the cycle in which it acts
+wr 0x1248 0x00000000
+wr 0x101c 0x00000040                         # ctx 0: one point
+dacwr 1 0x121c 0x40
+wait 120
+wrrd 1 0x1248 0x0 0x1248
+wait 100
+wr 0x1234 0x00000001                         # abort ctx 2
+poll 0x1038 0x0 0xf 20000                    # ctx 0 idle
+wait 20
+rdlog 0x1248
+rdlog 0x1348
 #@ overmeet 0 2 3
 end

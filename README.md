@@ -477,13 +477,21 @@ as a known issue and does not fail the run.
   (bound 1,147) and queued first points of at most 687 cycles (bound 1,058),
   so it does not reach the design's worst cases of 1,120 and 1,058 cycles.
 - ``test-ctl_clear_overflows_meet`` fails. An OVERFLOWS clear of context 2
-  that acts one cycle before or in the cycle in which the waiting head point's
-  overflow counts reads back 0 where 1 is expected (case lines 2110 and 2122).
-  Every other offset from -51 to +68 cycles and every clear of context 3 agree
-  with section 7.3. It is not settled whether the counter loses the event or
-  the case places the count one cycle late, because the case takes the
-  count's cycle from reads through the specification's read timing and was
-  not calibrated by a timed read as `test-ctl_clear_worst_meet` is.
+  that acts one cycle before or in the cycle of the waiting head point's
+  count loses the count, although Tayberry-NEXT Engine Interface
+  Specification, section 7.3, counts an event that meets a clear after the
+  clear. In `test-ctl_clear_overflows_meet` the count is first seen by a read
+  whose address is taken 64 cycles after the submit's AW and W, so it falls
+  65 cycles after them, and a clear is first seen by a read taken two cycles
+  before its write response rises, as section 7.1 gives. Clears acting 64
+  and 65 cycles after the submit read back 0 where 1 is expected (case lines
+  2110, 2122, 5154 and 5167). In the last two a read taken in the clear's
+  acting cycle returns 0, so the count had not come before the clear, and no
+  later read shows it. Every other offset from -51 to +68 cycles, the other
+  clears with a read in their acting cycle (-50 to +69) and every clear of
+  context 3 agree with section 7.3. The context unit's bench, which races
+  clears of every counter against events in the same cycle and the cycle
+  before (`test-ctx-race`), passes.
   DEFERRALS clears are still not timed against deferrals at the top level.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
