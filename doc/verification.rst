@@ -433,12 +433,10 @@ clear of a counter acts                     B - 1
 record response counts in POINTS_DONE       Y + 2
 =========================================== ===============================
 
-The first row follows from Interface Specification, section 7.1, which
-accepts a write two cycles before its response rises and lets a clear act
-one cycle after its acceptance. The specification gives no cycle for the
-count in POINTS_DONE (it names Y + 1 for RING_HEAD, the interrupt bit and
-the error code), so the second row is an assumption of the checker (section
-7). A POINTS_DONE read after a clear made by ``bwr`` or ``dacwr`` counts
+Both rows follow from Interface Specification, section 7.1, which accepts
+a write two cycles before its response rises, lets a clear act one cycle
+after its acceptance, and counts a record's response in POINTS_DONE two
+cycles after the master takes it. A POINTS_DONE read after a clear made by ``bwr`` or ``dacwr`` counts
 exactly the OKAY records with Y + 2 no earlier than B - 1, within the upper
 bound of section 2.1.
 
@@ -1286,9 +1284,7 @@ splatter. A calibration swap while a sweep is queued may bind the sweep to
 either bank, because the start of a sweep is not tied to a cycle, and the
 checker accepts one bank of the start window for all records of the sweep.
 
-The count of a record response in POINTS_DONE is taken to fall in cycle
-Y + 2 (section 2.7), which the Interface Specification does not state. The
-``worstmeet`` check assumes that every trial's margin update falls at the
+The ``worstmeet`` check assumes that every trial's margin update falls at the
 same offset from the point's first DAC word and that the read path has one
 fixed latency. It finds the update only to within the offsets its case
 tries, so a design whose update moves outside 175 to 225 cycles fails
