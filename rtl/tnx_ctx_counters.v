@@ -152,7 +152,6 @@ module tnx_ctx_counters #(
     reg            upd_valid_reg;
     reg  [EVW-1:0] upd_sel_reg;
     wire [   31:0] upd_next = event_reg[upd_sel_reg] + 32'd1;
-    wire           pick_take = pick_found && !ev_clear[pick];
 
     always @(posedge clk) begin : p_events
         integer e;
@@ -164,17 +163,20 @@ module tnx_ctx_counters #(
                 event_reg[e] <= 32'd0;
             end
         end else begin
-            upd_valid_reg <= pick_take;
+            upd_valid_reg <= pick_found;
             upd_sel_reg   <= pick;
 
             for (e = 0; e < EVN; e = e + 1) begin
+                pend_reg[e] <= pend_reg[e] + {{PEND_W - 1{1'b0}}, ev_pulse[e]}
+                               - {{PEND_W - 1{1'b0}}, pick_found && pick == e[EVW-1:0]};
+
+                // A clear removes only what the counter already shows. Events
+                // still pending or in the update stage have no cycle at the
+                // register port yet, so they count after the clear.
                 if (ev_clear[e]) begin
-                    pend_reg[e]  <= {{PEND_W - 1{1'b0}}, ev_pulse[e]};
-                    event_reg[e] <= 32'd0;
-                end else begin
-                    pend_reg[e] <= pend_reg[e] + {{PEND_W - 1{1'b0}}, ev_pulse[e]}
-                                   - {{PEND_W - 1{1'b0}}, pick_take && pick == e[EVW-1:0]};
-                    if (upd_valid_reg && upd_sel_reg == e[EVW-1:0]) event_reg[e] <= upd_next;
+                    event_reg[e] <= {31'd0, upd_valid_reg && upd_sel_reg == e[EVW-1:0]};
+                end else if (upd_valid_reg && upd_sel_reg == e[EVW-1:0]) begin
+                    event_reg[e] <= upd_next;
                 end
             end
         end

@@ -753,7 +753,9 @@ module tb_ctx;
     // points done, deferrals, overflows, worst margin. The clear of a counter
     // and of an interrupt bit is taken in the cycle in which it reaches the
     // counter or the status bit, and an event presented in that cycle must be
-    // counted after it.
+    // counted after it. Deferral and overflow pulses wait for a shared
+    // incrementer, so a clear of those removes exactly the pulses that the
+    // counter shows in the clear cycle, and every later one counts after it.
     localparam RACE_N    = 4 * CN;
     localparam IRQ_BITS  = 16;
     localparam int MARGIN_TOP = 32'h7FFFF;
@@ -777,6 +779,7 @@ module tb_ctx;
     int          race_cuts = 0;
     int          race_same = 0;
     int          race_before = 0;
+    int          race_kept = 0;
     int          irq_cuts = 0;
     int          irq_same = 0;
     int          irq_before = 0;
@@ -865,21 +868,46 @@ module tb_ctx;
         return v;
     endfunction
 
+    // Deferral or overflow count as a read taken in this cycle returns it
+    function automatic int race_shown(input int k);
+        int c;
+        c = k / 4;
+        if (k % 4 == 1) return int'(dut.u_counters.o_deferrals[c*32+:32]);
+        return int'(dut.u_counters.o_overflows[c*32+:32]);
+    endfunction
+
     // The clears, as they reach the counters and the status bits
     always @(posedge clk) begin
         if (rst_n && race_watch) begin
             if (dut.u_counters.i_clear_valid) begin
                 int k;
+                int removed;
+                int earlier;
                 k = 4 * int'(dut.u_counters.i_clear_ctx) + int'(dut.u_counters.i_clear_sel);
                 race_write_seen++;
                 check(race_write_open && k == race_write_counter,
                       $sformatf("clear of counter %0d with counter %0d written", k, race_write_counter));
                 race_cuts++;
+                earlier = 0;
                 foreach (race_log[k][i]) begin
                     if (race_log[k][i] == cycle) race_same++;
                     if (race_log[k][i] == cycle - 1) race_before++;
+                    if (race_log[k][i] < cycle) earlier++;
                 end
-                while (race_log[k].size() != 0 && race_log[k][0] < cycle) begin
+
+                // Points and margins remove every earlier event, the shared
+                // counters only those already shown
+                removed = earlier;
+                if (k % 4 == 1 || k % 4 == 2) begin
+                    removed = race_shown(k) - race_base[k];
+                    check(removed >= 0 && removed <= earlier,
+                          $sformatf("counter %0d shows %0d at its clear, %0d earlier events on a base of %0d", k,
+                                    race_shown(k), earlier, race_base[k]));
+                    if (removed < 0) removed = 0;
+                    if (removed > earlier) removed = earlier;
+                    race_kept += earlier - removed;
+                end
+                repeat (removed) begin
                     void'(race_log[k].pop_front());
                     if (k % 4 == 3) void'(race_val[k].pop_front());
                 end

@@ -1475,12 +1475,128 @@ task automatic test_race();
 
     check(race_same > 0 && race_before > 0, $sformatf("counter clears met events in %0d cycles and followed them in %0d",
                                                       race_same, race_before));
+    check(race_kept > 0, "no deferral or overflow outlasted a clear that followed it");
     check(irq_same > 0 && irq_before > 0, $sformatf("interrupt clears met events in %0d cycles and followed them in %0d",
                                                     irq_same, irq_before));
-    $display("race counter clears %0d with an event in the clear cycle %0d and in the cycle before %0d, interrupt bit clears %0d with %0d and %0d, reads checked %0d skipped %0d",
-             race_cuts, race_same, race_before, irq_cuts, irq_same, irq_before, race_reads, race_reads_skipped);
+    $display("race counter clears %0d with an event in the clear cycle %0d and in the cycle before %0d, deferrals and overflows kept past a later clear %0d, interrupt bit clears %0d with %0d and %0d, reads checked %0d skipped %0d",
+             race_cuts, race_same, race_before, race_kept, irq_cuts, irq_same, irq_before, race_reads,
+             race_reads_skipped);
 
+    race_shared_meet();
     race_swap_start();
+endtask
+
+// ----------------------------------------------------------------------------
+// Deferral and overflow pulses against a clear, one at a time
+// ----------------------------------------------------------------------------
+// With nothing else waiting, a pulse shows in its counter three cycles after
+// the cycle in which the unit samples it. A clear that acts up to two cycles
+// after the pulse must keep it, and one that acts later removes it. The clear
+// is placed from MEET_FIRST to MEET_LAST cycles after the pulse, and every
+// offset must be reached for both counters.
+localparam int MEET_FIRST = -2;
+localparam int MEET_LAST  = 5;
+localparam int MEET_SHOW  = 3;
+
+longint meet_pulse_cycle;
+longint meet_clear_cycle;
+int     meet_shown;
+bit     meet_watch = 1'b0;
+int     meet_counter;
+
+always @(posedge clk) begin
+    if (meet_watch && dut.u_counters.i_clear_valid && meet_clear_cycle < 0) begin
+        meet_clear_cycle = cycle;
+        meet_shown       = race_shown(meet_counter);
+    end
+end
+
+function automatic bit meet_all(input int hits[2][MEET_LAST-MEET_FIRST+1]);
+    foreach (hits[s, i]) if (hits[s][i] == 0) return 1'b0;
+    return 1'b1;
+endfunction
+
+task automatic meet_pulse(input int s, input int c);
+    if (s == 0) defer_inc[c] = 1'b1;
+    else ovf_inc[c] = 1'b1;
+endtask
+
+task automatic race_shared_meet();
+    int          hits [2][MEET_LAST-MEET_FIRST+1];
+    int          trials;
+    logic [31:0] data;
+
+    foreach (hits[s, i]) hits[s][i] = 0;
+    trials  = 0;
+    axi_gap = 0;
+
+    // The write path may take one more cycle, so the leads are swept until
+    // every offset has been met
+    for (int pass = 0; pass < 12 && !meet_all(hits); pass++) begin
+        for (int lead = 0; lead < 12; lead++) begin
+            for (int s = 0; s < 2; s++) begin
+                int          c;
+                int          offset;
+                int          expect_count;
+                logic [15:0] addr;
+                c    = (pass == 0) ? 2 : $urandom_range(0, CN - 1);
+                addr = creg(c, 8'h40 + 8'(4 * (1 + s)));
+
+                // One pulse that has shown, for the clear to remove
+                @(negedge clk);
+                meet_pulse(s, c);
+                @(negedge clk);
+                defer_inc = '0;
+                ovf_inc   = '0;
+                repeat (8) @(negedge clk);
+                rd(addr, data);
+
+                meet_counter     = 4 * c + 1 + s;
+                meet_pulse_cycle = -1;
+                meet_clear_cycle = -1;
+                meet_watch       = 1'b1;
+                fork
+                    wr(addr, $urandom, `TNX_RESP_OKAY, "counter clear against a pulse");
+                    begin
+                        repeat (lead) @(negedge clk);
+                        meet_pulse(s, c);
+                        meet_pulse_cycle = cycle;
+                        @(negedge clk);
+                        defer_inc = '0;
+                        ovf_inc   = '0;
+                    end
+                join
+                repeat (12) @(negedge clk);
+                meet_watch = 1'b0;
+
+                trials++;
+                offset       = int'(meet_clear_cycle - meet_pulse_cycle);
+                expect_count = (offset < MEET_SHOW) ? 1 : 0;
+                check(meet_shown == int'(data) + 1 - expect_count,
+                      $sformatf("counter %0d of context %0d showed %0d at a clear %0d cycles after a pulse, %0d before",
+                                1 + s, c, meet_shown, offset, int'(data)));
+                rd(addr, data);
+                check(data == 32'(expect_count),
+                      $sformatf("counter %0d of context %0d cleared %0d cycles after a pulse reads %0d, expected %0d",
+                                1 + s, c, offset, int'(data), expect_count));
+                if (offset >= MEET_FIRST && offset <= MEET_LAST) hits[s][offset-MEET_FIRST]++;
+            end
+        end
+    end
+
+    for (int s = 0; s < 2; s++) begin
+        string counts;
+        counts = "";
+        for (int i = 0; i <= MEET_LAST - MEET_FIRST; i++) begin
+            check(hits[s][i] > 0, $sformatf("no clear of counter %0d %0d cycles after a pulse", 1 + s,
+                                             i + MEET_FIRST));
+            counts = {counts, $sformatf(" %0d", hits[s][i])};
+        end
+        $display("race clears of counter %0d against one pulse at offsets %0d to %0d:%s", 1 + s, MEET_FIRST,
+                 MEET_LAST, counts);
+    end
+    $display("race deferral and overflow clears against one pulse %0d", trials);
+    axi_gap = 3;
 endtask
 
 // ----------------------------------------------------------------------------
