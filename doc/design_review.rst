@@ -209,6 +209,13 @@ IR-16 ``make pnr`` passed on the reports of   medium   Every unit layout starts 
       the layout size had not changed                  report fails a unit whose flow
                                                        failed or whose sources changed, and
                                                        ``make pnr`` fails on any failure
+IR-17 An OVERFLOWS or DEFERRALS clear acting  medium   A clear removes only the count that  ``test-ctl_clear_overflows_meet``,
+      one or two cycles after the count pulse          the register shows. Pulses that are  ``test-ctx-race``
+      reached the context unit. The pulse              pending or in the update stage count
+      still waited for the shared                      after the clear
+      incrementer, the clear emptied its
+      pending count, and the count was lost
+      (read 0, expected 1)
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review

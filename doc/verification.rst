@@ -3768,11 +3768,23 @@ whose counter is cleared next. Meanwhile counters and IRQ_STATUS bits are
 cleared and read, and a read is at times issued together with a clear on the
 other channel. The clear of a counter is taken in the cycle in which it reaches the
 counter, and that of an interrupt bit in the cycle in which it reaches the
-status register. An event in that cycle must be counted after the clear and
-one in the cycle before must not (sections 7.3 and 12). A read must hold no
+status register. A points, margin or interrupt event in that cycle must be
+counted after the clear and one in the cycle before must not (sections 7.3
+and 12). Deferral and overflow pulses wait for one shared incrementer, so
+their counts reach the register a varying number of cycles after the pulse.
+A DEFERRALS or OVERFLOWS clear must remove exactly the pulses that the
+counter shows in the clear cycle, which a read taken in that cycle returns,
+and every later pulse counts after it. A read must hold no
 event that came after its response and, between two clears, moves only one
 way. After each of 16 rounds the events stop for 100 cycles, and every
 counter and IRQ_STATUS must read the model's value exactly.
+
+DEFERRALS and OVERFLOWS are then cleared against a single pulse with nothing
+else waiting, which shows in its counter three cycles after the unit samples
+it. The clear acts from two cycles before to five cycles after the pulse, on
+context 2 first and on random contexts after that, and each offset must be
+reached for both counters. A clear acting up to two cycles after the pulse
+must keep the count, and a later one must remove it.
 
 The case then places a calibration swap around the start of a sweep on
 context 5. Sweeps of the seven other contexts are submitted first and delay
@@ -3807,12 +3819,15 @@ The results are listed in the following table.
 ======================== ====== =================================================
 Run                      Result Figures
 ======================== ====== =================================================
-``make test-ctx-race``   PASS   401 counter clears, 79 with an event in the clear
-                                cycle and 67 in the cycle before, 1,234
-                                interrupt bit clears with 11 and 8, 159 reads
-                                checked and 95 skipped, 100 swaps: 13 in the
-                                start cycle, 46 after the start, 41 before it,
-                                41 loads accepted behind the swap
+``make test-ctx-race``   PASS   401 counter clears, 68 with an event in the clear
+                                cycle and 84 in the cycle before, 40 deferrals
+                                and overflows kept by a clear after them,
+                                1,234 interrupt bit clears with 11 and 8, 159
+                                reads checked and 95 skipped, 96 clears against
+                                a single pulse with each offset from -2 to +5
+                                reached, 100 swaps: 8 in the start cycle, 46
+                                after the start, 46 before it, 46 loads
+                                accepted behind the swap
 ``make test-ctx-reset``  PASS   3,495 checks
 ======================== ====== =================================================
 
@@ -3820,13 +3835,17 @@ Run                      Result Figures
 have no figures in this table. ``race`` also passed with seeds 1 to 3. On a
 copy of the RTL with two deliberate test bugs, a deferral presented in the
 clear cycle dropped and an interrupt clear winning over an event in its
-cycle, ``race`` failed on both counts while ``counters`` passed.
+cycle, ``race`` failed on both counts while ``counters`` passed. On a copy
+whose counter clear drops the deferral and overflow pulses that still wait
+for the incrementer, ``race`` failed 133 checks, among them each of the 15
+single-pulse clears that acted one or two cycles after the pulse, while
+``counters`` passed.
 
 18.3 Limits
 -----------
 
-The clear cycles and the sweep start are read from inside the unit, not
-derived from its ports. A clear that acted one cycle later but consistently
+The clear cycles, the DEFERRALS and OVERFLOWS values that a clear meets and
+the sweep start are read from inside the unit, not derived from its ports. A clear that acted one cycle later but consistently
 would still pass. Reads are bounded from above only, because the
 specification gives no latency from an event to its counter. The race drives
 no calibration or limit load results and no list errors, so IRQ_STATUS bits

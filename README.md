@@ -133,7 +133,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (731) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 139 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (732) and 100.00 % of branches (1,021), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
@@ -147,8 +147,8 @@ same stream alone moves the result by more than the target.
 `make synth` synthesizes the full instance with the OpenROAD flow's Yosys
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
-at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
-498,481 cells, of which 55,153 are flip-flops, with eight `fakeram7_2048x39`
+at 450 MHz on the slow-corner libraries. The last run, made before the
+present counter clear of `rtl/tnx_ctx_counters.v`, gave 498,481 cells, of which 55,153 are flip-flops, with eight `fakeram7_2048x39`
 and one `fakeram7_64x256`, and 94,087 um2 of area, of which 28,320 um2 are
 macros. The worst setup slack before placement is +545.4 ps, and no path
 fails. The figures of each unit and of the largest submodules are given in
@@ -189,7 +189,8 @@ piece, the dB unit's and the vector unit's with six threads and the others
 with four. The rows of tnx_ctx, tnx_vec_cmac and tnx_vec come from runs with
 the recorded sources, tnx_ctx from commit f77748b, the block from commit
 adb5cdb and the vector unit from commit 304d4ac, whose files are those of the
-committed tree. The other three rows come from runs before the flow recorded
+committed tree except the counter clear of `rtl/tnx_ctx_counters.v`, which
+changed after the tnx_ctx run. The other three rows come from runs before the flow recorded
 its sources, on RTL, configuration and SDC that have not changed since, so
 `make pnr` must run them again before its report can take them.
 
@@ -310,10 +311,12 @@ the Tayberry-NEXT Engine Design Description, section 7.10.
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
 except for the cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` passed outside CI on the committed RTL. `make pnr` has passed on the committed RTL for the
-scheduler, the dB unit, the demodulator, the context unit and the vector
-unit with its multiply-add block, and not for the synthesizer and the record
-writer (section Layout). A release must pass `make pnr` on its own RTL, so no
+gate-reset` and `make gate-case` passed outside CI, and `make pnr` has
+passed for the scheduler, the dB unit, the demodulator, the context unit and
+the vector unit with its multiply-add block, and not for the synthesizer and
+the record writer (section Layout). The synthesis, the gate-level tests and
+the context unit's layout ran before the present counter clear of
+`rtl/tnx_ctx_counters.v` and have not been repeated since. A release must pass `make pnr` on its own RTL, so no
 release is tagged. The distance-to-fault engine's top-level, unit,
 coverage, formal and mutant checks run in CI, and it has not been laid out
 or simulated at gate level.
@@ -535,23 +538,10 @@ as a known issue and does not fail the run.
   case reached idle starts of at most 758 cycles (bound 1,147) and queued
   first points of at most 687 cycles (bound 1,058), so it does not reach the
   design's worst cases of 1,120 and 1,058 cycles.
-- ``test-ctl_clear_overflows_meet`` fails. An OVERFLOWS clear of context 2
-  that acts one cycle before or in the cycle of the waiting head point's
-  count loses the count, although Tayberry-NEXT Engine Interface
-  Specification, section 7.3, counts an event that meets a clear after the
-  clear. In `test-ctl_clear_overflows_meet` the count is first seen by a read
-  whose address is taken 64 cycles after the submit's AW and W, so it falls
-  65 cycles after them, and a clear is first seen by a read taken two cycles
-  before its write response rises, as section 7.1 gives. Clears acting 64
-  and 65 cycles after the submit read back 0 where 1 is expected (case lines
-  2110, 2122, 5154 and 5167). In the last two a read taken in the clear's
-  acting cycle returns 0, so the count had not come before the clear, and no
-  later read shows it. Every other offset from -51 to +68 cycles, the other
-  clears with a read in their acting cycle (-50 to +69) and every clear of
-  context 3 agree with section 7.3. The context unit's bench, which races
-  clears of every counter against events in the same cycle and the cycle
-  before (`test-ctx-race`), passes.
-  DEFERRALS clears are still not timed against deferrals at the top level.
+- DEFERRALS clears are still not timed against deferrals at the top level.
+  Deferral and overflow counts share one path in the context unit, whose
+  bench clears both against single count pulses and under random load, but
+  no top-level case places a DEFERRALS clear around a deferral.
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
