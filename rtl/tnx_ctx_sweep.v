@@ -140,6 +140,10 @@ module tnx_ctx_sweep #(
     // Generator request and grant
     // ------------------------------------------------------------------------
     reg  [           CN-1:0] gen_want;
+    reg  [           CN-1:0] late_want;
+    reg  [           CN-1:0] first_want;
+    reg  [           CN-1:0] class_want;
+    reg  [     CONTEXTS-1:0] late_first_reg;
     reg  [           CW-1:0] gen_rr_reg;
     reg                      grant_found;
     reg  [           CW-1:0] grant_ctx;
@@ -147,13 +151,27 @@ module tnx_ctx_sweep #(
 
     always @(*) begin : p_gen_want
         integer c;
-        gen_want = {CN{1'b0}};
+        gen_want   = {CN{1'b0}};
+        late_want  = {CN{1'b0}};
+        first_want = {CN{1'b0}};
         for (c = 0; c < CONTEXTS; c = c + 1) begin
             gen_want[c] = gen_pending_reg[c] && !gen_busy_reg[c]
                 && (!desc_wait_reg[c] || i_read_now[c])
                 && (!list_reg[c] || i_list_count[c*3+:3] != 3'd0)
                 && !(i_discard_valid && i_discard_ctx == c[CW-1:0]);
+            late_want[c]  = gen_want[c] && late_first_reg[c];
+            first_want[c] = gen_want[c] && first_reg[c] && !list_reg[c];
         end
+    end
+
+    // Linear first points go ahead of the round robin, those after a late
+    // swap ahead of all, to hold the specification's first-point bounds. An
+    // idle start asks for the generator 54 cycles after its start and is due
+    // 60 cycles after it.
+    always @(*) begin : p_gen_class
+        if (late_want != {CN{1'b0}}) class_want = late_want;
+        else if (first_want != {CN{1'b0}}) class_want = first_want;
+        else class_want = gen_want;
     end
 
     always @(*) begin : p_grant
@@ -162,7 +180,7 @@ module tnx_ctx_sweep #(
         grant_ctx   = {CW{1'b0}};
         for (c = CN - 1; c >= 0; c = c - 1) begin
             probe = gen_rr_reg + c[CW-1:0];
-            if (gen_want[probe]) begin
+            if (class_want[probe]) begin
                 grant_found = 1'b1;
                 grant_ctx   = probe;
             end
@@ -380,6 +398,7 @@ module tnx_ctx_sweep #(
                 gen_pending_reg[c] <= 1'b0;
                 gen_busy_reg[c]    <= 1'b0;
                 first_reg[c]       <= 1'b0;
+                late_first_reg[c]  <= 1'b0;
                 list_reg[c]        <= 1'b0;
                 lim_en_reg[c]      <= 1'b0;
                 weight_reg[c]      <= {`TNX_WEIGHT_W{1'b0}};
@@ -394,6 +413,7 @@ module tnx_ctx_sweep #(
                     head_valid_reg[c]  <= 1'b0;
                     gen_pending_reg[c] <= 1'b0;
                     gen_busy_reg[c]    <= 1'b0;
+                    late_first_reg[c]  <= 1'b0;
                     desc_wait_reg[c]   <= 1'b0;
                     prep_wait_reg[c]   <= 1'b0;
                     next_valid_reg[c]  <= 1'b0;
@@ -426,6 +446,7 @@ module tnx_ctx_sweep #(
                     if (grant_found && grant_ctx == c[CW-1:0]) begin
                         gen_pending_reg[c] <= 1'b0;
                         gen_busy_reg[c]    <= 1'b1;
+                        late_first_reg[c]  <= 1'b0;
                     end
 
                     // Write back
@@ -480,9 +501,12 @@ module tnx_ctx_sweep #(
                         list_reg[c]        <= next_list_reg[c];
                     end
 
+                    // Preparations end at least 29 cycles apart, so at most
+                    // one context holds a late first point at a time.
                     if (late_swap[c]) begin
                         prep_wait_reg[c]   <= 1'b0;
                         gen_pending_reg[c] <= 1'b1;
+                        late_first_reg[c]  <= !next_list_reg[c];
                     end
                 end
             end

@@ -332,3 +332,102 @@ bind tnx_ctx_div tnx_ctx_div_checker u_tnx_ctx_div_checker (
     .o_done  (o_done),
     .busy_reg(busy_reg)
 );
+
+// ----------------------------------------------------------------------------
+// Sweep starts and the point generator
+// ----------------------------------------------------------------------------
+module tnx_ctx_sweep_checker #(
+    parameter CONTEXTS = `TNX_CTX_N
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`TNX_CTX_N-1:0] o_pop,
+    input logic [`TNX_CTX_N-1:0] o_running,
+    input logic [`TNX_CTX_N-1:0] o_head_valid,
+    input logic                  i_discard_valid,
+    input logic [`TNX_CTX_W-1:0] i_discard_ctx,
+    input logic                  i_prep_valid,
+    input logic [`TNX_CTX_W-1:0] i_prep_ctx,
+    input logic                  i_prep_list,
+    input logic [  CONTEXTS-1:0] late_first_reg,
+    input logic [`TNX_CTX_N-1:0] late_want,
+    input logic                  grant_found,
+    input logic [`TNX_CTX_W-1:0] grant_ctx
+);
+
+    localparam CN = `TNX_CTX_N;
+
+    // A linear sweep started on an idle context has its first point ready
+    // at most IDLE_FIRST_BOUND cycles after its start. A list sweep also
+    // waits for its first entry, so it is exempt once its preparation shows
+    // the list.
+    localparam int IDLE_FIRST_BOUND = 60;
+
+    logic [CN-1:0] idle_wait;
+    logic [CN-1:0] prep_seen;
+    logic [CN-1:0] prep_list;
+    int            idle_age  [CN];
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) begin
+            idle_wait <= '0;
+            prep_seen <= '0;
+        end else begin
+            for (int c = 0; c < CN; c++) begin
+                if (i_discard_valid && (int'(i_discard_ctx) == c)) begin
+                    idle_wait[c] <= 1'b0;
+                end else if (o_pop[c]) begin
+                    idle_wait[c] <= !o_running[c];
+                    prep_seen[c] <= 1'b0;
+                    idle_age[c]  <= 1;
+                end else if (idle_wait[c]) begin
+                    if (o_head_valid[c]) idle_wait[c] <= 1'b0;
+                    idle_age[c] <= idle_age[c] + 1;
+                    if (i_prep_valid && (int'(i_prep_ctx) == c) && !prep_seen[c]) begin
+                        prep_seen[c] <= 1'b1;
+                        prep_list[c] <= i_prep_list;
+                    end
+                end
+            end
+        end
+    end
+
+    genvar gc;
+    generate
+        for (gc = 0; gc < CN; gc = gc + 1) begin : g_ctx
+            a_idle_first_bound :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                idle_wait[gc] && idle_age[gc] >= IDLE_FIRST_BOUND
+                |-> o_head_valid[gc] || (prep_seen[gc] && prep_list[gc]));
+        end
+    endgenerate
+
+    // A first point after a late swap is granted as soon as it asks, which
+    // needs it to be the only one
+    a_late_first_single :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(late_first_reg));
+
+    a_late_first_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_want != '0 |-> grant_found && late_want[grant_ctx]);
+
+endmodule
+
+bind tnx_ctx_sweep tnx_ctx_sweep_checker #(
+    .CONTEXTS(CONTEXTS)
+) u_tnx_ctx_sweep_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .o_pop          (o_pop),
+    .o_running      (o_running),
+    .o_head_valid   (o_head_valid),
+    .i_discard_valid(i_discard_valid),
+    .i_discard_ctx  (i_discard_ctx),
+    .i_prep_valid   (i_prep_valid),
+    .i_prep_ctx     (i_prep_ctx),
+    .i_prep_list    (i_prep_list),
+    .late_first_reg (late_first_reg),
+    .late_want      (late_want),
+    .grant_found    (grant_found),
+    .grant_ctx      (grant_ctx)
+);

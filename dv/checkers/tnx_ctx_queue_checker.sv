@@ -137,6 +137,21 @@ module tnx_ctx_queue_checker (
     a_prep_increment_done :
     assert property (@(posedge clk) disable iff (!rst_n) job_done |-> !inc_busy_reg);
 
+    // Preparations end at least PREP_SPACING cycles apart, which the sweep
+    // block relies on to serve a first point after a late swap at once
+    localparam int PREP_SPACING = 29;
+
+    int prep_gap;
+
+    always_ff @(posedge clk) begin
+        if (!rst_n) prep_gap <= PREP_SPACING;
+        else if (o_prep_valid) prep_gap <= 1;
+        else if (prep_gap < PREP_SPACING) prep_gap <= prep_gap + 1;
+    end
+
+    a_prep_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) o_prep_valid |-> prep_gap >= PREP_SPACING);
+
     // Lines of queued descriptors
     a_lines_used :
     assert property (@(posedge clk) disable iff (!rst_n) o_queue_line_used == line_expect_reg);

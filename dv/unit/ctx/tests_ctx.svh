@@ -2147,13 +2147,17 @@ task automatic bounds_submit(input int c, input bit list);
     if (int'(dut.queue_count[c*3+:3]) >= 4) return;
     bounds_submit_idle = (dut.queue_count[c*3+:3] == 0) && !dut.running[c] && !dut.pop[c];
     bounds_submit_ctx  = c;
+    // The sweep ahead may end and pop this descriptor while the write
+    // response is still up, so its kind is queued before the write.
+    bounds_list_q[c].push_back(list);
     axi_write(creg(c, `TNX_CR_DESC7), d[7], resp);
     bounds_submit_ctx  = -1;
     check(resp == `TNX_RESP_OKAY, $sformatf("bounds: submit to ctx %0d answered %0d", c, resp));
     if (resp == `TNX_RESP_OKAY) begin
-        bounds_list_q[c].push_back(list);
         if (list) model_list(c, d, code);
         else model_linear(c, d);
+    end else begin
+        void'(bounds_list_q[c].pop_back());
     end
 endtask
 
@@ -2175,30 +2179,29 @@ task automatic bounds_worst();
         d[c] = linear_desc(c, 0, 48'd1000 * (c + 1), 48'd1000 * (c + 1) + 48'd700, 9, 256, 64);
         for (int w = 0; w < 7; w++) wr(creg(c, 8'(4 * w)), d[c][w], `TNX_RESP_OKAY, "staging");
     end
-    submit_linear(1, linear_desc(1, 0, 48'd500, 48'd500, 1, 256, 64));
     bounds_list_q[1].push_back(1'b0);
+    submit_linear(1, linear_desc(1, 0, 48'd500, 48'd500, 1, 256, 64));
     wait_heads(8'h02, 2000);
     for (int n = 0; n < 3; n++) begin
-        submit_linear(1, linear_desc(1, 0, 48'd600 + 48'(n), 48'd600 + 48'(n), 1, 256, 64));
         bounds_list_q[1].push_back(1'b0);
+        submit_linear(1, linear_desc(1, 0, 48'd600 + 48'(n), 48'd600 + 48'(n), 1, 256, 64));
     end
     for (int w = 0; w < 7; w++) wr(creg(1, 8'(4 * w)), d[1][w], `TNX_RESP_OKAY, "staging");
     bounds_cal();
     for (int c = 2; c < CN; c++) begin
+        bounds_list_q[c].push_back(1'b0);
         axi_write(creg(c, `TNX_CR_DESC7), d[c][7], resp);
-        if (resp == `TNX_RESP_OKAY) begin
-            model_linear(c, d[c]);
-            bounds_list_q[c].push_back(1'b0);
-        end
+        if (resp == `TNX_RESP_OKAY) model_linear(c, d[c]);
+        else void'(bounds_list_q[c].pop_back());
     end
     take_once = 1;
     bounds_submit_idle = 1'b1;
     bounds_submit_ctx  = 0;
+    bounds_list_q[0].push_back(1'b0);
     axi_write(creg(0, `TNX_CR_DESC7), d[0][7], resp);
     bounds_submit_ctx  = -1;
     check(resp == `TNX_RESP_OKAY, "bounds: worst-case submit to ctx 0");
     model_linear(0, d[0]);
-    bounds_list_q[0].push_back(1'b0);
     for (int n = 0; n < 1300 && bounds_pop[0] < 0 && !dut.running[0]; n++) begin
         if (bounds_cal_wait < 0 && !cal_load_start) bounds_cal();
         if (head_valid[1] && $urandom_range(0, 3) == 0) take_once = 1;
