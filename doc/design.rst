@@ -349,15 +349,43 @@ comes at most 10 cycles after the pop. The first point may be granted to the
 generator in the cycle of that read. It is ready 7 cycles after t, or up to
 10 when several contexts end together. A head whose preparation has not
 finished at t still pops and binds in t, and its sweep runs without points
-until the job ends. When the job ends in cycle d, the first point is ready in
-cycle d + 8.
+until the job ends. The result is swapped in the cycle after the job ends,
+and this is called a late swap. When the job ends in cycle d, the first
+point is ready in cycle d + 8.
 
 An idle context starts its head in the LOAD cycle of the preparation job for
 it, two cycles after the job is picked and at the earliest one cycle after
-the submit's write response. The first point of a linear sweep of more than
-one point is ready 60 cycles after that start, and that of a one-point sweep
-about 34 cycles after it. The list reads of a list sweep begin two cycles
-after the start, so its first point also waits for its first entry.
+the submit's write response. Its sweep then waits for the job like a late
+swap. The first point of a linear sweep of more than one point asks for the
+generator 54 cycles after that start and is ready 60 cycles after it, and
+that of a one-point sweep is ready about 34 cycles after it. The list reads
+of a list sweep begin two cycles after the start, so its first point also
+waits for its first entry.
+
+The point generator of ``tnx_ctx_sweep`` is granted to one context a cycle
+and forms the point in five pipeline stages. Requests are served in the
+three classes of the following table, the highest class with a request
+first. Within that class a rotating pointer takes the first requesting
+context after the one served last, and every grant moves the pointer.
+
+===== ====================================================== ================
+Class Request                                                Bound
+===== ====================================================== ================
+1     first point of a linear sweep after a late swap        60 (idle), 1,058
+2     first point of any other started linear sweep          7 to 10
+3     every other point, and the first point of a list sweep none
+===== ====================================================== ================
+
+The bounds are those of Interface Specification, section 6.3, in cycles
+from the start. The idle bound leaves no cycle to spare, so the first point
+after a late swap must be granted in the cycle it asks. Such a point waits
+only for the descriptor read of its start, so it leaves class 1 at most 10
+cycles after its swap, and preparations end at least 29 cycles apart. At
+most one context is therefore in class 1 at any time (``late_first_reg``),
+and it is never delayed. A point of class 3 is held back by one cycle for
+each first point granted ahead of it, and each sweep start has one first
+point. The class mask and select sit ahead of the rotating grant, whose
+result is registered in the first pipeline stage.
 
 A context wants a job while it has a queued descriptor and no prepared head,
 or while its running sweep waits for its preparation. Jobs are served in the
@@ -516,7 +544,8 @@ whatever the window.
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
 and per instance one level below it. The instance comes to 498,481 cells,
 of which 55,153 are flip-flops. The following table gives the units of the
-run on the committed RTL, with the largest parts from an earlier run.
+last run, made before the point generator's grant classes (section 3.7),
+with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -753,7 +782,6 @@ Unit         Layout size                                  Cells  Area    WC setu
 sched        full                                         33,699 4,784.7 +309.9   +56.6   +613.6   +26.2   0   0        89.9
 db           full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0        53.1
 demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5 +586.9   +49.9   +1,107.2 +23.2   0   0        72.1
-ctx          ``CONTEXTS=2``                               27,455 5,295.2 +325.9   +73.0   +677.1   +24.6   0   0        137.9
 vec_cmac     block of ``tnx_vec``                         21,403 2,850.4 +47.2    +53.7   +822.0   +20.4   0   0        61.7
 ============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
 
@@ -764,7 +792,10 @@ at BC by 1.4 ps after detailed routing on register-to-SRAM paths. Each run
 of the table ran in one piece, the dB unit's with six threads and the others
 with four.
 
-Three units have no passing layout on the committed RTL. ``tnx_dds`` passed
+The following units have no passing layout on the committed RTL.
+``tnx_ctx`` passed at ``CONTEXTS=2`` (29,808 cells, +436.8 and +685.6 ps
+setup, +75.2 and +17.8 ps hold, 113.6 minutes) before the point generator's
+grant classes (section 3.7). ``tnx_dds`` passed
 at ``LANES=2`` (26,218 cells, +687.9 and +1,179.1 ps setup, +59.7 and +27.8
 ps hold, 166.3 minutes) before each point kept its own ramp length and the
 end of a point was announced from its last dwell cycle (section 3.2).
@@ -810,7 +841,8 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-The run on the committed RTL gave 498,481 cells, of which 55,153 are
+The last run, made before the point generator's grant classes (section
+3.7), gave 498,481 cells, of which 55,153 are
 flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
 area is 94,087 um2, of which 28,320 um2 are macros. No path fails. The worst
 setup slack before placement is +545.4 ps, from the demodulator's result

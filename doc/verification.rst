@@ -1769,14 +1769,13 @@ the 13 quad cases of section 4.
 9.4 Results
 -----------
 
-``make coverage`` merges the 139 top-level cases of ``dv/tests/cases``. Its
-figures in the two-core CI run of section 15 are given in the following
-table.
+``make coverage`` merges the 140 top-level cases of ``dv/tests/cases``. Its
+figures on the committed RTL are given in the following table.
 
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
-line         90 %     100.00 % (731 of 731)
+line         90 %     100.00 % (735 of 735)
 branch       90 %     100.00 % (1023 of 1023)
 cover points all      22 of 22
 ============ ======== ===========================
@@ -3823,28 +3822,42 @@ first point is checked against the bounds of Tayberry-NEXT Engine Interface
 Specification, sections 6.3 and 8.3. A run is bounded by the bench watchdog
 of 2,000,000 cycles and by 600,000 cycles of random rounds.
 
-The results of seeds 7, 11 and 23 are listed in the following table.
+The results of seeds 7, 11 and 23, and the worst of seeds 1 to 30, are
+listed in the following table (``make test-ctx-bounds CTX_SEED=<seed>``).
 
-=========================================== ======= ======== ======= =======
-Quantity                                    Bound   Seed 7   Seed 11 Seed 23
-=========================================== ======= ======== ======= =======
-idle submit response to start, worst        1,147   564      358     758
-queued, first point after start (not J)     1,058   500      292     687
-queued, next J cycles, first point          7 to 10 7        7       7
-idle linear start to first point, worst     60      61       61      61
-list sweep start to first point, worst      none    98       91      72
-bound failures                              0       3        4       8
-=========================================== ======= ======== ======= =======
+=========================================== ======= ====== ======= ======= ==========
+Quantity                                    Bound   Seed 7 Seed 11 Seed 23 Seeds 1-30
+=========================================== ======= ====== ======= ======= ==========
+idle submit response to start, worst        1,147   564    358     758     789
+queued, first point after start (not J)     1,058   500    292     687     698
+queued, next J cycles, first point          7 to 10 7      7       7       7
+idle linear start to first point, worst     60      60     60      60      60
+list sweep start to first point, worst      none    72     91      72      242
+bound failures                              0       0      0       0       0
+=========================================== ======= ====== ======= ======= ==========
 
-The case fails and is listed among the known issues of the README, so
-``make test`` runs it without failing on it. An idle linear sweep had its first point 61 cycles after its start on several
-contexts in every seed, one cycle beyond the bound of section 6.3. In each
-failing start another context had its point taken in the cycle in which the
-preparation result was swapped in, and the round robin of the shared point
-generator served that context's next point first. The worst idle start seen (758 cycles) stays well below
-the design figure of 1,120 cycles, so the directed case does not reach the
-worst case of the design description. List sweeps are measured but not
-checked, because the specification gives no bound from the first list entry
-to the first point. The case drives no aborts, list errors or limit loads,
-and it observes the start on the queue pop of ``tnx_ctx`` rather than on a
-STATUS read.
+The 30 seeds made 4,771 idle starts and 2,981 queued starts, 222 of them
+with a head that had been next for J cycles. An idle linear sweep asks for
+the point generator 54 cycles after its start, and the generator serves
+first points of linear sweeps ahead of every other point (Tayberry-NEXT
+Engine Design Description, section 3.7), so the worst idle first point was
+60 cycles in every seed. The bench queues
+the list flag of a submitted sweep before the write of its last descriptor
+word, because the sweep ahead can end and pop the new descriptor while the
+write response is still up. With the flag queued after the response, seed
+26 took a list sweep for a linear one and failed it at 71 cycles. On a copy
+of the RTL whose generator grant is a plain round robin, seeds 7, 11, 23 and
+26 fail with idle first points of 61 cycles.
+
+The bound checker of the sweep block asserts the 60-cycle bound for every
+idle start whose preparation is not a list (``a_idle_first_bound``), and
+that at most one context waits in the first grant class
+(``a_late_first_single``). The queue checker asserts that preparations end
+at least 29 cycles apart (``a_prep_spacing``). These run in the context unit
+bench and in the engine's top-level bench. The worst idle start seen (789 cycles) stays
+below the design figure of 1,120 cycles, and the worst queued first point
+(698 cycles) below the 1,058 of the design, so the case does not reach
+either worst case. List sweeps are measured but not checked, because the
+specification gives no bound from the first list entry to the first point.
+The case drives no aborts, list errors or limit loads, and it observes the
+start on the queue pop of ``tnx_ctx`` rather than on a STATUS read.

@@ -133,7 +133,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (731) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 139 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (735) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
@@ -147,7 +147,9 @@ same stream alone moves the result by more than the target.
 `make synth` synthesizes the full instance with the OpenROAD flow's Yosys
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
-at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
+at 450 MHz on the slow-corner libraries. The last run, made before the
+context unit's point generator served first points ahead of its round robin,
+gave
 498,481 cells, of which 55,153 are flip-flops, with eight `fakeram7_2048x39`
 and one `fakeram7_64x256`, and 94,087 um2 of area, of which 28,320 um2 are
 macros. The worst setup slack before placement is +545.4 ps, and no path
@@ -186,10 +188,9 @@ The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
 `syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Each ran in one
 piece, the dB unit's and the vector unit's with six threads and the others
-with four. The rows of tnx_ctx, tnx_vec_cmac and tnx_vec come from runs with
-the recorded sources, tnx_ctx from commit f77748b, the block from commit
-adb5cdb and the vector unit from commit 304d4ac, whose files are those of the
-committed tree. The other three rows come from runs before the flow recorded
+with four. The rows of tnx_vec_cmac and tnx_vec come from runs with the
+recorded sources, the block from commit adb5cdb and the vector unit from
+commit 304d4ac, whose files are those of the committed tree. The other three rows come from runs before the flow recorded
 its sources, on RTL, configuration and SDC that have not changed since, so
 `make pnr` must run them again before its report can take them.
 
@@ -198,12 +199,8 @@ its sources, on RTL, configuration and SDC that have not changed since, so
 | tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 89.9 |
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
 | tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 72.1 |
-| tnx_ctx | `CONTEXTS=2` | 29,808 | 5,615.6 | +436.8 | +75.2 | +685.6 | +17.8 | 0 | 0 | 113.6 |
 | tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 |
 | tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
-
-The context unit's 113.6 minutes include 17 minutes in which its detailed
-route was held, to stay within memory beside the vector unit's route.
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -212,9 +209,15 @@ reached none, with a peak of 18.9 GB. The unit has its own power grid script
 macros on M5 and M6 only and left the M4 power pins of the SRAM macros
 unconnected, which the final report's power grid check refused.
 
-Two units have no passing layout on the committed RTL, so `make pnr` has
+Three units have no passing layout on the committed RTL, so `make pnr` has
 not passed:
 
+- tnx_ctx passed at `CONTEXTS=2` (29,808 cells, 5,615.6 um2, setup +436.8
+  and +685.6 ps, hold +75.2 and +17.8 ps at WC and BC, 0 DRC, 0 unrouted,
+  113.6 minutes, of which its detailed route was held for 17 to stay within
+  memory beside the vector unit's route) on the RTL before the point
+  generator served first points ahead of its round robin. It must be laid
+  out again.
 - tnx_dds passed at `LANES=2` (26,218 cells, 3,177.2 um2, setup +687.9 and
   +1,179.1 ps, hold +59.7 and +27.8 ps at WC and BC, 0 DRC, 0 unrouted,
   166.3 minutes) on the RTL before each point kept its own ramp length and
@@ -310,10 +313,12 @@ the Tayberry-NEXT Engine Design Description, section 7.10.
 Neither block is a release. The measurement engine has every feature, and
 lint, elab, coverage, formal and mutants pass in CI. `make test` passes
 except for the cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` passed outside CI on the committed RTL. `make pnr` has passed on the committed RTL for the
-scheduler, the dB unit, the demodulator, the context unit and the vector
-unit with its multiply-add block, and not for the synthesizer and the record
-writer (section Layout). A release must pass `make pnr` on its own RTL, so no
+gate-reset` and `make gate-case` passed outside CI on the RTL before the
+context unit's point generator served first points ahead of its round robin,
+and were not run again. `make pnr` has passed on the committed RTL for the
+scheduler, the dB unit, the demodulator and the vector unit with its
+multiply-add block, and not for the context unit, the synthesizer and the
+record writer (section Layout). A release must pass `make pnr` on its own RTL, so no
 release is tagged. The distance-to-fault engine's top-level, unit,
 coverage, formal and mutant checks run in CI, and it has not been laid out
 or simulated at gate level.
@@ -365,9 +370,9 @@ as a known issue and does not fail the run.
   companion block. The mutants take about 40 minutes of it, because each row
   rebuilds its bench (Tayberry-NEXT Signal-Path Verification Plan, section
   15). No run on eight cores was made on this tree.
-- `make pnr` has not passed for tnx_dds and tnx_dma (section Layout). The
-  synthesizer's and the record writer's layouts passed on earlier RTL and
-  must be run again on the committed RTL. The record writer's route at
+- `make pnr` has not passed for tnx_ctx, tnx_dds and tnx_dma (section
+  Layout). The context unit's, the synthesizer's and the record writer's
+  layouts passed on earlier RTL and must be run again on the committed RTL. The record writer's route at
   30 % utilization was stopped after its first iteration with more
   violations than at 40 %. The scheduler, dB unit and demodulator rows come
   from runs before the flow recorded its sources, so `make pnr` lays them
@@ -510,31 +515,21 @@ as a known issue and does not fail the run.
   was not run with the new checks. The scheduler bench's synthesizer model
   starts a point two cycles too early, so `test-sched-fairness` reports 3
   cycles.
-- ``test-ctx-bounds`` fails. Under random load in the context unit bench an
-  idle linear sweep has its first point ready 61 cycles after its start, one
-  cycle beyond the 60 of Tayberry-NEXT Engine Interface Specification,
-  section 6.3, on 3, 4 and 8 starts in seeds 7, 11 and 23. The bench counts
-  from the queue pop, in which the sweep leaves its queue and binds its
-  bank, to the first cycle of `o_head_valid`, as the specification defines
-  the start and a ready point, and the same count gives the 7 cycles of a
-  prepared queued start. The RTL therefore misses the bound. The first point
-  of an idle linear sweep asks for the context unit's shared point generator
-  54 cycles after the pop and is ready 60 cycles after it when the generator
-  is free. A signal trace of the failing starts, which is not part of the
-  repository, showed in each of them another context whose point was taken
-  in the cycle the preparation result was swapped in, so that both contexts
-  asked for the generator in the same cycle and its round robin
-  (`gen_rr_reg`) served the other one first. By reading the RTL each of the
-  seven other contexts can be served once ahead, which gives up to 67
-  cycles, and whether the engine can line up more than one such request was
-  not worked out. Serving the first point after a preparation ahead of the
-  round robin would hold the bound and delay the other context's point by
-  one cycle, and it has not been done. The same grant follows the
-  preparation of a queued sweep that started unprepared, whose bound of
-  1,058 cycles was derived the same way and was not checked for this. The
-  case reached idle starts of at most 758 cycles (bound 1,147) and queued
-  first points of at most 687 cycles (bound 1,058), so it does not reach the
-  design's worst cases of 1,120 and 1,058 cycles.
+- The sweep start bounds under random load (`make test-ctx-bounds`) pass on
+  seeds 1 to 30, with idle linear first points of at most 60 cycles, the
+  bound of Tayberry-NEXT Engine Interface Specification, section 6.3. The
+  random starts reach at most 789 cycles from an idle submit's response and
+  698 cycles to the first point of a queued sweep that was not prepared in
+  time, so the design's worst cases of 1,120 and 1,058 cycles are reached by
+  no case. The 60 cycles rest on the grant of a first point after a late
+  preparation swap in the cycle it asks, and that on preparations ending at
+  least 29 cycles apart. Both are checked by assertions in simulation
+  (Tayberry-NEXT Signal-Path Verification Plan, section 19), not proved.
+  The case seldom has a first point after a late swap and another linear
+  first point asking in one cycle. On a copy of the RTL that served both
+  alike, seeds 1 to 30 met every bound, and only seed 20 failed, on the
+  assertion that such a point is granted at once. No mutant row covers the
+  grant classes.
 - ``test-ctl_clear_overflows_meet`` fails. An OVERFLOWS clear of context 2
   that acts one cycle before or in the cycle in which the waiting head point's
   overflow counts reads back 0 where 1 is expected (case lines 2110 and 2122).
