@@ -544,8 +544,8 @@ whatever the window.
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
 and per instance one level below it. The instance comes to 498,481 cells,
 of which 55,153 are flip-flops. The following table gives the units of the
-last run, made before the point generator's grant classes (section 3.7),
-with the largest parts from an earlier run.
+last run, made before the present counter clear and the point generator's
+grant classes (section 3.7), with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -841,8 +841,8 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-The last run, made before the point generator's grant classes (section
-3.7), gave 498,481 cells, of which 55,153 are
+The last run, made before the present counter clear and the point
+generator's grant classes (section 3.7), gave 498,481 cells, of which 55,153 are
 flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
 area is 94,087 um2, of which 28,320 um2 are macros. No path fails. The worst
 setup slack before placement is +545.4 ps, from the demodulator's result

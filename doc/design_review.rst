@@ -216,6 +216,13 @@ IR-17 An OVERFLOWS or DEFERRALS clear acting  medium   A clear removes only the 
       incrementer, the clear emptied its
       pending count, and the count was lost
       (read 0, expected 1)
+IR-18 An idle linear sweep had its first      medium   Linear first points are served ahead ``test-ctx-bounds``,
+      point ready 61 cycles after its start,           of the point generator's round       ``a_idle_first_bound``
+      against 60, when another context's               robin, the first point after a late
+      point was taken in the cycle its                 preparation swap ahead of all
+      preparation result was swapped in and
+      the round robin served that context
+      first
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review

@@ -595,21 +595,20 @@ Interrupt           ``irq``
 =================== ========================================================
 
 The results on the netlist of the full instance from ``make synth``
-(480,432 standard cells, of which 53,102 are ``DFFHQx4`` flip-flops, and nine
-SRAM macros) are listed in the following table. The netlist and both runs
-predate the demodulator's wider window, the record writer's credit fix and
-the split of the context unit's register block (Tayberry-NEXT Engine Design
-Description, section 6.4), and neither target was run again after them. Times
-are wall-clock times on a shared machine.
+(498,481 standard cells, of which 55,153 are flip-flops, and nine SRAM
+macros) are listed in the following table. The netlist and both runs predate
+the present counter clear and first-point grant of the context unit
+(Tayberry-NEXT Engine Design Description, section 6.4), and neither target
+was run again after them. The run's simulation times were not recorded.
 
 =================== ============================ ======= ======================
 Target              Result                       Cycles  Time
 =================== ============================ ======= ======================
-``make gate-reset`` pass, no unknown control     297     simulation 99 s
+``make gate-reset`` pass, no unknown control     297     not recorded
                     output, all low in reset
-``make gate-case``  ``sig_rl_sweep`` pass, 67    61,112  conversion 110 s,
-                    records, checker pass                build 1,405 s,
-                                                         simulation 108 s
+``make gate-case``  ``sig_rl_sweep`` pass, 67    61,014  build 24 minutes,
+                    records, checker pass                simulation not
+                                                         recorded
 =================== ============================ ======= ======================
 
 The records and register reads of the case, with their cycle numbers, were

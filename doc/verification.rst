@@ -975,11 +975,12 @@ The next-start rule of section 2.5 checks the gap between a point's last
 sample and the next start in every one-instance case with the DAC trace.
 Since the synthesizer announces a point's end from its last dwell cycle,
 ctl_gap_r16_even, ctl_gap_r16_odd, ctl_back_to_back and the other cases with
-back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start_even,
-sig_dr1_aborts and sig_dr4_aborts still fail it, by up to 8, 6 and 19 cycles,
-where another context enters the backlog shortly before the last dwell cycle
-of a point, because the scheduler makes no choice until the new head has been
-scanned for conflicts. The three are listed as known issues.
+back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start,
+ctl_gap_sweep_start_even, sig_dr1_aborts and sig_abort_burst fail it, by up
+to 14, 13, 12 and 8 cycles, where another context enters the backlog shortly
+before the end of a point, because the scheduler makes no choice until the
+new head has been scanned for conflicts. The four are listed as known issues,
+and sig_dr4_aborts passes.
 ctl_gap_queued_r16, ctl_gap_queued_r32, ctl_queued_bind and
 ctl_queued_bind_alone check the start of a queued sweep in the cycle of the
 last selection ahead of it (Tayberry-NEXT Design Review Results, section 4,
@@ -1140,7 +1141,7 @@ contribution comes mostly from the splatter of its ramp edges, and it
 changes little with the window. Section 5.3 shows that the record shift of a
 single run moves by more than these contributions with the noise, so both
 cases miss the target on a small share of noise draws. That miss is listed
-as a known issue in the README.
+among the known issues of the README.
 
 5.3 Seed Study
 --------------
@@ -1177,8 +1178,11 @@ rounds and clips as the plant does and demodulates in double precision.
 Without noise the trials give the record shifts of the quiet pairs to within
 0.001 dB.
 
-The study was run on the committed RTL with ``make iso-study JOBS=3
-ISO_TRIALS=2500 ISO_BENCH_SEEDS="1 2 3"``. Its results are listed per result
+The study was run with ``make iso-study JOBS=3 ISO_TRIALS=2500
+ISO_BENCH_SEEDS="1 2 3"`` on the RTL before the present counter clear and
+first-point grant of the context unit. Both cases run one context per
+instance and clear no counter, so neither change reaches them, which was
+derived by reading the RTL. Its results are listed per result
 in the following table, in dB. The results are points 0 to 3 of context 0 of
 instance 0, channel 2. The seed columns are taken over the ten noise seeds,
 and the trial columns over the 2,500 draws. The last column is the mean
@@ -1783,7 +1787,7 @@ cov_defer_saturate  a context with three deferrals that returns to the
 =================== ==========================================================
 
 cov_deficit_clamp and cov_defer_saturate run on the four-instance build, and
-the other coverage cases on one instance. Of the engine's 139 top-level
+the other coverage cases on one instance. Of the engine's 140 top-level
 cases, 20 run on the four-instance build: ctl_four_inst, ctl_err_four_inst,
 the two coverage cases above, the three fair_defer cases of section 12 and
 the 13 quad cases of section 4.
@@ -2907,10 +2911,11 @@ ahead, not the start after a list error, which only the ``sweepstart`` case
 of the context bench checks. The record checker checks the
 start of a queued sweep only on STATUS reads taken after the first DAC
 sample of the last point ahead of it (queued start, section 2.1). The first
-point bounds of Interface Specification, section 6.3, are asserted only for
-a prepared head, through ``a_head_prepared``. The bound of J + 7 cycles for
-a sweep that starts unprepared and that of an idle start are checked only by
-the ``sweepstart`` case, on its own scenarios. The model's bank window after
+point bounds of Interface Specification, section 6.3, are asserted for a
+prepared head (``a_head_prepared``) and for an idle start that is not a list
+sweep (``a_idle_first_bound``, section 19). The bound of J + 7 cycles for a
+sweep that starts unprepared is checked only by the ``sweepstart`` and
+``bounds`` cases, on their own scenarios. The model's bank window after
 a submit is described in section 1.
 
 15 Continuous Integration
@@ -2936,11 +2941,11 @@ on the same tree and killed. Earlier runs on fewer cases took 4,996 s and
 2,660 s on two cores and 1,427 s on six. No run on eight cores was made on
 this tree.
 
-``make test`` holds 319 tests: 84 unit-bench targets (58 of the engine, the
-model self-test included, and 26 of the distance-to-fault engine) and 235
-top-level cases (139 of the engine, of which 20 run on the four-instance
+``make test`` holds 321 tests: 85 unit-bench targets (59 of the engine, the
+model self-test included, and 26 of the distance-to-fault engine) and 236
+top-level cases (140 of the engine, of which 20 run on the four-instance
 build, and 96 of the distance-to-fault engine). ``make formal`` holds 28
-entries, and ``dv/mutants/mutants.tsv`` holds 108 rows, 78 of the engine and
+entries, and ``dv/mutants/mutants.tsv`` holds 113 rows, 83 of the engine and
 30 of the distance-to-fault engine.
 
 15.1 Shared Runs and Builds

@@ -105,12 +105,12 @@ gives what each one checks and when it fails.
 | `make pnr` | no | layout of the units (section Layout) |
 | `make gate-reset`, `make gate-case` | no | simulation of the synthesized netlist (section Gate-level tests) |
 | `make soak SOAK_SEEDS="1 2 3"` | no | random cases of the whole instance, one a seed, against the model and the checkers |
-| `make iso-study ISO_SEEDS="1 2 3"` | no | the isolation cases over other plant noise seeds |
+| `make iso-study ISO_SEEDS="1 2 3"` | no | the isolation cases over other plant noise and bench seeds, and NumPy trials of the conversion over many noise draws (`ISO_TRIALS`) |
 
 ## Measured results
 
 Each figure below was measured by the make target named with it, on fixed
-seeds. The shared machines are noisy, so no time figure is given.
+seeds, except where a row says it was derived by reading the RTL. The shared machines are noisy, so no time figure is given.
 
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -132,7 +132,7 @@ seeds. The shared machines are noisy, so no time figure is given.
 | The same with every context running short sweeps and four more queued, topped up every 50 cycles (1,218 windows) | 2 points | 1.18 points | `test-fair_queued_topup` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up, also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 (5 cycles at R = 16 at SB_LAT = 3, derived by reading the RTL), also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (735) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
@@ -233,11 +233,10 @@ Detailed routes held 8.3 to 12.6 GB with four threads (the context unit's
 11.0 GB) and 16.7 to 18.9 GB with six (the vector unit's 18.9 GB), and took one to four hours on a shared
 machine, so at most two run beside each other on 24 GB.
 
-The scheduler's earlier miss of -3.77 ps after global routing, on a multiply
-fed straight from `i_head_point`, is gone: the increment and the guard
-settings are registered ahead of the multiply, so a head is ready after four
-valid cycles instead of three (Tayberry-NEXT Engine Design Description,
-section 6.3).
+The scheduler registers the increment and the guard settings ahead of the
+multiply fed from `i_head_point`, so a head is ready after four valid cycles
+instead of three and the path meets setup after global routing
+(Tayberry-NEXT Engine Design Description, section 6.3).
 
 ## Gate-level tests
 
@@ -245,8 +244,9 @@ section 6.3).
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. On the netlist of section Synthesis, `make
-gate-reset` passed and saw no unknown control output in 297 cycles, and
+record checker as the RTL. On the netlist of section Synthesis, which
+predates the present counter clear and first-point grant of the context
+unit, `make gate-reset` passed and saw no unknown control output in 297 cycles, and
 `make gate-case` passed with 67 records written without error in 61,014
 cycles, its records and register reads byte-identical to those of the RTL
 run of the same tree (Tayberry-NEXT Testbench, section 8). The case's build
@@ -296,7 +296,7 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.545 of the limit | `test-dtf-length_boundaries` (worst case) |
 | Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
-| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Hann: every bin a zero result. Kaiser beta 13: 26.7 dB, and 0.394 dB off in the band. Missed (see known issues). | `test-dtf-il_edge_alone` |
+| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Every bin a zero result with the Hann window, and 26.7 dB with Kaiser beta 13 with the band 0.394 dB off, missed (see known issues). | `test-dtf-il_edge_alone` |
 | Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 82.4 dB at -80 dB, 72.3 dB at -90 dB (and 0.142 dB, 0.861 degree off in the band). Missed (see known issues). | `test-dtf-il_edge_high` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
@@ -335,31 +335,26 @@ as a known issue and does not fail the run.
   part of it.
 - The isolation target is missed on a small share of noise draws, with the
   steady neighbour as with the one ramping at the guard minimum. Both
-  committed cases pass, with shifts of at most 0.0078 dB (steady) and
-  0.0381 dB (ramp), and ten other plant noise seeds and three bench seeds
-  pass as well, with at most 0.0479 dB. Ten seeds are too few to show a rate
-  of the size that matters here, so `make iso-study ISO_TRIALS=2500
-  ISO_BENCH_SEEDS="1 2 3"` also repeats the conversion in NumPy on the DAC
-  words of each committed run over 2,500 draws of the bench plant's
-  Gaussian noise of 0.5 LSB rms (Tayberry-NEXT Signal-Path Verification
-  Plan, section 5.3). With the steady neighbour 42 of 10,000 results (0.4 %)
-  move by more than 0.05 dB, up to 0.0670 dB, and 1.7 % of runs of four
-  results miss the target. With the ramping neighbour 129 of 10,000 results
-  (1.3 %) do, up to 0.0767 dB, and 5.1 % of runs. A single result spreads by
-  a standard deviation of 0.016 dB in both cases. The mean shift of each
-  result is within 0.0093 dB (steady) and 0.0214 dB (ramp). It comes from
-  the neighbour's own contribution, at most 0.0046 dB without the ADC for
-  the steady neighbour and 0.0173 dB for the ramping one, whose ramp edges
-  at the guard minimum the window does not remove, and from the run alone,
-  which reads the weak tone about 0.005 dB high. The spread comes from the
-  ADC rounding of the 1.6 LSB path of the -60 dB result, which the
-  full-scale neighbour on the same stream changes sample by sample. The records of the traced pairs differ from a
-  double-precision demodulation of the same ADC samples by at most
-  0.0014 dB, so no change of the engine removes the spread at this dwell,
-  and its size depends on the plant's noise, which dithers the rounding. The
-  18-bit LO and window coefficients also leave rounding spurs of up to
-  -114 dB (`test-demod-window`), so the demodulator as a whole does not
-  reach the -130 dB of its window.
+  committed cases pass (0.0078 dB steady, 0.0381 dB ramp), and so do ten
+  other plant noise seeds and three bench seeds (at most 0.0479 dB). Ten
+  seeds are too few to show a miss rate of this size, so `make iso-study
+  ISO_TRIALS=2500 ISO_BENCH_SEEDS="1 2 3"` also repeats the conversion in
+  NumPy on the DAC words of each committed run over 2,500 draws of the bench
+  plant's Gaussian noise of 0.5 LSB rms. With the steady neighbour 42 of
+  10,000 results (0.4 %) move by more than 0.05 dB, up to 0.0670 dB, and
+  1.7 % of runs of four results miss the target. With the ramping neighbour
+  129 of 10,000 results (1.3 %) do, up to 0.0767 dB, and 5.1 % of runs. The
+  spread comes from the ADC rounding of the weak path of about 2 LSB, which
+  the full-scale neighbour on the same stream changes sample by sample, and
+  not from the engine, whose records match a double-precision demodulation
+  of the same ADC samples to within 0.0014 dB (Tayberry-NEXT Signal-Path
+  Verification Plan, section 5.3). The study ran on the RTL before the
+  present counter clear and first-point grant of the context unit. Both
+  cases run one context per instance and clear no counter, so neither change
+  reaches them, which was derived by reading the RTL. The 18-bit LO and
+  window coefficients also leave rounding spurs of up to -114 dB
+  (`test-demod-window`), so the demodulator as a whole does not reach the
+  -130 dB of its window.
 - `bash .ci/run` on two cores (`taskset -c 0,1`) ran 4,646 s, 77.4
   minutes, with synthesis and the gate-level tests on other cores, and then
   failed, because a full disk had cut the last five mutant rows short (see
@@ -393,8 +388,8 @@ as a known issue and does not fail the run.
   three is excluded from coverage as unreachable. Its proof (`make formal`,
   `sched-defer`) runs at two contexts, because at eight contexts it was
   still undecided after 15 minutes and at four after 6 minutes.
-- `test-cal_bind_rampdown` still reaches the window between a claim and its
-  take by a fixed wait, and now fails when it misses it. The take is not
+- `test-cal_bind_rampdown` reaches the window between a claim and its take
+  by a fixed wait and fails when it misses it. The take is not
   seen at the ports, so the check ends the window when the point's tone
   becomes active, and a design that took the point earlier within its claim
   would pass.
@@ -493,7 +488,10 @@ as a known issue and does not fail the run.
   sweeps submitted in turn to the eight contexts 0 to 150 cycles apart, were
   made outside the repository on the engine's bench, 400 seeds at SB_LAT = 2
   and 200 seeds at SB_LAT = 3 from a copy of the bench with that parameter
-  set, and reached 19 and 20 cycles and no more. An idle start waits for its preparation, and
+  set, and reached 19 and 20 cycles and no more. They ran on the RTL before
+  the context unit served linear first points ahead of its point generator's
+  round robin and were not repeated. That change moves when heads enter the
+  backlog by a cycle or two and leaves the scheduler's scan as it was. An idle start waits for its preparation, and
   the shared divider ends preparations at least 29 cycles apart. A queued
   sweep starts with the selection of the last point of the sweep ahead of
   it, and the next point of a running sweep enters soon after its take,
@@ -529,10 +527,10 @@ as a known issue and does not fail the run.
   alike, seeds 1 to 30 met every bound, and only seed 20 failed, on the
   assertion that such a point is granted at once. No mutant row covers the
   grant classes.
-- DEFERRALS clears are still not timed against deferrals at the top level.
-  Deferral and overflow counts share one path in the context unit, whose
-  bench clears both against single count pulses and under random load, but
-  no top-level case places a DEFERRALS clear around a deferral.
+- No top-level case times a DEFERRALS clear against a deferral. Deferral
+  and overflow counts share one path in the context unit, whose bench clears
+  both against single count pulses and under random load (Tayberry-NEXT
+  Signal-Path Verification Plan, section 18.2).
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
@@ -544,9 +542,9 @@ as a known issue and does not fail the run.
   `test-ctl_err_deep_outstanding`, `test-ctl_err_list_full_ring`,
   `test-ctl_err_four_inst`, `test-ctl_read_reorder`,
   `test-ctl_read_reorder_errors`). How much is reordered depends on the
-  seed and the latency: `test-ctl_read_reorder` has 9 bursts overtaking an
-  older one and 36 interleaved beats, and `test-ctl_read_reorder_errors` 4
-  and 1, so no error beat is placed inside another burst on purpose. Write
+  seed and the latency. `test-ctl_read_reorder` has 9 bursts overtaking an
+  older one and 36 interleaved beats, and `test-ctl_read_reorder_errors` has
+  4 and 1, so no error beat is placed inside another burst on purpose. Write
   responses are never reordered across IDs, because every write of the
   engine carries AWID 0. A counted record write error may hit any context
   of its instance, so the checker lets every context be cut by it and then
