@@ -1801,8 +1801,8 @@ figures on the committed RTL are given in the following table.
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
-line         90 %     100.00 % (735 of 735)
-branch       90 %     100.00 % (1023 of 1023)
+line         90 %     100.00 % (736 of 736)
+branch       90 %     100.00 % (1021 of 1021)
 cover points all      22 of 22
 ============ ======== ===========================
 

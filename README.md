@@ -133,7 +133,7 @@ seeds, except where a row says it was derived by reading the RTL. The shared mac
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 (5 cycles at R = 16 at SB_LAT = 3, derived by reading the RTL), also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (735) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (736) and 100.00 % of branches (1,021), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
@@ -185,21 +185,31 @@ since its run (Tayberry-NEXT Engine Design Description, section 6.1).
 
 The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
-`syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Each ran in one
-piece, the dB unit's and the vector unit's with six threads and the others
-with four. The rows of tnx_vec_cmac and tnx_vec come from runs with the
-recorded sources, the block from commit adb5cdb and the vector unit from
-commit 304d4ac, whose files are those of the committed tree. The other three rows come from runs before the flow recorded
-its sources, on RTL, configuration and SDC that have not changed since, so
-`make pnr` must run them again before its report can take them.
+`syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Every row comes
+from a run that recorded its sources, and `syn/pnr_report.py` accepts each
+against the committed tree. The scheduler, synthesizer and record writer ran
+from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
+context unit from commit 23f1409, the block from commit adb5cdb and the
+vector unit from commit 304d4ac. Each ran in one piece, the vector unit with
+six threads and the others with four. All but the vector unit and its block
+ran on one day on an otherwise quiet machine, at most two beside each other,
+which is why their times are shorter than those of earlier runs.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 89.9 |
-| tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 53.1 |
-| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 72.1 |
+| tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 28.6 |
+| tnx_dds | `LANES=2` | 26,447 | 3,213.8 | +668.5 | +65.1 | +1,215.9 | +30.7 | 0 | 0 | 27.6 |
+| tnx_dma | full | 37,417 | 5,600.1 | +401.7 | +87.1 | +671.0 | +42.5 | 0 | 0 | 37.2 |
+| tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 38.9 |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 31.3 |
+| tnx_ctx | `CONTEXTS=2` | 29,803 | 5,619.6 | +511.9 | +78.9 | +670.2 | +20.7 | 0 | 0 | 37.7 |
 | tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 |
 | tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
+
+Every unit has a passing layout on the committed RTL. `make pnr` itself,
+which lays out every unit again in one build folder, was not run as a whole,
+and the vector unit's and its block's runs are not on the machine that made
+the others, so no single report lists all eight.
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -208,30 +218,9 @@ reached none, with a peak of 18.9 GB. The unit has its own power grid script
 macros on M5 and M6 only and left the M4 power pins of the SRAM macros
 unconnected, which the final report's power grid check refused.
 
-Three units have no passing layout on the committed RTL, so `make pnr` has
-not passed:
-
-- tnx_ctx passed at `CONTEXTS=2` (29,808 cells, 5,615.6 um2, setup +436.8
-  and +685.6 ps, hold +75.2 and +17.8 ps at WC and BC, 0 DRC, 0 unrouted,
-  113.6 minutes, of which its detailed route was held for 17 to stay within
-  memory beside the vector unit's route) on the RTL before the point
-  generator served first points ahead of its round robin. It must be laid
-  out again.
-- tnx_dds passed at `LANES=2` (26,218 cells, 3,177.2 um2, setup +687.9 and
-  +1,179.1 ps, hold +59.7 and +27.8 ps at WC and BC, 0 DRC, 0 unrouted,
-  166.3 minutes) on the RTL before each point kept its own ramp length and
-  the end of a point was announced from its last dwell cycle (section Known
-  issues). It must be laid out again.
-- tnx_dma passed at full size (37,176 cells, 5,583.2 um2, setup +416.2 and
-  +675.8 ps, hold +89.2 and +42.1 ps, 0 DRC, 0 unrouted, 256.8 minutes over
-  three runs continued from their last stage) on the RTL before its credit
-  fix for a tail write at head + 1. A run on the committed RTL at 30 %
-  utilization left 8,262 violations after the first routing iteration,
-  against 6,358 at 40 %, and was stopped, so the unit is back at 40 %.
-
-Detailed routes held 8.3 to 12.6 GB with four threads (the context unit's
-11.0 GB) and 16.7 to 18.9 GB with six (the vector unit's 18.9 GB), and took one to four hours on a shared
-machine, so at most two run beside each other on 24 GB.
+Detailed routes with four threads held 8.8 GB (tnx_dds) to 16.3 GB
+(tnx_db), and the vector unit's with six threads 18.9 GB, so at most two
+run beside each other on 24 GB.
 
 The scheduler registers the increment and the guard settings ahead of the
 multiply fed from `i_head_point`, so a head is ready after four valid cycles
@@ -364,13 +353,10 @@ as a known issue and does not fail the run.
   companion block. The mutants take about 40 minutes of it, because each row
   rebuilds its bench (Tayberry-NEXT Signal-Path Verification Plan, section
   15). No run on eight cores was made on this tree.
-- `make pnr` has not passed for tnx_ctx, tnx_dds and tnx_dma (section
-  Layout). The context unit's, the synthesizer's and the record writer's
-  layouts passed on earlier RTL and must be run again on the committed RTL. The record writer's route at
-  30 % utilization was stopped after its first iteration with more
-  violations than at 40 %. The scheduler, dB unit and demodulator rows come
-  from runs before the flow recorded its sources, so `make pnr` lays them
-  out again before its report takes them.
+- `make pnr` has not been run as a whole. Every unit passed `make
+  pnr-<unit>` on the committed RTL in its own build folder, and the vector
+  unit's and its block's runs were made on another machine than the others,
+  so no single report lists all eight (section Layout).
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
