@@ -690,7 +690,8 @@ The full-size figures of ``tnx_ctx``, ``tnx_demod``, ``tnx_db`` and
 figure of ``tnx_dds`` predates the synthesizer's per-point ramp length. That
 of ``tnx_ctx`` includes the heads prepared ahead (section 3.7) but predates
 the job order by wait age and the held descriptor fields, which add about
-600 flip-flops. The vector unit's figure, from the synthesis step of ``make
+600 flip-flops, and the present counter clear and grant classes. The layout
+of section 6.3 gives its size on the committed RTL. The vector unit's figure, from the synthesis step of ``make
 pnr-synth-vec``, leaves out its multiply-add block (section 6.1), which is
 laid out on its own and placed as a hard block. The cells after placement of
 every unit laid out are given in section 6.3.
@@ -772,43 +773,35 @@ cells at that level).
 6.3 Layout Results
 ------------------
 
-The units whose layout passed ``make pnr-<unit>`` on the committed RTL,
-configuration and SDC are given in the following table, with the figures
-printed by ``syn/pnr_report.py``, slack in ps and the run time in minutes.
+Every unit has passed ``make pnr-<unit>`` on the committed RTL,
+configuration and SDC. The results are given in the following table, with
+the figures printed by ``syn/pnr_report.py``, slack in ps and the run time in
+minutes.
 
-============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
-Unit         Layout size                                  Cells  Area    WC setup WC hold BC setup BC hold DRC Unrouted Minutes
-============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
-sched        full                                         33,699 4,784.7 +309.9   +56.6   +613.6   +26.2   0   0        89.9
-db           full                                         40,911 9,081.6 +466.8   +44.9   +693.2   +18.9   0   0        53.1
-demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5 +586.9   +49.9   +1,107.2 +23.2   0   0        72.1
-vec_cmac     block of ``tnx_vec``                         21,403 2,850.4 +47.2    +53.7   +822.0   +20.4   0   0        61.7
-============ ============================================ ====== ======= ======== ======= ======== ======= === ======== =======
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
+Unit         Layout size                                  Cells  Area     WC setup WC hold BC setup BC hold DRC Unrouted Minutes
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
+sched        full                                         33,699 4,784.7  +309.9   +56.6   +613.6   +26.2   0   0        28.6
+dds          ``LANES=2``                                  26,447 3,213.8  +668.5   +65.1   +1,215.9 +30.7   0   0        27.6
+dma          full                                         37,417 5,600.1  +401.7   +87.1   +671.0   +42.5   0   0        37.2
+db           full                                         40,911 9,081.6  +466.8   +44.9   +693.2   +18.9   0   0        38.9
+demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5  +586.9   +49.9   +1,107.2 +23.2   0   0        31.3
+ctx          ``CONTEXTS=2``                               29,803 5,619.6  +511.9   +78.9   +670.2   +20.7   0   0        37.7
+vec_cmac     block of ``tnx_vec``                         21,403 2,850.4  +47.2    +53.7   +822.0   +20.4   0   0        26.9
+vec          ``SLOTS=1``, around its block                44,557 38,821.6 +202.6   +57.0   +656.8   +30.2   0   0        124.0
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
 
 The flow repairs setup to a margin of 20 ps and hold to 10 ps before
 routing, and hold to 40 ps in the context and vector units
 (``syn/config.mk``), because the first context layout at 10 ps missed hold
 at BC by 1.4 ps after detailed routing on register-to-SRAM paths. Each run
-of the table ran in one piece, the dB unit's with six threads and the others
-with four.
-
-The following units have no passing layout on the committed RTL.
-``tnx_ctx`` passed at ``CONTEXTS=2`` (29,808 cells, +436.8 and +685.6 ps
-setup, +75.2 and +17.8 ps hold, 113.6 minutes) before the point generator's
-grant classes (section 3.7). ``tnx_dds`` passed
-at ``LANES=2`` (26,218 cells, +687.9 and +1,179.1 ps setup, +59.7 and +27.8
-ps hold, 166.3 minutes) before each point kept its own ramp length and the
-end of a point was announced from its last dwell cycle (section 3.2).
-``tnx_dma`` passed at full size (37,176 cells, +416.2 and +675.8 ps setup,
-+89.2 and +42.1 ps hold, 256.8 minutes over three runs continued from their
-last stage) before its credit fix for a tail write at head + 1 (section
-3.5). A run of the committed record writer at 30 % utilization left 8,262
-violations after its first routing iteration, more than the 6,358 of an
-earlier run at 40 %, and was stopped, so the unit stays at 40 %. The vector
-unit around its multiply-add block passed at ``SLOTS=1`` (``make pnr-vec``,
-44,557 cells, +202.6 and +656.8 ps setup, +57.0 and +30.2 ps hold, 124.0
-minutes). It has its own power grid script, because the platform's block
-strategy left the M4 power pins of its SRAM macros unconnected.
+of the table ran in one piece, the vector unit's with six threads and the
+others with four. The vector unit's area includes its seven SRAM macros and
+the block. It has its own power grid script, because the platform's block
+strategy left the M4 power pins of its SRAM macros unconnected. A run of the
+record writer at 30 % utilization left 8,262 violations after its first
+routing iteration, more than the 6,358 of a run at 40 %, and was stopped,
+so the unit stays at 40 %.
 
 The first run of ``tnx_sched`` took its port delays from the ideal clock.
 Its hold repair after clock tree synthesis stopped at the buffer limit with
@@ -827,8 +820,8 @@ The first ``tnx_db`` run stopped at floorplan, because the 2048 x 39 limit
 macro is 166.6 um tall and the core at 40 % utilization was 148 um wide, so
 that unit now uses 30 %.
 
-A detailed route held 8.3 to 12.6 GB with four threads (9.8 GB for the
-context unit) and 16.7 GB with six, so no more than two run beside each
+A detailed route held 8.8 to 16.3 GB with four threads (10.7 GB for the
+context unit) and 18.9 GB with six, so no more than two run beside each
 other on 24 GB, and then with four threads each.
 
 6.4 Instance Synthesis
