@@ -542,10 +542,9 @@ whatever the window.
 ======
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
-and per instance one level below it. The instance comes to 498,481 cells,
-of which 55,153 are flip-flops. The following table gives the units of the
-last run, made before the present counter clear and the point generator's
-grant classes (section 3.7), with the largest parts from an earlier run.
+and per instance one level below it. The instance comes to 498,715 cells,
+of which 55,161 are flip-flops. The following table gives the units of the
+run on the committed RTL, with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
@@ -554,16 +553,16 @@ tnx_demod  180,766  22,625     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    70,411   33,186     seven calibration macros (23,500 um2), complex
+tnx_vec    70,576   33,201     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    71,427   11,399     registers and staging (22,800), sweep state,
+tnx_ctx    71,601   11,426     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
 tnx_dds    53,968   6,508      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     45,571   9,656      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    41,223   5,777      record writer (32,200) with its buffer of
+tnx_db     45,576   9,659      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    41,231   5,784      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  34,899   4,903      per-context deficits and head information,
+tnx_sched  34,781   4,891      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -834,10 +833,9 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-The last run, made before the present counter clear and the point
-generator's grant classes (section 3.7), gave 498,481 cells, of which 55,153 are
+The run on the committed RTL gave 498,715 cells, of which 55,161 are
 flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
-area is 94,087 um2, of which 28,320 um2 are macros. No path fails. The worst
+area is 94,125 um2, of which 28,320 um2 are macros. No path fails. The worst
 setup slack before placement is +545.4 ps, from the demodulator's result
 FIFO into the vector unit's grid position. The hierarchy keeps logic behind
 an unused output of a kept module, such as the synthesizer's cosine path, so
@@ -851,10 +849,10 @@ Unit        Worst setup slack (ps)
 =========== ================================
 tnx_demod   617.0
 tnx_vec     545.4
-tnx_ctx     869.3
+tnx_ctx     786.5
 tnx_dds     986.7
 tnx_db      1,067.5
-tnx_dma     818.9
+tnx_dma     866.9
 tnx_sched   964.7
 ports       1,224.4
 =========== ================================
@@ -874,9 +872,9 @@ Submodule                           Cells  Area um2 Content
 ``u_ctx.u_regs``                    22,869 3,007    registers, staging areas
                                                     and checks of the eight
                                                     contexts
-``u_vec.u_cmac``                    20,481 2,769    complex multiply-accumulate
+``u_vec.u_cmac``                    20,646 2,784    complex multiply-accumulate
                                                     of the correction
-``u_db.u_cordic``                   20,881 2,697    pipelined CORDIC, 18 steps
+``u_db.u_cordic``                   20,886 2,699    pipelined CORDIC, 18 steps
 ``u_demod.gen_lane[0]`` to ``[3]``  17,913 2,140    LO phase, sine generator,
                                     each   each     window table and LO-window
                                                     products of one lane

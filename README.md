@@ -147,10 +147,9 @@ same stream alone moves the result by more than the target.
 `make synth` synthesizes the full instance with the OpenROAD flow's Yosys
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
-at 450 MHz on the slow-corner libraries. The last run, made before the
-present counter clear and first-point grant of the context unit, gave
-498,481 cells, of which 55,153 are flip-flops, with eight `fakeram7_2048x39`
-and one `fakeram7_64x256`, and 94,087 um2 of area, of which 28,320 um2 are
+at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
+498,715 cells, of which 55,161 are flip-flops, with eight `fakeram7_2048x39`
+and one `fakeram7_64x256`, and 94,125 um2 of area, of which 28,320 um2 are
 macros. The worst setup slack before placement is +545.4 ps, and no path
 fails. The figures of each unit and of the largest submodules are given in
 the Tayberry-NEXT Engine Design Description, sections 5 and 6.4.
