@@ -594,29 +594,27 @@ Sideband            ``m_tone_active_valid``, ``m_tone_claim_valid``
 Interrupt           ``irq``
 =================== ========================================================
 
-The results on the netlist of the full instance from ``make synth``
-(498,481 standard cells, of which 55,153 are flip-flops, and nine SRAM
-macros) are listed in the following table. The netlist and both runs predate
-the present counter clear and first-point grant of the context unit
-(Tayberry-NEXT Engine Design Description, section 6.4), and neither target
-was run again after them. The run's simulation times were not recorded.
+The results on the netlist of the full instance from ``make synth`` on the
+committed RTL (498,715 standard cells, of which 55,161 are flip-flops, and
+nine SRAM macros) are listed in the following table. Times are wall-clock
+times on a shared machine.
 
 =================== ============================ ======= ======================
 Target              Result                       Cycles  Time
 =================== ============================ ======= ======================
-``make gate-reset`` pass, no unknown control     297     not recorded
+``make gate-reset`` pass, no unknown control     297     simulation 39 s
                     output, all low in reset
-``make gate-case``  ``sig_rl_sweep`` pass, 67    61,014  build 24 minutes,
-                    records, checker pass                simulation not
-                                                         recorded
+``make gate-case``  ``sig_rl_sweep`` pass, 67    61,014  conversion 37 s,
+                    records, checker pass                build 665 s,
+                                                         simulation 23 s
 =================== ============================ ======= ======================
 
 The records and register reads of the case, with their cycle numbers, were
 identical to those of ``make test-sig_rl_sweep`` on the RTL in the same
 commit (``records.log`` and ``regs.log`` compared byte for byte). The
 Verilator build uses the flags of the testbench with ``GATE_JOBS`` C++ jobs
-(four in this run) and allocates about 7 GB. The conversion was run with
-three Yosys jobs.
+(two in this run) and allocates about 7 GB. The conversion was run with two
+Yosys jobs.
 
 After the reset, the DAC words and ``s_axil_rdata`` are known. Of the data
 outputs that go with a valid bit, 64 of the 128 bits of the tone words and

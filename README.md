@@ -232,13 +232,13 @@ instead of three and the path meets setup after global routing
 on any unknown control output after reset. `make gate-case` runs the
 top-level case `sig_rl_sweep` on the netlist in Verilator, with the cell
 functions taken from the ASAP7 Liberty files, and judges it with the same
-record checker as the RTL. On the netlist of section Synthesis, which
-predates the present counter clear and first-point grant of the context
-unit, `make gate-reset` passed and saw no unknown control output in 297 cycles, and
-`make gate-case` passed with 67 records written without error in 61,014
-cycles, its records and register reads byte-identical to those of the RTL
-run of the same tree (Tayberry-NEXT Testbench, section 8). The case's build
-took 24 minutes and needs about 7 GB.
+record checker as the RTL. On the netlist of section Synthesis, from the
+committed RTL, `make gate-reset` passed and saw no unknown control output in
+297 cycles, and `make gate-case` passed with 67 records written without
+error in 61,014 cycles. Its records and register reads were byte-identical
+to those of `make test-sig_rl_sweep` on the RTL of the same commit, compared
+by hand (Tayberry-NEXT Testbench, section 8). The case's build took 11
+minutes and needs about 7 GB.
 
 ## Distance-to-fault engine
 
@@ -297,18 +297,15 @@ the Tayberry-NEXT Engine Design Description, section 7.10.
 
 ## Release status
 
-Neither block is a release. The measurement engine has every feature, and
-lint, elab, coverage, formal and mutants pass in CI. `make test` passes
-except for the cases listed under known issues. `make synth`, `make
-gate-reset` and `make gate-case` passed outside CI on the RTL before the
-present counter clear and first-point grant of the context unit, and were not
-run again. `make pnr` has passed on the committed RTL for the scheduler, the
-dB unit, the demodulator and the vector unit with its multiply-add block, and
-not for the context unit, the synthesizer and the record writer (section
-Layout). A release must pass `make pnr` on its own RTL, so no
-release is tagged. The distance-to-fault engine's top-level, unit,
+The measurement engine has every feature, and lint, elab, coverage, formal
+and mutants pass in CI. `make test` passes except for the cases listed under
+known issues, which are missed targets and no known data corruption or hang.
+On the committed RTL `make synth`, `make gate-reset` and `make gate-case`
+passed outside CI, and every unit passed its layout (section Layout), each
+in its own run, so `make pnr` as one run of all eight units has not been
+made. No release is tagged. The distance-to-fault engine's top-level, unit,
 coverage, formal and mutant checks run in CI, and it has not been laid out
-or simulated at gate level.
+or simulated at gate level, so it is not a release either.
 
 ## Known issues
 
