@@ -2930,16 +2930,14 @@ after another, and each spreads its own jobs over the cores.
 
 ``.ci/run`` was run on a clean clone of main with an empty HOME, restricted
 to two cores (``taskset -c 0,1``), while synthesis and the gate-level tests
-ran on other cores. It took about 31 minutes for lint, elab, test and
-coverage, 5 for formal and 42 for mutants, and ended with exit 2 after
-4,646 s, because a full disk, filled by other work on the machine, left the
-last five mutant rows (m114 to m118) without an outcome. It printed 313
+ran on other cores. It took 1,956 s and ended with exit 0. It printed 315
 passed and 6 failed in ``make test``, all six listed as known issues, passed
-both coverage reports and 28 of 28 proofs, and killed every other mutant row
-or proved it equivalent, with m76 waived. The five rows were then run again
-on the same tree and killed. Earlier runs on fewer cases took 4,996 s and
-2,660 s on two cores and 1,427 s on six. No run on eight cores was made on
-this tree.
+both coverage reports and 28 of 28 proofs, and killed every mutant row or
+proved it equivalent, with m76 waived. A run of the same tree on eight cores
+beside a layout took 986 s with the same results. An earlier two-core run
+on a loaded machine took 4,646 s without its last five mutant rows, with
+about 31 minutes for lint, elab, test and coverage, 5 for formal and 42 for
+mutants, so the time depends strongly on the load.
 
 ``make test`` holds 321 tests: 85 unit-bench targets (59 of the engine, the
 model self-test included, and 26 of the distance-to-fault engine) and 236

@@ -135,7 +135,7 @@ seeds, except where a row says it was derived by reading the RTL. The shared mac
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 (5 cycles at R = 16 at SB_LAT = 3, derived by reading the RTL), also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (736) and 100.00 % of branches (1,021), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
-| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). In the two-core CI run a full disk left m114 to m118 without an outcome, and those five, run again on the same tree (`make mutants MUTANT_ROWS="m114 m115 m116 m117 m118"`), were killed. | `make mutants` |
+| Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
 
 The isolation cases run at D = 65,536, because at D = 4,096 a -60 dB path is
@@ -340,15 +340,15 @@ as a known issue and does not fail the run.
   window coefficients also leave rounding spurs of up to -114 dB
   (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
-- `bash .ci/run` on two cores (`taskset -c 0,1`) ran 4,646 s, 77.4
-  minutes, with synthesis and the gate-level tests on other cores, and then
-  failed, because a full disk had cut the last five mutant rows short (see
-  the mutation row of section Measured results). Those rows take about 150 s
-  each, so a whole run is expected at about 80 minutes, under the 90 that CI
-  allows but above the aim of about 75 that leaves room for the later
-  companion block. The mutants take about 40 minutes of it, because each row
-  rebuilds its bench (Tayberry-NEXT Signal-Path Verification Plan, section
-  15). No run on eight cores was made on this tree.
+- CI time depends strongly on the load of the shared machine. On the
+  committed tree `bash .ci/run` on a clean clone with an empty HOME took
+  1,956 s on two cores (`taskset -c 0,1`), with synthesis and the
+  gate-level tests on the other cores, and 986 s on eight cores beside a
+  layout. An earlier two-core run on a loaded machine took 77 minutes
+  without its last five mutant rows, close to the 90 minutes that CI
+  allows, and the mutants, which rebuild their bench for every row, took
+  about 40 minutes of it (Tayberry-NEXT Signal-Path Verification Plan,
+  section 15).
 - `make pnr` has not been run as a whole. Every unit passed `make
   pnr-<unit>` on the committed RTL in its own build folder, and the vector
   unit's and its block's runs were made on another machine than the others,
