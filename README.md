@@ -191,7 +191,7 @@ from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
 context unit from commit 23f1409, the block from commit adb5cdb and the
 vector unit from commit 304d4ac. Each ran in one piece, the vector unit with
 six threads and the others with four. All but the vector unit and its block
-ran on one day on an otherwise quiet machine, at most two beside each other,
+ran on one day on a lightly loaded machine, at most two beside each other,
 which is why their times are shorter than those of earlier runs.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
@@ -206,9 +206,9 @@ which is why their times are shorter than those of earlier runs.
 | tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
 
 Every unit has a passing layout on the committed RTL. `make pnr` itself,
-which lays out every unit again in one build folder, was not run as a whole,
-and the vector unit's and its block's runs are not on the machine that made
-the others, so no single report lists all eight.
+which lays out every unit again in one build folder, was not run as a whole.
+The work folders of the vector unit's and its block's runs were not kept
+beside the others, so no single report lists all eight.
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -350,9 +350,8 @@ as a known issue and does not fail the run.
   about 40 minutes of it (Tayberry-NEXT Signal-Path Verification Plan,
   section 15).
 - `make pnr` has not been run as a whole. Every unit passed `make
-  pnr-<unit>` on the committed RTL in its own build folder, and the vector
-  unit's and its block's runs were made on another machine than the others,
-  so no single report lists all eight (section Layout).
+  pnr-<unit>` on the committed RTL in its own build folder, and no single
+  report lists all eight (section Layout).
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
