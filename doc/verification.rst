@@ -1907,6 +1907,10 @@ named test there. A line that has moved is found by its text, with spacing
 ignored. Each bench is compiled with the flags of its own make file, as in
 ``make test``, and through the compiler cache of the build folder (section
 15), so the unmutated copy mostly reuses the objects of ``make test``.
+Once a row's outcome is written, its copy of the sources and every file
+of its build above 1 MB are deleted, and its logs, verdict and line diff are
+kept. Without this the rows' builds took about 20 GB, and a CI run on a
+machine with 14 GB free ended with 60 rows without an outcome.
 ``MUTANT_ROWS`` narrows a run to the rows that it names, for example ``make
 mutants MUTANT_ROWS="m61 m62"``. The outcomes are listed in the following
 table.

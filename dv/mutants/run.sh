@@ -221,4 +221,12 @@ for id in "$@"; do
     fi
 
     printf '%s\t%s\t%s\t%s\n' "$id" "$outcome" "$test" "${reason:-}" | tee "$dir/outcome"
+
+    # Objects and long traces go once the outcome is written, because every
+    # row keeps a bench build of up to 300 MB and all rows together would
+    # need about 20 GB. The small logs, the verdict and the diff stay.
+    if [ -s "$dir/outcome" ]; then
+        find "$dir/build" -type f -size +1000k -delete 2>/dev/null
+        rm -rf "$dir/rtl" "$dir/dv"
+    fi
 done
