@@ -396,7 +396,10 @@ After a record write halt, a dropped record leaves a played point without a
 record, so nonzero samples between two located points are taken as such a
 point and reported, not failed. The next-start rule then counts only the
 gaps before the first of them and keeps one more credit free. The measured
-gaps are printed per R and lane of the last sample.
+gaps are printed per R and lane of the last sample, followed by the largest
+gap with the cycles of its last sample and next start, the records on either
+side and the context whose point was ready. Of equal largest gaps the first
+is printed.
 
 2.6 Interrupt Output
 --------------------

@@ -322,6 +322,11 @@ def check_point_gaps(checker, epoch, state, records):
         key = (a.point.ramp, a.last_sample % 4)
         low, high, count = figures.get(key, (gap, gap, 0))
         figures[key] = (min(low, gap), max(high, gap), count + 1)
+        largest = checker.figures.get("largest_gap")
+        if largest is None or gap > largest[0]:
+            checker.figures["largest_gap"] = (gap, f"{where}, next point in cycle {b.t0} after the last sample "
+                                                   f"in cycle {end} at R {a.point.ramp}, ctx {ready.point.ctx} "
+                                                   f"point {ready.point.index} ready")
         if gap > NEXT_START_LIMIT:
             checker.fail(f"{where}: next point starts in cycle {b.t0}, {gap} cycles after the last sample "
                          f"of the previous one (cycle {end}, R {a.point.ramp}, S + D "
@@ -335,6 +340,9 @@ def report(checker):
     for (ramp, lane), (low, high, count) in sorted(gaps.items()):
         checker.notes.append(f"point gaps: R {ramp}, last sample in lane {lane}: {low} to {high} "
                              f"cycles after the last sample over {count} gaps with a ready context")
+    largest = checker.figures.get("largest_gap")
+    if largest is not None:
+        checker.notes.append(f"point gaps: largest {largest[0]} cycles, {largest[1]}")
     cuts = checker.figures.get("cuts", {})
     if cuts:
         counts = ", ".join(f"{cuts[p]} in the {p}" for p in ("ramp up", "settle", "dwell") if p in cuts)
