@@ -616,6 +616,19 @@ ctl_gap_sweep_start      60 back-to-back points of context 0 at R 16 with S + D
                          so sweep starts fall at every phase of its points
 ctl_gap_sweep_start_even the same with S + D of 320, so the last sample of
                          every point is in lane 3
+ctl_gap_random_r16_a     40 linear sweeps of D 256 and S 64 at R 16, submitted
+                         in turn to contexts 0 to 7 with a seeded wait of 0 to
+                         150 cycles after each DESC7 response. Context c plays
+                         one to three points (drawn once per case) from
+                         f_start = 0x40000000000 x (c + 1) up by 2^32, with
+                         start phase 0x2000 x c and weight 1, so sweep starts
+                         fall at random phases of the points played
+ctl_gap_random_r16_b     the same on another seed
+ctl_gap_random_r16_c     the same on a third seed
+ctl_gap_random_r16_d     the same on a fourth seed
+ctl_gap_random_r16_e     the same on a fifth seed
+ctl_gap_random_r32       the same at R 32
+ctl_gap_random_r64       the same at R 64
 ctl_gap_queued_r16       three rounds of five linear sweeps of one to three
                          points on context 0 at R 16, the first running and
                          four queued with the enable low, with S of 64 to 99,
@@ -973,6 +986,8 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
 
 ctl_clear_points_meet, ctl_clear_worst_meet and ctl_clear_overflows_meet are
 written by ``dv/model/gen_meet_cases.py``.
+The seven ctl_gap_random cases are written by ``dv/model/gen_gap_cases.py``,
+each on its own seed.
 
 The next-start rule of section 2.5 checks the gap between a point's last
 sample and the next start in every one-instance case with the DAC trace.
@@ -990,6 +1005,35 @@ last selection ahead of it (Tayberry-NEXT Design Review Results, section 4,
 IR-14). This plan gives no figures of their runs. In ctl_halt_credits only
 the gaps of context 0 before the first dropped record count, so a credit lost
 after a halt still fails the case only if it stops a sweep from ending.
+
+The ctl_gap_random cases measure the gap where the sweep starts are placed by
+a seed rather than by hand. Each case runs on one instance with no other
+instance on the sideband. The figures below are taken from the largest-gap
+line of the record checker in ``make test-<case>`` and are listed in the
+following table. The Gaps column gives the number of gaps with a surely ready
+point (section 2.5), and the Cycle column the cycle of the next start after
+the largest gap.
+
+==================== ==== ==== ======= ======= ======
+Case                 R    Gaps Largest Cycle   Result
+==================== ==== ==== ======= ======= ======
+ctl_gap_random_r16_a 16   59   16      1,749   fail
+ctl_gap_random_r16_b 16   66   5       2,412   fail
+ctl_gap_random_r16_c 16   97   4       685     pass
+ctl_gap_random_r16_d 16   89   6       948     fail
+ctl_gap_random_r16_e 16   71   7       2,022   fail
+ctl_gap_random_r32   32   104  8       1,031   fail
+ctl_gap_random_r64   64   80   5       3,476   fail
+==================== ==== ==== ======= ======= ======
+
+The six failing cases are listed as known issues. The largest gaps measured
+are 16 cycles at R 16, 8 at R 32 and 5 at R 64. They lie below the worst
+cases of 19, 15 and 7 cycles that were derived by reading the RTL for one
+context entering the backlog in the cycle of the synthesizer's ready, so
+these seven seeds do not reach the worst case. The checker's rule leaves out
+gaps with no point surely ready, such as those where only the first point of
+a newly started sweep waits, so a longer gap of that kind is neither counted
+nor failed.
 
 4 Four-Instance Cases
 =====================
