@@ -425,7 +425,10 @@ as a known issue and does not fail the run.
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
 - ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even``,
-  ``test-sig_dr1_aborts`` and ``test-sig_abort_burst`` fail. With R = 16
+  ``test-sig_dr1_aborts``, ``test-sig_abort_burst``,
+  ``test-ctl_gap_random_r16_a``, ``test-ctl_gap_random_r16_b``,
+  ``test-ctl_gap_random_r16_d``, ``test-ctl_gap_random_r16_e``,
+  ``test-ctl_gap_random_r32`` and ``test-ctl_gap_random_r64`` fail. With R = 16
   the next point starts later than four cycles after the previous point's
   last sample (Tayberry-NEXT Engine Interface Specification, section 4.1)
   when another context enters the backlog shortly before the end of the
