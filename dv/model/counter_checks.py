@@ -206,23 +206,23 @@ def worst_meet_directive(checker, number, args):
 
 
 # =============================================================================
-# OVERFLOWS against the count of a waiting head point
+# OVERFLOWS and DEFERRALS against the count of a head point
 # =============================================================================
-def over_meet_directive(checker, number, args):
-    """Each trial submits one point to a context with a full ring, then reads
-    or clears an OVERFLOWS counter a known number of cycles after the submit.
-    Reads from the submit place the count, and reads from a clear of the
-    counted point place the clear, so a clear of the context's own counter
-    must keep the count exactly when it is first seen by the same read as
-    the count or by an earlier one. A clear with a read taken in its own
-    acting cycle must keep the count exactly when that read does not see it
-    yet. A clear of the other context's counter must leave the count alone."""
-    inst, ctx, other = (int(a, 0) for a in args)
-    own = tm.context_register(ctx, tm.CR_OVERFLOWS)
-    neighbour = tm.context_register(other, tm.CR_OVERFLOWS)
+def count_meet(checker, number, tag, inst, ctx, offset, others):
+    """Each trial submits one point to the context, then reads or clears a
+    counter a known number of cycles after the submit. Reads of the
+    context's own counter from the submit place the count, and reads from a
+    clear of the counted point place the clear, so a clear of the own
+    counter must keep the count exactly when it is first seen by the same
+    read as the count or by an earlier one. A clear with a read taken in its
+    own acting cycle must keep the count exactly when that read does not see
+    it yet. A clear of any other counter must leave the count alone."""
+    name = {tm.CR_OVERFLOWS: "OVERFLOWS", tm.CR_DEFERRALS: "DEFERRALS"}[offset]
+    own = tm.context_register(ctx, offset)
     submit_address = tm.context_register(ctx, tm.CR_DESC7)
+    counters = (own, *others)
     plain = sorted((checker.read_command[p], a, data) for p, (i, _, a, data, _) in enumerate(checker.reads)
-                   if i == inst and a in (own, neighbour) and checker.read_command[p] not in checker.timed)
+                   if i == inst and a in counters and checker.read_command[p] not in checker.timed)
 
     trials, submit = [], None
     for index, access in sorted(checker.timed.items()):
@@ -230,7 +230,7 @@ def over_meet_directive(checker, number, args):
             continue
         if access.kind == "DW" and access.addr == submit_address:
             submit = (index, access)
-        elif submit is not None and access.addr in (own, neighbour):
+        elif submit is not None and access.addr in counters:
             trials.append((index, submit[0], submit[1], access))
             submit = None
 
@@ -247,7 +247,7 @@ def over_meet_directive(checker, number, args):
             continue
         written = tm.parse_number(checker.model.commands[index].args[1]) & ~3
         if written != own or access.addr != own:
-            checker.fail(f"line {line_of(index)}: overmeet pairs clear and read only OVERFLOWS of ctx {ctx}")
+            checker.fail(f"line {line_of(index)}: {tag} pairs clear and read only {name} of ctx {ctx}")
             continue
         before = [data for i, a, data in plain if submit_index < i < index and a == own]
         if before:
@@ -258,9 +258,9 @@ def over_meet_directive(checker, number, args):
         else:
             beside.append((index, submit, access))
 
-    probes = [(a.taken - s.taken, a.data != 0) for _, _, s, a in trials if a.kind == "DR"]
+    probes = [(a.taken - s.taken, a.data != 0) for _, _, s, a in trials if a.kind == "DR" and a.addr == own]
     if not probes or not seen_pairs:
-        checker.fail(f"line {number}: overmeet needs reads timed from a submit and reads timed from a clear "
+        checker.fail(f"line {number}: {tag} needs reads timed from a submit and reads timed from a clear "
                      f"of a counted point")
         return
     first_seen = switch_offset(checker, number, "reads after the submit", probes)
@@ -273,26 +273,27 @@ def over_meet_directive(checker, number, args):
 
     # Offsets count the read that first sees the clear against the read
     # that first sees the count, so they hold whatever the read latency
-    spans = {own: set(), neighbour: set()}
+    spans = {address: set() for address in counters}
     for index, _, submit, access in trials:
         if access.kind != "DW":
             continue
         later = final_reads(index)
-        if own not in later or neighbour not in later:
-            checker.fail(f"line {line_of(index)}: no read of both OVERFLOWS counters after the clear")
+        if any(address not in later for address in counters):
+            checker.fail(f"line {line_of(index)}: no read of every {tag} counter after the clear")
             continue
-        offset = (access.rise + clear_seen) - (submit.taken + first_seen)
-        spans[access.addr].add(offset)
+        clear_at = (access.rise + clear_seen) - (submit.taken + first_seen)
+        spans[access.addr].add(clear_at)
         if access.addr == own:
-            expected_own = 1 if offset <= 0 else 0
+            expected_own = 1 if clear_at <= 0 else 0
         else:
             expected_own = 1
-            if later[neighbour] != 0:
-                checker.fail(f"line {line_of(index)}: ctx {other} OVERFLOWS {later[neighbour]} after its clear")
+            if later[access.addr] != 0:
+                checker.fail(f"line {line_of(index)}: 0x{access.addr:04x} reads {later[access.addr]} after "
+                             f"its clear")
         if later[own] != expected_own:
             checker.fail(f"line {line_of(index)}: clear of 0x{access.addr:04x} acting in cycle {access.acts}, "
                          f"count of ctx {ctx} first seen by a read taken in cycle {submit.taken + first_seen} "
-                         f"(clear at {offset:+d}): ctx {ctx} OVERFLOWS {later[own]}, expected {expected_own}")
+                         f"(clear at {clear_at:+d}): ctx {ctx} {name} {later[own]}, expected {expected_own}")
     for address, offsets in spans.items():
         missing = [o for o in range(-3, 4) if o not in offsets]
         if missing:
@@ -312,17 +313,17 @@ def over_meet_directive(checker, number, args):
             continue
         later = final_reads(index)
         if own not in later:
-            checker.fail(f"line {line_of(index)}: no read of OVERFLOWS of ctx {ctx} after the clear")
+            checker.fail(f"line {line_of(index)}: no read of {name} of ctx {ctx} after the clear")
             continue
         counted_before = access.data != 0
         acts = clear_rise + CLEAR_ACTS
-        offset = (clear_rise + clear_seen) - (submit.taken + first_seen)
-        beside_span.add(offset)
+        clear_at = (clear_rise + clear_seen) - (submit.taken + first_seen)
+        beside_span.add(clear_at)
         expected_own = 0 if counted_before else 1
         if later[own] != expected_own:
             state = "held the count" if counted_before else "did not hold the count yet"
             checker.fail(f"line {line_of(index)}: clear of 0x{own:04x} acting in cycle {acts} (clear at "
-                         f"{offset:+d}), whose read in that cycle {state}: ctx {ctx} OVERFLOWS {later[own]}, "
+                         f"{clear_at:+d}), whose read in that cycle {state}: ctx {ctx} {name} {later[own]}, "
                          f"expected {expected_own}")
     missing = [o for o in range(-3, 4) if o not in beside_span]
     if missing:
@@ -331,10 +332,29 @@ def over_meet_directive(checker, number, args):
     def span(offsets):
         return f"{min(offsets)} to {max(offsets)}" if offsets else "none"
 
-    checker.notes.append(f"overmeet: count of ctx {ctx} first seen by a read taken {first_seen} cycles after "
+    cleared = ", ".join(f"{span(spans[address])} of 0x{address:04x}" for address in counters)
+    checker.notes.append(f"{tag}: count of ctx {ctx} first seen by a read taken {first_seen} cycles after "
                          f"the submit and a clear by a read taken {clear_seen:+d} cycles from its response "
-                         f"rise; clears from {span(spans[own])} of ctx {ctx}, {span(spans[neighbour])} of ctx "
-                         f"{other}, and {span(beside_span)} with a read in the acting cycle checked")
+                         f"rise; clears from {cleared}, and {span(beside_span)} with a read in the acting "
+                         f"cycle checked")
 
 
-DIRECTIVES = {"worstmeet": (worst_meet_directive, 2), "overmeet": (over_meet_directive, 3)}
+def over_meet_directive(checker, number, args):
+    """A head point that waits on a full ring, with a clear of the other
+    context's OVERFLOWS beside it."""
+    inst, ctx, other = (int(a, 0) for a in args)
+    count_meet(checker, number, "overmeet", inst, ctx, tm.CR_OVERFLOWS,
+               [tm.context_register(other, tm.CR_OVERFLOWS)])
+
+
+def defer_meet_directive(checker, number, args):
+    """A head point passed over for a conflict, with clears of the DEFERRALS
+    of the context played in its place and of its own OVERFLOWS beside it.
+    The two counts share one path in the context unit."""
+    inst, ctx, other = (int(a, 0) for a in args)
+    count_meet(checker, number, "defermeet", inst, ctx, tm.CR_DEFERRALS,
+               [tm.context_register(other, tm.CR_DEFERRALS), tm.context_register(ctx, tm.CR_OVERFLOWS)])
+
+
+DIRECTIVES = {"worstmeet": (worst_meet_directive, 2), "overmeet": (over_meet_directive, 3),
+              "defermeet": (defer_meet_directive, 3)}
