@@ -13,6 +13,7 @@ import tnx_model as tm  # noqa: E402
 from gen_cases import Case, ctx_reg, mhz  # noqa: E402
 from gen_cal_cases import (calibration_grid, calibration_load, calibration_swap,  # noqa: E402
                            calibration_wait, identity_terms, limit_load, limit_wait, memory_image)
+from gen_quad_cases import QuadCase, own_pair_plant  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Case layout
@@ -231,9 +232,113 @@ def ctl_clear_overflows_meet():
 
 
 # =============================================================================
+# DEFERRALS
+# =============================================================================
+# Instance 1 holds a long point at BLOCKER_MHZ. On instance 0, ctx 2 plays two
+# points far from it, and ctx 1 is submitted one cycle after the first DAC
+# word of the first. At the selection of the second point ctx 1 is the
+# candidate by its weight but conflicts, so ctx 2 plays instead and ctx 1
+# counts one deferral. It is aborted during the second point, before the
+# next selection would make it urgent.
+BLOCKER_MHZ     = 400.0
+BLOCKER_DWELL   = 1 << 20
+BLOCKER_SETTLE  = 1 << 20
+DEFERRED_MHZ    = 405.0
+DEFERRED_DWELL  = 512
+DEFERRED_WEIGHT = 4
+PLAYED_MHZ      = (100.0, 110.0)
+PLAYED_DWELL    = 1024
+
+# The count falls near the end of the first point of ctx 2, about 267
+# cycles after the submit of ctx 1. The timed read or clear after the submit,
+# and the wait, count from the end of the submit's access, about ten cycles
+# after it is taken. Each span puts the count near its middle with 40 cycles
+# on either side.
+DEFER_OFFSETS   = range(216, 297)
+DEFER_LEADS     = range(-2, 7)
+DEFER_WAITS     = range(215, 296)
+DEFER_BESIDE    = 1
+DEFER_SEEN_WAIT = 330
+DEFER_ABORT     = 40
+
+
+def ctl_clear_deferrals_meet():
+    case = QuadCase("ctl_clear_deferrals_meet", "DEFERRALS clears taken beside the deferral of a head point",
+                    89, 1200000)
+    own_pair_plant(case, (0, 1))
+    for inst in (0, 1):
+        case.globals(inst, ramp_log2=4, latency=LATENCY)
+    case.rings(0, (1, 2), size_log2=10)
+    case.rings(1, (0,), size_log2=4)
+    case.add("trace dac on")
+    for inst in (0, 1):
+        case.start(inst)
+
+    case.blank(f"instance 1 holds {BLOCKER_MHZ:g} MHz for the whole case")
+    case.send(1, 0, f_start=mhz(BLOCKER_MHZ), points=1, dwell=BLOCKER_DWELL, settle=BLOCKER_SETTLE)
+    case.add(f"waitdac 1 0x{mhz(BLOCKER_MHZ):x} 0 100 20000")
+
+    case.blank("staging of the deferred and the played sweeps")
+    case.inst(0)
+    tone = mhz(DEFERRED_MHZ)
+    deferred = [DEFERRED_WEIGHT << 24 | MASK_OWN, 1 << 16, tone & 0xFFFFFFFF, tone >> 32,
+                tone & 0xFFFFFFFF, tone >> 32, DEFERRED_DWELL]
+    low, high = (mhz(f) for f in PLAYED_MHZ)
+    played = [WEIGHT | MASK_OWN, 2 << 16, low & 0xFFFFFFFF, low >> 32, high & 0xFFFFFFFF, high >> 32, PLAYED_DWELL]
+    for ctx, words in ((1, deferred), (2, played)):
+        for i, word in enumerate(words):
+            case.wr(ctx_reg(ctx, 4 * i), word)
+
+    own = ctx_reg(1, tm.CR_DEFERRALS)
+    others = {"played": ctx_reg(2, tm.CR_DEFERRALS), "overflows": ctx_reg(1, tm.CR_OVERFLOWS)}
+    trials = [("dacrd", own, offset) for offset in DEFER_OFFSETS]
+    trials += [("dacwr", own, offset) for offset in DEFER_OFFSETS]
+    trials += [("dacwr", others["played"], offset) for offset in DEFER_OFFSETS]
+    trials += [("dacwr", others["overflows"], offset) for offset in DEFER_OFFSETS]
+    trials += [("seen", own, lead) for lead in DEFER_LEADS]
+    trials += [("beside", own, wait) for wait in DEFER_WAITS]
+    records = 0
+    for kind, target, offset in trials:
+        if kind == "dacrd":
+            case.blank(f"read at + {offset} after the submit of ctx 1")
+        elif kind == "dacwr":
+            case.blank(f"clear of 0x{target:04x} at + {offset} after the submit of ctx 1")
+        elif kind == "seen":
+            case.blank(f"clear of the counted deferral, read at {offset:+d} from the clear")
+        else:
+            case.blank(f"clear after a wait of {offset}, read in the cycle in which it acts")
+        records += 2
+        case.wr(own, 0)
+        case.wr(ctx_reg(2, tm.CR_DESC7), POINT_SETTLE, comment="ctx 2: two points")
+        case.add(f"dacwr 1 0x{ctx_reg(1, tm.CR_DESC7):04x} 0x{POINT_SETTLE:x}")
+        if kind == "dacrd":
+            case.add(f"dacrd {offset} 0x{own:04x}")
+        elif kind == "dacwr":
+            case.add(f"dacwr {offset} 0x{target:04x} 0x0")
+        elif kind == "seen":
+            case.add(f"wait {DEFER_SEEN_WAIT}")
+            case.add(f"rdlog 0x{own:04x}")
+            case.add(f"wrrd {offset} 0x{own:04x} 0x0 0x{own:04x}")
+        else:
+            case.add(f"wait {offset}")
+            case.add(f"wrrd {DEFER_BESIDE} 0x{own:04x} 0x0 0x{own:04x}")
+        case.add(f"wait {DEFER_ABORT}")
+        case.abort(1, bracket=False)
+        settle_down(case, 2, records)
+        for address in (own, *others.values()):
+            case.add(f"rdlog 0x{address:04x}")
+
+    case.blank("instance 1 lets go")
+    case.stop(1, 0)
+    case.idle(0, 20000)
+    case.lines.append("#@ defermeet 0 1 2")
+    return case.write()
+
+
+# =============================================================================
 # Main
 # =============================================================================
-GENERATORS = [ctl_clear_points_meet, ctl_clear_worst_meet, ctl_clear_overflows_meet]
+GENERATORS = [ctl_clear_points_meet, ctl_clear_worst_meet, ctl_clear_overflows_meet, ctl_clear_deferrals_meet]
 
 
 def main():
