@@ -474,6 +474,16 @@ the clear. The count must survive exactly those clears whose read does not
 show it yet. Both kinds of clear must be tried at every offset from -3 to +3
 from the count.
 
+The deferral of a head point has no cycle at the ports either, and the
+``#@ defermeet INST CTX OTHER`` directive places it with the same reads and
+judges the clears by the same rules, with DEFERRALS of context CTX as the
+counter. Clears of DEFERRALS of context OTHER and of OVERFLOWS of context CTX
+take the place of the other context's clears and must leave the count alone.
+The context unit counts deferrals and overflows through one path, so the
+second of them checks that a clear of one count in the cycle of the other
+does not remove it. All three kinds of clear must be tried at every offset
+from -3 to +3 from the count.
+
 3 Top-Level Cases
 =================
 
@@ -1085,6 +1095,20 @@ quad_guard_claims        three rounds in which instance 0 or 1 holds a point of
                          reads, and a write to the holding instance must be
                          refused. Sideband trace on (``claimguards`` on
                          instances 0 and 1)
+ctl_clear_deferrals_meet instance 1 holds 400 MHz with one point of S and D
+                         1,048,576. On instance 0, context 2 plays two points of
+                         D 1,024 at 100 and 110 MHz, and context 1 (weight 4,
+                         405 MHz, D 512) is submitted one cycle after the first
+                         DAC word of the first. At the next selection context 1
+                         is the candidate, conflicts and is passed over once,
+                         and it is aborted before the selection after that.
+                         DEFERRALS of context 1 is read or cleared with its
+                         access taken 226 to 306 cycles after the submit, and
+                         DEFERRALS of context 2 and OVERFLOWS of context 1 are
+                         cleared over the same span.
+                         Nine clears of a counted deferral place the clear, and
+                         81 more clears each carry a read in their acting cycle
+                         (``defermeet``)
 quad_enable_toggle       four instances with three contexts each in one 40 MHz
                          band, so nearly every claim conflicts and waits. Over 16
                          rounds each enable is cleared and set at random moments
@@ -1093,7 +1117,12 @@ quad_enable_toggle       four instances with three contexts each in one 40 MHz
                          tones may overlap on the DAC
 ======================== ========================================================
 
-quad_enable_toggle is written by hand, not by the generator.
+quad_enable_toggle is written by hand, not by the generator, and
+ctl_clear_deferrals_meet by ``dv/model/gen_meet_cases.py``. Its spans were
+centred on the count found by a first run of the case with coarser steps
+outside make. In ``make test-ctl_clear_deferrals_meet`` the count is first
+seen by a read taken 267 cycles after the submit of context 1, and the clears
+of all four kinds fall from 39 cycles before the count to 41 after it.
 
 The two-run cases need their reference run first: test-quad_iso_base_steady
 before test-quad_iso_steady, test-quad_iso_base_ramp before test-quad_iso_ramp
@@ -1346,6 +1375,16 @@ each trial by its own read. In a run of probe cases outside make, the first
 head point after the rings fill counted earlier than those of later trials,
 so the case opens with a read at a small offset, which does not see the
 count either way.
+
+The ``defermeet`` check makes the same assumption as ``overmeet``. Its case
+times a clear only against the deferral of a candidate whose tone conflicts
+with an active tone on the sideband, once per trial and on one context. A
+context passed over while ranked behind the candidate, a deferral after a
+lost claim and the second and third deferrals of one point are not timed
+against a clear at the top. Two copies of the logs of a passing run were put
+through the checker outside make, one with the final DEFERRALS read after the
+clear that meets the count set to 0, one with that after the clear a cycle
+later set to 1, and the check reported both.
 
 Every write of the engine carries AWID 0 (Interface Specification, section
 10.3), so write responses are never reordered across IDs, and no case
