@@ -210,8 +210,8 @@ IR-16 ``make pnr`` passed on the reports of   medium   Every unit layout starts 
                                                        failed or whose sources changed, and
                                                        ``make pnr`` fails on any failure
 IR-17 An OVERFLOWS or DEFERRALS clear acting  medium   A clear removes only the count that  ``test-ctl_clear_overflows_meet``,
-      one or two cycles after the count pulse          the register shows. Pulses that are  ``test-ctx-race``
-      reached the context unit. The pulse              pending or in the update stage count
+      one or two cycles after the count pulse          the register shows. Pulses that are  ``test-ctl_clear_deferrals_meet``,
+      reached the context unit. The pulse              pending or in the update stage count ``test-ctx-race``
       still waited for the shared                      after the clear
       incrementer, the clear emptied its
       pending count, and the count was lost

@@ -65,7 +65,8 @@ TB_SEEDS      := $(if $(TB_CASE_FILES),$(shell awk 'match($$0, /^[[:space:]]*see
 # The four-instance cases run longest, so they are listed first and start
 # first under make -j, the longest of them ahead of the others.
 TB_LONG       := quad_guards fair_defer_weights fair_defer_high fair_defer_equal quad_dr8_served \
-                 quad_iso_ramp quad_iso_steady quad_iso_base_steady quad_iso_base_ramp
+                 quad_iso_ramp quad_iso_steady quad_iso_base_steady quad_iso_base_ramp \
+                 ctl_clear_deferrals_meet
 TB_ORDER      := $(foreach case,$(TB_LONG),$(filter $(case),$(TB_CASES))) $(filter-out $(TB_LONG),$(TB_CASES_N4)) \
                  $(filter-out $(TB_CASES_N4),$(TB_CASES))
 TOP_TESTS     += $(addprefix test-,$(TB_ORDER))

@@ -511,10 +511,15 @@ as a known issue and does not fail the run.
   alike, seeds 1 to 30 met every bound, and only seed 20 failed, on the
   assertion that such a point is granted at once. No mutant row covers the
   grant classes.
-- No top-level case times a DEFERRALS clear against a deferral. Deferral
-  and overflow counts share one path in the context unit, whose bench clears
-  both against single count pulses and under random load (Tayberry-NEXT
-  Signal-Path Verification Plan, section 18.2).
+- `test-ctl_clear_deferrals_meet` times DEFERRALS clears against one kind
+  of deferral only, a candidate passed over for an active tone of another
+  instance, once per trial. Its check takes the count to fall at the same
+  offset in every trial, as the OVERFLOWS case does. A context passed over
+  while ranked behind the candidate, a deferral after a lost claim, and the
+  second and third deferrals of one point are not timed against a clear at
+  the top. The context unit's bench clears both counts against single count
+  pulses and under random load (Tayberry-NEXT Signal-Path Verification Plan,
+  section 18.2).
 - Some rules of the specification are checked only in the unit benches or
   the bound checkers, or not at all, because the engine's top-level bench
   cannot drive or see them. Its memory model answers SLVERR or DECERR on a
