@@ -189,7 +189,36 @@ module tnx_sched #(
         .o_fresh            (conflict_fresh)
     );
 
-    wire [CN-1:0] eligible = backlog & head_ready & conflict_fresh;
+    // ------------------------------------------------------------------------
+    // Time in the backlog
+    // ------------------------------------------------------------------------
+    // A context joins the choices in its fourteenth cycle in the backlog, the
+    // latest cycle in which the scan can have marked its head fresh. A fixed
+    // count keeps the choice independent of the scan position. A guard write
+    // restarts the count, because the head is then scanned again.
+    localparam [3:0] JOIN_AGE = 4'd13;
+
+    wire [CN-1:0] backlog_live = backlog & {CN{!i_guard_write}};
+    reg  [   3:0] backlog_age_reg[0:CN-1];
+    reg  [CN-1:0] joined;
+
+    always @(posedge clk) begin
+        for (c = 0; c < CN; c = c + 1) begin
+            if (!rst_n || !backlog_live[c]) begin
+                backlog_age_reg[c] <= 4'd0;
+            end else if (backlog_age_reg[c] != JOIN_AGE) begin
+                backlog_age_reg[c] <= backlog_age_reg[c] + 1'b1;
+            end
+        end
+    end
+
+    always @(*) begin
+        for (c = 0; c < CN; c = c + 1) begin
+            joined[c] = backlog_live[c] && (backlog_age_reg[c] == JOIN_AGE);
+        end
+    end
+
+    wire [CN-1:0] eligible = joined & head_ready & conflict_fresh;
 
     // ------------------------------------------------------------------------
     // Selection
@@ -281,22 +310,23 @@ module tnx_sched #(
         end
     end
 
-    // Every backlogged head must have been scanned, and the choice stages
-    // must have seen it, before a choice is made. A head that has just
-    // arrived would otherwise be passed over for up to a scan round.
-    wire       heads_stale = ((backlog & ~eligible) != {CN{1'b0}});
-    reg  [1:0] stale_history_reg;
+    // A promotion waits until every backlogged head has joined. An urgent
+    // claim holds the DAC idle, so it must not be raised while a newcomer
+    // that may be free is still counting in.
+    wire       heads_waiting = ((backlog & ~eligible) != {CN{1'b0}});
+    reg  [1:0] waiting_history_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            stale_history_reg <= 2'b11;
+            waiting_history_reg <= 2'b11;
         end else begin
-            stale_history_reg <= {stale_history_reg[0], heads_stale};
+            waiting_history_reg <= {waiting_history_reg[0], heads_waiting};
         end
     end
 
-    wire heads_settled = !heads_stale && (stale_history_reg == 2'b00);
-    wire decide        = (state_reg == ST_IDLE) && i_enable && m_point_ready && !slots_full && settled && heads_settled;
+    wire heads_joined = !heads_waiting && (waiting_history_reg == 2'b00);
+    wire decide_ok    = (pick != {CN{1'b0}}) || heads_joined;
+    wire decide       = (state_reg == ST_IDLE) && i_enable && m_point_ready && !slots_full && settled && decide_ok;
 
     assign claim_raise  = decide && ((target & eligible) != {CN{1'b0}});
     assign raise_urgent = target_urgent;

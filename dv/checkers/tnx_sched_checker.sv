@@ -39,7 +39,10 @@ module tnx_sched_checker (
     input wire                               slots_full,
     input wire [`TNX_SLOT_W-1:0]             alloc_slot,
     input wire [`TNX_CTX_W-1:0]              withdraw_ctx,
-    input wire [`TNX_SLOT_N-1:0]             held
+    input wire [`TNX_SLOT_N-1:0]             held,
+    input wire [`TNX_CTX_N-1:0]              joined,
+    input wire [`TNX_CTX_N-1:0]              head_ready,
+    input wire [`TNX_CTX_N-1:0]              conflict_fresh
 );
 
     localparam [2:0] ST_HOLD = 3'd3;
@@ -103,6 +106,10 @@ module tnx_sched_checker (
         m_tone_claim_valid && !i_enable && state_reg == 3'd1 |=> !m_tone_claim_valid);
     a_start_needs_claim: assert property (@(posedge clk) disable iff (!rst_n)
         i_point_start && state_reg == ST_HOLD |-> m_tone_claim_valid);
+
+    // A context joins the choices only with its head scanned
+    a_joined_scanned: assert property (@(posedge clk) disable iff (!rst_n)
+        (joined & ~(head_ready & conflict_fresh)) == 0);
 
     // Count pulses
     a_defer_head: assert property (@(posedge clk) disable iff (!rst_n)
@@ -447,7 +454,10 @@ bind tnx_sched tnx_sched_checker u_tnx_sched_checker (
     .slots_full          (slots_full),
     .alloc_slot          (alloc_slot),
     .withdraw_ctx        (withdraw_ctx),
-    .held                (u_slots.held_reg)
+    .held                (u_slots.held_reg),
+    .joined              (joined),
+    .head_ready          (head_ready),
+    .conflict_fresh      (conflict_fresh)
 );
 
 bind tnx_sched_select tnx_sched_select_checker u_tnx_sched_select_checker (

@@ -131,6 +131,9 @@ module tnx_sched_issue_formal (
             state_known: assert (state <= ST_GAP);
             issue_or_drop: assert ((state != ST_ISSUE) || u_sched.issue || u_sched.claim_lower);
 
+            // A context that has joined the choices has its head scanned
+            joined_scanned: assert ((u_sched.joined & ~(u_sched.head_ready & u_sched.conflict_fresh)) == {`TNX_CTX_N{1'b0}});
+
             // Both ways out of the issue state, so the claims are not vacuous
             issue_taken: cover ((state == ST_ISSUE) && u_sched.issue);
             issue_dropped: cover ((state == ST_ISSUE) && u_sched.claim_lower);
