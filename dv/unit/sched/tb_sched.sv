@@ -24,6 +24,7 @@ module tb_sched;
     localparam int MAX_FREQ    = 16;
     localparam int WINDOW      = 256;
     localparam int RECENT      = 24;
+    localparam int JOIN_AGE    = 13;
 
     // Requirement figures
     localparam real FAIR_LIMIT  = 2.0;
@@ -452,6 +453,12 @@ module tb_sched;
             logic [7:0]  bins_before;
             logic [31:0] claim_guard_expect;
             bit          changed_since_claim;
+            int          backlog_age   [CN];
+            logic [CN-1:0] part_now;
+            logic [CN-1:0] part_d1;
+            logic [CN-1:0] part_d2;
+            logic [CN-1:0] part_d3;
+            logic [CN-1:0] part_round;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -463,6 +470,11 @@ module tb_sched;
                     min_before     = guard_min[I];
                     bins_before    = guard_bins[I];
                     changed_since_claim = 0;
+                    part_now       = '0;
+                    part_d1        = '0;
+                    part_d2        = '0;
+                    part_d3        = '0;
+                    part_round     = '0;
                     slot_ctx.delete();
                     slot_id.delete();
                     slot_bank.delete();
@@ -474,6 +486,7 @@ module tb_sched;
                         last_conflict[c] = -1000;
                         ovf_seen[c]      = 0;
                         ovf_expect[c]    = 0;
+                        backlog_age[c]   = 0;
                     end
                 end else begin
                     automatic logic [CN-1:0] backlog;
@@ -482,6 +495,17 @@ module tb_sched;
 
                     backlog = head_valid[I] & ring_credit[I];
                     if (abort_valid[I]) backlog[abort_ctx[I]] = 1'b0;
+
+                    // Contexts that take part in the choices, from the fourteenth
+                    // cycle in the backlog without a guard write, and their history
+                    part_d3 = part_d2;
+                    part_d2 = part_d1;
+                    part_d1 = part_now;
+                    for (int c = 0; c < CN; c++) begin
+                        automatic bit live = backlog[c] && !guard_write[I];
+                        part_now[c]    = live && backlog_age[c] >= JOIN_AGE;
+                        backlog_age[c] = live ? ((backlog_age[c] < JOIN_AGE) ? backlog_age[c] + 1 : JOIN_AGE) : 0;
+                    end
 
                     // Conflicts of each head as seen on the sideband
                     for (int c = 0; c < CN; c++) begin
@@ -500,9 +524,24 @@ module tb_sched;
                         end
                     end
 
-                    // Heads in conflict when a claim of this round rises
+                    // Heads in conflict when a claim of this round rises, and the
+                    // contexts that its choice saw
                     if (claim_valid[I] && !claim_prev) begin
                         for (int c = 0; c < CN; c++) if (cycle - last_conflict[c] <= RECENT) round_conflict[c] = 1'b1;
+                        part_round = part_round | part_d3;
+                    end
+
+                    // Model choice without conflicts, among the contexts that
+                    // took part three cycles before the claim rose
+                    if (claim_valid[I] && !claim_prev) begin
+                        automatic int expected = -1;
+                        automatic int claimed = -1;
+                        for (int c = 0; c < CN; c++) begin
+                            if (part_d3[c] && (expected < 0 || model_deficit[c] > model_deficit[expected])) expected = c;
+                            if (u_dut.claim_ctx_reg[c]) claimed = c;
+                        end
+                        if (fair_exact && expected != claimed)
+                            fail($sformatf("inst %0d claimed ctx %0d, model chooses %0d from %b", I, claimed, expected, part_d3));
                     end
 
                     // Claim tone at its rise, under the settings of the cycle before
@@ -579,7 +618,6 @@ module tb_sched;
                         automatic int r = int'(p[`TNX_PT_CTX]);
                         automatic int wsum = 0;
                         automatic int limit = 0;
-                        automatic int expected = -1;
 
                         issue_count[I]++;
                         seq_ctx[I].push_back(r);
@@ -614,15 +652,11 @@ module tb_sched;
                                 u_dut.u_select.eligible_reg, u_dut.u_select.skip_reg, u_dut.u_select.conflict_reg, u_dut.u_select.urgent_reg);
                         end
 
-                        // Model choice without conflicts
+                        // Points passed over while ranked ahead and conflicting. Only a
+                        // context that took part in a choice of the round and still
+                        // takes part counts.
                         for (int c = 0; c < CN; c++) begin
-                            if (backlog[c] && (expected < 0 || model_deficit[c] > model_deficit[expected])) expected = c;
-                        end
-                        if (fair_exact && expected != r) fail($sformatf("inst %0d issued ctx %0d, model chooses %0d", I, r, expected));
-
-                        // Points passed over while ranked ahead and conflicting
-                        for (int c = 0; c < CN; c++) begin
-                            if (c != r && backlog[c] && round_conflict[c] &&
+                            if (c != r && part_round[c] && part_d1[c] && round_conflict[c] &&
                                 (model_deficit[c] > model_deficit[r] || (model_deficit[c] == model_deficit[r] && c < r))) begin
                                 head_passes[c]++;
                                 passed_now[c] = 1'b1;
@@ -635,6 +669,7 @@ module tb_sched;
                         end
 
                         round_conflict = '0;
+                        part_round     = '0;
 
                         // Model deficit update. The design sums the weights for the clamp a cycle
                         // after the issue, so a sweep that ends with this point is left out.
@@ -684,7 +719,9 @@ module tb_sched;
                         end
                     end
 
-                    // A new head starts its own counts
+                    // A new head starts its own counts, and a context out of the
+                    // backlog is no longer passed over
+                    part_round = part_round & backlog;
                     for (int c = 0; c < CN; c++) begin
                         if (!head_valid[I][c]) begin
                             round_conflict[c] = 1'b0;
@@ -1577,6 +1614,91 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Heads that enter the backlog just before the synthesizer is ready
+    // ------------------------------------------------------------------------
+    // Contexts 0 and 1 of instance 0 are always backlogged. Before each ready
+    // of the synthesizer one of contexts 2 to 7 enters with a single point,
+    // 0 to 27 cycles ahead of it. The choice must not wait for the newcomer,
+    // and it must follow the model among the contexts that take part. In the
+    // second part the only context that takes part conflicts with a long
+    // neighbour point when a free newcomer enters, and the newcomer must be
+    // claimed once it takes part instead of an urgent claim that waits for the
+    // neighbour.
+    task automatic test_newcomer();
+        int     rounds = 56;
+        int     late = 0;
+        fair_exact = 1;
+        clear_config();
+        cfg_weight[0][0]    = 3;
+        cfg_weight[0][1]    = 5;
+        cfg_remaining[0][0] = -1;
+        cfg_remaining[0][1] = -1;
+        for (int c = 2; c < CN; c++) cfg_weight[0][c] = c;
+        for (int c = 0; c < CN; c++) cfg_freq[0][c][0] = 32'h1000_0000 + 32'h0100_0000 * c;
+        enable[0] = 1'b1;
+        reset_all(4);
+        for (int r = 0; r < rounds; r++) begin
+            int     offset = r % 28;
+            int     c = 2 + r % 6;
+            int     count = start_count[0];
+            longint ready_at;
+            wait (start_count[0] > count);
+            ready_at = g_inst[0].play_rd;
+            while (cycle + offset + 1 < ready_at) @(negedge clk);
+            cfg_remaining[0][c] = 1;
+        end
+        wait_cycles(2000);
+        figures.push_back($sformatf("newcomers %0d, issues %0d", rounds, issue_count[0]));
+        figures.push_back($sformatf("max_start_gap_cycles %0d (limit %0d)", max_start_gap, START_LIMIT));
+        figures.push_back($sformatf("deferral_pulses %0d (expected 0)", defer_total));
+        if (max_start_gap > START_LIMIT) fail("start gap above limit");
+        if (defer_total != 0) fail("deferrals counted without conflicts");
+
+        // Promotion held while a newcomer counts in
+        fair_exact = 0;
+        for (int offset = 0; offset <= 16; offset++) begin
+            longint neighbour_end;
+            longint ready_at;
+            longint free_start = -1;
+            clear_config();
+            for (int i = 0; i < NI; i++) begin
+                start_count[i] = 0;
+                start_cycle_log[i].delete();
+                start_ctx_log[i].delete();
+                end_cycle_log[i].delete();
+            end
+            cfg_remaining[1][0] = 1;
+            cfg_dwell[1][0]     = 16384;
+            cfg_freq[1][0][0]   = 32'h3000_0000;
+            cfg_freq[0][0][0]   = 32'h3000_0000;
+            cfg_freq[0][1][0]   = 32'h6000_0000;
+            cfg_freq[0][2][0]   = 32'h6800_0000;
+            enable[1] = 1'b1;
+            reset_all(3);
+            wait (start_count[1] == 1);
+            @(negedge clk);
+            cfg_remaining[0][0] = 1;
+            cfg_remaining[0][1] = 1;
+            enable[0]           = 1'b1;
+            wait (start_count[0] == 1);
+            ready_at = g_inst[0].play_rd;
+            while (cycle + offset + 1 < ready_at) @(negedge clk);
+            cfg_remaining[0][2] = 1;
+            wait (end_cycle_log[1].size() == 1);
+            neighbour_end = end_cycle_log[1][0];
+            wait_cycles(400);
+            for (int k = 0; k < start_ctx_log[0].size(); k++) if (start_ctx_log[0][k] == 2) free_start = start_cycle_log[0][k];
+            figures.push_back($sformatf("offset %0d: free newcomer started in cycle %0d, neighbour point ended in cycle %0d, instance 0 order %s",
+                                        offset, free_start, neighbour_end, int_list(start_ctx_log[0])));
+            if (free_start < 0 || free_start > neighbour_end) begin
+                fail($sformatf("offset %0d: the free newcomer waited for the neighbour", offset));
+                late++;
+            end
+        end
+        figures.push_back($sformatf("free newcomers held behind the neighbour %0d (expected 0)", late));
+    endtask
+
+    // ------------------------------------------------------------------------
     // Main
     // ------------------------------------------------------------------------
     initial begin
@@ -1607,6 +1729,7 @@ module tb_sched;
                     "ring_drop":  test_ring_drop();
                     "settings":   test_settings(200000);
                     "guard_edge": test_guard_edge(300);
+                    "newcomer":   test_newcomer();
                     default:      fail({"unknown test ", test_name});
                 endcase
             end
