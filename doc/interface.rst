@@ -98,10 +98,11 @@ S + D to S+D+R-1   ramp down
 
 A point always starts at lane 0 and occupies ceil((S + D + R) / 4) cycles.
 The next point starts no earlier than the cycle after the last ramp-down
-sample and no earlier than 64 cycles after the previous point's start. With
-an eligible context whose claim wins at once, the next point starts within
-four cycles of the previous point's last sample. Samples outside a point are
-zero.
+sample and no earlier than 64 cycles after the previous point's start. When
+a context takes part in the selection (section 6.3) from the sixth cycle
+before the previous point's last sample on and its claim wins at once, the
+next point starts within four cycles of that sample. Samples outside a point
+are zero.
 
 4.2 DAC Words
 -------------
@@ -355,11 +356,23 @@ has its first point ready at most J + 7 = 1,058 cycles after its start, and a
 sweep started on an idle context at most 60 cycles after its start. The first
 point of a list sweep also waits for its first list entry (section 11).
 
+A context takes part in the selection from the 14th cycle of an unbroken run
+of cycles in which it is backlogged, so that the tone of its point has been
+compared with the sideband. A GUARD_MIN or GUARD_BINS write ends the run in
+the cycle in which it comes in force (section 6.1). A claim that rises on
+``m_tone_claim_valid`` in cycle t is chosen from the contexts that take part
+in cycle t - 3, and its context still takes part in cycle t - 1. A context
+that does not yet take part neither holds back a choice nor is passed over by
+it. A first point therefore takes part 13 cycles after it is ready when its
+ring has room, at most 73 cycles after the start of a sweep on an idle
+context, 20 to 23 cycles after the start of a queued sweep that meets the J
+condition, and at most 1,071 cycles after the start of any other sweep.
+
 Selection is a smooth deficit-weighted round robin with a cost of one per
-point. At each selection every backlogged context is credited its weight and
-the selected context is charged the sum of those weights. The candidate is
-the backlogged context with the largest deficit, the lowest index winning
-ties. A context that is not backlogged when a point is handed to the
+point. At each selection every backlogged context is credited its weight,
+whether it takes part or not, and the selected context is charged the sum of
+those weights. The candidate is the context with the largest deficit among
+those that take part, the lowest index winning ties. A context that is not backlogged when a point is handed to the
 synthesizer has its deficit reset to zero. After the credit and the charge,
 deficits are clamped to plus or minus twice the sum of the weights of the
 contexts that still have a sweep running (STATUS[0] set) after the
@@ -371,22 +384,27 @@ each context within two points of 256 x w / W, where W is the sum of the
 weights.
 
 If the candidate's tone conflicts with a tone on the sideband, or its claim
-loses, it is deferred and the next backlogged context that does not conflict
-is claimed instead. A deferral is counted for the candidate and for every
-other backlogged context that was passed over for a conflict while ranked
-ahead of the selected one (a larger deficit, or an equal one and a lower
-index). A context is passed over only by a claim
-chosen while it is backlogged, and only if it stays backlogged until that
-claim's point is handed to the synthesizer. A context that returns to the
-backlog while a claim is up, urgent or not, is therefore not passed over by
-that claim and takes part in the next choice. The point carries the deferred
-flag in its record. A context becomes urgent after its head point has been
-deferred three times, or at once when it is the candidate, conflicts, and no
-other backlogged context can run. The urgency and the deferral count belong to
-the head point and are kept while the context is out of the backlog. An urgent
-context is never passed over. The scheduler claims for the context with the
-largest deficit among the urgent contexts and the contexts whose tones are
-free and whose claims have not lost since the last selection, and holds an
+loses, it is deferred and the next context that takes part and does not
+conflict is claimed instead. A deferral is counted for the candidate and for
+every other context that takes part and was passed over for a conflict while
+ranked ahead of the selected one (a larger deficit, or an equal one and a
+lower index). A context is passed over only by a claim chosen while it takes
+part, and only if it stays backlogged until that claim's point is handed to
+the synthesizer and still takes part in the cycle before. A context that
+returns to the backlog while a claim is up, urgent or not, is therefore not
+passed over by that claim. The point carries the deferred flag in its record.
+A context becomes urgent after its head point has been deferred three times,
+or at once when it is the candidate, conflicts, no other context that takes
+part can run, and every backlogged context takes part in the three cycles
+before the claim rises. The last condition keeps an urgent claim, which holds
+the DAC idle, from being raised while a context that may be free has just
+entered the backlog. The urgency and the deferral count belong to the head
+point and are kept while the context is out of the backlog. An urgent context
+is never passed over. Until it takes part again after a return to the
+backlog, points of other contexts may be selected without passing it over.
+The scheduler claims for the context with the largest deficit among the
+urgent contexts and the contexts whose tones are free and whose claims have
+not lost since the last selection, all of them taking part, and holds an
 urgent claim until it wins. Every context ranked ahead of the one claimed is
 therefore blocked and not yet urgent, so no point is passed over for its
 conflict by more than three other points.
