@@ -115,9 +115,24 @@ deferral count stay with the head point. ``o_head_weight[c]`` is 0 while
 context c has no sweep running. The deficit clamp is twice the sum of
 ``i_head_weight`` as it stands in the cycle after the issue, which leaves out
 a sweep whose last point was just taken. When that take starts the next
-sweep of the context, the weight of the new sweep counts instead. The
-scheduler decides once every backlogged head has been scanned against the
-sideband, one context per cycle.
+sweep of the context, the weight of the new sweep counts instead.
+
+The scan compares the head tone of one context per cycle with the sideband,
+so a head that enters the backlog is marked fresh 6 to 13 cycles later,
+depending on where the scan stands (derived by reading the RTL). The
+scheduler therefore counts the cycles that each context has spent in the
+backlog (``backlog_age_reg``) and lets it join the choices in its 14th
+cycle, the latest in which the scan can have reached it. A cycle with
+``i_guard_write`` restarts the count, because the guard of the head is then
+formed and scanned again. A fixed count keeps the selection order
+independent of the scan position, so the scheduler bench can predict it.
+The bound assertion ``a_joined_scanned`` and the proof ``formal-sched-issue``
+check that a joined head is always ready and fresh. A choice is made from the
+contexts that had joined two cycles earlier and does not wait for a head that
+is still counting in. Only a promotion to an urgent claim waits until every
+backlogged head has joined in each of the last three cycles, because an
+urgent claim holds the DAC idle while a newcomer may be free. A backlogged
+context that has not yet joined is still credited its weight at an issue.
 ``i_busy`` is high while any pipeline credit is held. ``i_bank_busy[b]`` and
 ``i_line_busy[l]`` are high while a held credit belongs to a point bound to a
 valid bank ``b`` (BANK_VALID set) or limited by line ``l`` (LIM_EN set).

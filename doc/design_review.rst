@@ -223,6 +223,16 @@ IR-18 An idle linear sweep had its first      medium   Linear first points are s
       preparation result was swapped in and
       the round robin served that context
       first
+IR-19 In ``test-ctl_gap_sweep_start_even``    medium   A context joins the choices in its   ``test-sched-newcomer``,
+      context 2 entered the backlog 9 cycles           14th cycle in the backlog, counted   ``test-ctl_gap_sweep_start``,
+      before the synthesizer was ready at              again after a guard write (Interface ``test-ctl_gap_sweep_start_even``,
+      R = 16. No choice was made until its             Specification, section 6.3). A       ``test-sig_dr1_aborts``,
+      head had been scanned, so the next               choice does not wait for a head that ``test-sig_abort_burst``,
+      point started 8 cycles after the last            has not joined. Only a promotion to  ``a_joined_scanned``,
+      sample against 4. One entering head              an urgent claim waits for every      ``formal-sched-issue``
+      could hold the choice back by 15                 backlogged head
+      cycles, and heads entering one after
+      another by more
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review
