@@ -362,11 +362,12 @@ compared with the sideband. A GUARD_MIN or GUARD_BINS write ends the run in
 the cycle in which it comes in force (section 6.1). A claim that rises on
 ``m_tone_claim_valid`` in cycle t is chosen from the contexts that take part
 in cycle t - 3, and its context still takes part in cycle t - 1. A context
-that does not yet take part neither holds back a choice nor is passed over by
-it. A first point therefore takes part 13 cycles after it is ready when its
-ring has room, at most 73 cycles after the start of a sweep on an idle
-context, 20 to 23 cycles after the start of a queued sweep that meets the J
-condition, and at most 1,071 cycles after the start of any other sweep.
+that does not yet take part is not passed over by a choice and holds it back
+only where the choice would make a context urgent at once (below). A first
+point therefore takes part 13 cycles after it is ready when its ring has room,
+at most 73 cycles after the start of a sweep on an idle context, 20 to 23
+cycles after the start of a queued sweep that meets the J condition, and at
+most 1,071 cycles after the start of any other sweep.
 
 Selection is a smooth deficit-weighted round robin with a cost of one per
 point. At each selection every backlogged context is credited its weight,
