@@ -133,6 +133,7 @@ is still counting in. Only a promotion to an urgent claim waits until every
 backlogged head has joined in each of the last three cycles, because an
 urgent claim holds the DAC idle while a newcomer may be free. A backlogged
 context that has not yet joined is still credited its weight at an issue.
+
 ``i_busy`` is high while any pipeline credit is held. ``i_bank_busy[b]`` and
 ``i_line_busy[l]`` are high while a held credit belongs to a point bound to a
 valid bank ``b`` (BANK_VALID set) or limited by line ``l`` (LIM_EN set).

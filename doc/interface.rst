@@ -373,16 +373,16 @@ Selection is a smooth deficit-weighted round robin with a cost of one per
 point. At each selection every backlogged context is credited its weight,
 whether it takes part or not, and the selected context is charged the sum of
 those weights. The candidate is the context with the largest deficit among
-those that take part, the lowest index winning ties. A context that is not backlogged when a point is handed to the
-synthesizer has its deficit reset to zero. After the credit and the charge,
-deficits are clamped to plus or minus twice the sum of the weights of the
-contexts that still have a sweep running (STATUS[0] set) after the
-selection, backlogged or not. A sweep whose last point is the one just
-selected therefore no longer counts. When the next sweep of its context
-starts with that selection, the weight of the new sweep counts instead. With
-all contexts backlogged and no conflicts, any window of 256 points serves
-each context within two points of 256 x w / W, where W is the sum of the
-weights.
+those that take part, the lowest index winning ties. A context that is not
+backlogged when a point is handed to the synthesizer has its deficit reset to
+zero. After the credit and the charge, deficits are clamped to plus or minus
+twice the sum of the weights of the contexts that still have a sweep running
+(STATUS[0] set) after the selection, backlogged or not. A sweep whose last
+point is the one just selected therefore no longer counts. When the next sweep
+of its context starts with that selection, the weight of the new sweep counts
+instead. With all contexts backlogged and no conflicts, any window of 256
+points serves each context within two points of 256 x w / W, where W is the
+sum of the weights.
 
 If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next context that takes part and does not
