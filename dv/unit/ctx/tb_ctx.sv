@@ -423,6 +423,7 @@ module tb_ctx;
     logic [63:0] list_mem[logic [AW-1:0]];
     bit          list_bad_beat[logic [AW-1:0]];
     int          list_latency_max = 20;
+    bit          list_hold = 1'b0;
 
     typedef struct {
         longint          due;
@@ -458,7 +459,7 @@ module tb_ctx;
                 list_pending.push_back(r);
                 list_requests++;
             end
-            if (list_pending.size() > 0 && list_pending[0].due <= cycle) begin
+            if (!list_hold && list_pending.size() > 0 && list_pending[0].due <= cycle) begin
                 list_req_t r;
                 r = list_pending.pop_front();
                 list_rsp_valid <= 1'b1;
@@ -982,6 +983,7 @@ module tb_ctx;
             "race":     test_race();
             "sweepstart": test_sweepstart();
             "bounds":   test_bounds();
+            "grant":    test_grant();
             default:    check(1'b0, $sformatf("unknown test %s", test_name));
         endcase
 

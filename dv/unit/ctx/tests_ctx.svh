@@ -2378,3 +2378,183 @@ task automatic test_bounds();
              max_idle_first, IDLE_FIRST_BOUND, n_list, max_list_first);
     $display("bounds failures %0d", bounds_failures);
 endtask
+
+// ----------------------------------------------------------------------------
+// Point generator grant classes
+// ----------------------------------------------------------------------------
+localparam int GRANT_OFFSETS  = 9;
+localparam int GRANT_LATE_ASK = 54;
+
+bit     grant_watch = 1'b0;
+longint grant_pop [CN];
+longint grant_first [CN];
+bit     grant_idle [CN];
+int     grant_late_contest = 0;
+int     grant_first_contest = 0;
+int     grant_idle_worst = 0;
+int     grant_prepared_worst = 0;
+
+// First context a plain round robin would serve from a request set
+function automatic int grant_rr_pick(input logic [CN-1:0] want);
+    for (int k = 0; k < CN; k++) begin
+        int c;
+        c = (int'(dut.u_sweep.gen_rr_reg) + k) % CN;
+        if (want[c]) return c;
+    end
+    return -1;
+endfunction
+
+// Starts, first points and the contested grant cycles
+always @(posedge clk) begin
+    if (grant_watch && rst_n) begin
+        logic [CN-1:0] late;
+        logic [CN-1:0] first;
+        logic [CN-1:0] want;
+        late  = dut.u_sweep.late_want;
+        first = dut.u_sweep.first_want;
+        want  = dut.u_sweep.gen_want;
+        if (late != '0 && !late[grant_rr_pick(first)]) grant_late_contest++;
+        if (late == '0 && first != '0 && !first[grant_rr_pick(want)]) grant_first_contest++;
+
+        for (int c = 0; c < CN; c++) begin
+            if (grant_pop[c] >= 0 && grant_first[c] < 0 && cycle > grant_pop[c] && head_valid[c]) begin
+                grant_first[c] = cycle;
+            end
+            if (dut.pop[c]) begin
+                grant_pop[c]   = cycle;
+                grant_first[c] = -1;
+                grant_idle[c]  = !dut.running[c];
+            end
+        end
+    end
+end
+
+task automatic grant_watch_clear();
+    for (int c = 0; c < CN; c++) begin
+        grant_pop[c]   = -1;
+        grant_first[c] = -1;
+        grant_idle[c]  = 1'b0;
+    end
+endtask
+
+task automatic grant_check_first(input int c, input bit idle, input int low, input int high, input string what);
+    int wait_cycles;
+    wait_cycles = int'(grant_first[c] - grant_pop[c]);
+    check(grant_pop[c] >= 0 && grant_first[c] >= 0 && grant_idle[c] == idle,
+          $sformatf("%s: ctx %0d start in cycle %0d (idle %0d), first point in cycle %0d", what, c,
+                    grant_pop[c], grant_idle[c], grant_first[c]));
+    check(wait_cycles >= low && wait_cycles <= high,
+          $sformatf("%s: ctx %0d first point %0d cycles after its start, expected %0d to %0d", what, c,
+                    wait_cycles, low, high));
+    if (idle && wait_cycles > grant_idle_worst) grant_idle_worst = wait_cycles;
+    if (!idle && wait_cycles > grant_prepared_worst) grant_prepared_worst = wait_cycles;
+    $display("grant %s: ctx %0d first point %0d cycles after its start", what, c, wait_cycles);
+endtask
+
+// Takes a head at the cycle now under way, after the take process has run
+task automatic grant_take_now(input int c);
+    #0.2;
+    check(head_valid[c], $sformatf("grant: ctx %0d head valid for its take", c));
+    if (head_valid[c]) take_point(c, head_point[c*PTW+:PTW]);
+endtask
+
+// An idle start on context 0 whose late first point asks in the same cycle
+// as the prepared first point of context 2, right after a grant to context
+// 1 has moved the rotating pointer to 2
+task automatic grant_late_first();
+    desc_t      d;
+    logic [1:0] resp;
+    int         contest_before;
+
+    take_enable = 1'b0;
+    submit_linear(2, linear_desc(2, 0, 48'd40_000, 48'd40_000, 1, 256, 64));
+    submit_linear(2, linear_desc(2, 0, 48'd41_000, 48'd42_000, 2, 256, 64));
+    submit_linear(1, linear_desc(1, 0, 48'd50_000, 48'd60_000, 40, 256, 64));
+    wait_heads(8'h06, 2000);
+    repeat (PREP_J + 50) @(negedge clk);
+
+    d = linear_desc(0, 0, 48'd70_000, 48'd71_000, 5, 256, 64);
+    for (int w = 0; w < 7; w++) wr(creg(0, 8'(4 * w)), d[w], `TNX_RESP_OKAY, "staging");
+    grant_watch_clear();
+    contest_before = grant_late_contest;
+    axi_write(creg(0, `TNX_CR_DESC7), d[7], resp);
+    check(resp == `TNX_RESP_OKAY, "grant: submit to the idle context 0");
+    model_linear(0, d);
+
+    // Take 1 in the cycle the preparation of 0 ends, and the last point of 2
+    // in the next
+    for (int n = 0; n < 200 && !(dut.prep_valid && dut.prep_ctx == 3'd0); n++) begin
+        @(negedge clk);
+        #0.1;
+    end
+    check(dut.prep_valid && dut.prep_ctx == 3'd0, "grant: preparation of ctx 0 seen");
+    grant_take_now(1);
+    @(negedge clk);
+    grant_take_now(2);
+    repeat (80) @(negedge clk);
+
+    grant_check_first(0, 1'b1, 1, IDLE_FIRST_BOUND, "late first point");
+    grant_check_first(2, 1'b0, PREPARED_MIN, PREPARED_MAX, "prepared first point");
+    check(grant_pop[2] == grant_pop[0] + longint'(GRANT_LATE_ASK) - 1,
+          $sformatf("grant: ctx 2 started in cycle %0d, ctx 0 in cycle %0d", grant_pop[2], grant_pop[0]));
+    check(grant_late_contest > contest_before, "grant: late first point met a first point the pointer favoured");
+
+    take_enable = 1'b1;
+    take_pct    = 100;
+    drain(100000);
+endtask
+
+// The prepared first point of context 7 asks while the next points of
+// contexts 4 to 6 and the first entries of list sweeps on contexts 0 to 3
+// pile up ahead of it. The list answers are released OFFSET cycles after the
+// first of the four takes, or that many cycles before it when negative.
+task automatic grant_first_ahead(input int offset);
+    int contest_before;
+
+    take_enable = 1'b0;
+    list_hold   = 1'b1;
+    submit_linear(7, linear_desc(7, 0, 48'd80_000, 48'd80_000, 1, 256, 64));
+    submit_linear(7, linear_desc(7, 0, 48'd81_000, 48'd81_500, 2, 256, 64));
+    for (int c = 4; c < 7; c++) begin
+        submit_linear(c, linear_desc(c, 0, 48'd90_000 * c, 48'd90_000 * c + 48'd700, 8, 256, 64));
+    end
+    for (int c = 0; c < 4; c++) submit_list(c, 3, -1, -1);
+    wait_heads(8'hF0, 5000);
+    repeat (PREP_J + 50) @(negedge clk);
+
+    grant_watch_clear();
+    contest_before = grant_first_contest;
+    fork
+        begin
+            repeat (offset > 0 ? offset : 0) @(negedge clk);
+            list_hold = 1'b0;
+        end
+        begin
+            repeat (offset < 0 ? -offset : 0) @(negedge clk);
+            for (int c = 4; c < CN; c++) begin
+                @(negedge clk);
+                grant_take_now(c);
+            end
+        end
+    join
+    repeat (40) @(negedge clk);
+
+    grant_check_first(7, 1'b0, PREPARED_MIN, PREPARED_MAX, $sformatf("prepared first point, offset %0d", offset));
+    check(grant_first_contest > contest_before || offset != 0,
+          "grant: prepared first point met other points the pointer favoured");
+
+    take_enable = 1'b1;
+    take_pct    = 100;
+    drain(100000);
+endtask
+
+task automatic test_grant();
+    grant_watch = 1'b1;
+    grant_late_first();
+    for (int k = 0; k < GRANT_OFFSETS; k++) grant_first_ahead(k - GRANT_OFFSETS / 2);
+    grant_watch = 1'b0;
+    $display("grant late first points contested %0d cycles, prepared first points %0d cycles",
+             grant_late_contest, grant_first_contest);
+    $display("grant idle first point up to %0d cycles, prepared first point up to %0d cycles",
+             grant_idle_worst, grant_prepared_worst);
+endtask

@@ -25,7 +25,9 @@ CTX_STAMP    := $(CTX_DIR)/build.status
 # race: counter and interrupt clears, reads and a calibration swap against events in one cycle
 # sweepstart: queued sweeps start at the end of the previous one, bound to the bank active then
 # bounds: idle starts and first points against their bounds under random load
-CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race sweepstart bounds
+# grant: late and prepared first points against other requests the pointer favours
+CTX_CASES    := regs checks linear list abort cal limit counters reset ramp guard race sweepstart bounds \
+                grant
 
 UNIT_TESTS += $(addprefix test-ctx-,$(CTX_CASES))
 
@@ -57,7 +59,7 @@ test-ctx-$(1): $(CTX_STAMP)
 	fi; \
 	timeout 900 $(CTX_BIN) +TEST=$(1) $(CTX_SIM_ARGS) > $$$$log 2>&1; \
 	if grep -qx "TEST PASS $(1)" $$$$log && ! grep -qE "Assertion failed|%Error|ERROR" $$$$log; then \
-	    { echo PASS; grep -E "^(checks|linear|list|guard|race|sweepstart|prepared|unprepared|bounds) " $$$$log; } > $$$$res; \
+	    { echo PASS; grep -E "^(checks|linear|list|guard|race|sweepstart|prepared|unprepared|bounds|grant) " $$$$log; } > $$$$res; \
 	    echo "test-ctx-$(1): PASS"; \
 	else \
 	    { echo FAIL; grep -E "ERROR|Assertion|%Error|^checks" $$$$log | head -n 40; \
