@@ -1925,9 +1925,9 @@ it follows the tail as written.
 ===================
 
 Deliberate one-line faults check that the tests detect a wrong line of RTL.
-The engine has 83 rows. Sixty were drawn at random, four of which have left
-the table because their lines are gone, and 27 more (m61 to m66, m97 to
-m110 and m112 to m118) were picked by hand on logic added after the second
+The engine has 87 rows. Sixty were drawn at random, four of which have left
+the table because their lines are gone, and 31 more (m61 to m66, m97 to
+m110 and m112 to m122) were picked by hand on logic added after the second
 draw. ``dv/mutants/draw.sh`` draws lines with ``shuf`` from
 the hand-written RTL of the seven units and ``tnx_sincos.v``. Comments, blank
 lines, declarations without logic, loop headers, port connections and
@@ -2217,14 +2217,44 @@ hold that was then removed, left with its line. Every test of these rows is
 a context unit bench test (``test-ctx-sweepstart``, ``test-ctx-checks``,
 ``test-ctx-list``).
 
-The outcome of the 83 rows is given in the following table, from the result
-column of ``dv/mutants/mutants.tsv`` and the two-core CI run of section 15.
-No row is waived and none survived.
+Rows m119 to m122 were picked by hand on the grant classes of the point
+generator in ``tnx_ctx_sweep.v`` (Tayberry-NEXT Engine Design Description,
+section 3.7). They are listed in the following table.
+
+====== ================== ===================================== =====================
+Mutant Operator           Change                                Test
+====== ================== ===================================== =====================
+m119   stuck-at-zero      class 1 ignored, so a first point     ``test-ctx-grant``
+                          after a late swap competes in class 2
+m120   stuck-at-zero      class 2 ignored, so a linear first    ``test-ctx-grant``
+                          point goes through the round robin
+                          with every other point
+m121   drop-negation      class 1 given to list sweeps after a  ``test-ctx-bounds``
+                          late swap in place of linear ones
+m122   drop-term          every request in class 1, so the      ``test-ctx-bounds``
+                          grant is a plain round robin
+====== ================== ===================================== =====================
+
+All four first ran against ``test-ctx-bounds`` at its default seed. m121
+and m122 were killed there, m121 by ``a_late_first_single`` and m122 by
+``a_idle_first_bound``. m119 and m120 survived it and every other case of
+the context bench, because no case made a first point meet a request that
+the rotating pointer favoured. The case ``grant`` (section 19) was added for
+them. It kills m119 with ``a_late_first_served`` in the cycle in which the
+late first point of context 0 loses to the first point of context 2, and
+m120 with a prepared first point 11 cycles after its start, in the one round
+of the case whose list answers are released with the first take. The four
+rows ran with ``make mutants MUTANT_ROWS="m119 m120 m121 m122"
+MUTANT_UNITS=ctx MUTANT_JOBS=2`` on the shared project machine, outside CI.
+
+The outcome of the 87 rows is given in the following table, from the result
+column of ``dv/mutants/mutants.tsv``, the two-core CI run of section 15 and,
+for m119 to m122, the run named above. No row is waived and none survived.
 
 ================ ====== ==================================================
 Result           Rows   Mutants
 ================ ====== ==================================================
-killed           78     every row not listed below
+killed           82     every row not listed below
 equivalent       5      m05, m08, m34, m52, m56
 ================ ====== ==================================================
 
@@ -2233,13 +2263,13 @@ equivalent       5      m05, m08, m34, m52, m56
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and of the
 distance-to-fault engine (section 16.3) and prints one summary line. The
-engine's 23 entries are 20 proofs and three covers, and the distance-to-fault
+engine's 27 entries are 22 proofs and five covers, and the distance-to-fault
 engine adds three proofs and two covers. A cover shows that the harness of its
 proof reaches the situation that the proof is about, so the proof is not
 vacuous. An entry passes only when SymbiYosys reports PASS, so a failure, an
 undecided engine, an unreached cover or a time-out fails the target. Each
-property of the scheduler slot, claim and pair proofs, the queue proofs and
-the ring proofs is written as a one-expression assertion for the proof and
+property of the scheduler slot, claim and pair proofs, the queue proofs, the
+ring proofs and the grant proofs is written as a one-expression assertion for the proof and
 also as concurrent SVA in the bound checker of its unit, which every
 simulation runs. The properties of the exclusion proofs (section 11.3) are
 written for the proofs and are not all repeated in the bound checkers. The
@@ -2292,6 +2322,16 @@ ctx-states             full size, every input free: queue engine state  k-induct
                        codes 0 to 10, register write state codes 0 to 5
 demod-states           full size, every input free: capture state       abc pdr         unbounded
                        codes 0 to 5
+ctx-prep               two contexts, every input free: preparations     k-induction     unbounded
+                       end at least 29 cycles apart, a due descriptor
+                       read waits at most 2 cycles
+ctx-prep-reach         cover of preparations 29 cycles apart and of a   smtbmc yices    cover, 70 cycles
+                       read that waited 2 cycles
+ctx-late               sweep block at two contexts, engine rules        k-induction     unbounded
+                       assumed: at most one late first point, a late
+                       first point that asks is granted
+ctx-late-reach         cover of late first points on both contexts and  smtbmc yices    cover, 70 cycles
+                       of one meeting a first point of the other
 ====================== ================================================ =============== ==================
 
 The claim and pair proofs run at a reduced size (6-bit tones and guards, two
@@ -2574,6 +2614,75 @@ formal-db-limit-reach    PASS   3 s        1 s
 formal-ctx-states        PASS   13 s       6 s
 formal-demod-states      PASS   below 1 s  below 1 s
 ======================== ====== ========== ============
+
+11.4 Point Generator Grant
+--------------------------
+
+An idle start has its first point 60 cycles after its start only if the
+first point after its late swap is granted the point generator in the cycle
+in which it asks (Tayberry-NEXT Engine Design Description, section 3.7).
+That rests on two rules of the queue engine. Preparations end at least 29
+cycles apart, and the descriptor of a started sweep is read soon after its
+start, so a late first point leaves class 1 long before another can enter
+it. Two proofs at two contexts hold these rules.
+
+``ctx-prep`` holds ``tnx_ctx_engine`` with every input free and reset
+possible in any cycle. It proves that preparations end at least 29 cycles
+apart and that a descriptor read, once due, waits at most 2 cycles, for one
+read of the other context and one job read. Seven support assertions tie
+the job state and the count of the window increment to the cycles since the
+last preparation, so the induction closes at depth 4.
+
+``ctx-late`` holds ``tnx_ctx_sweep`` alone. The harness keeps the engine's
+rules as assumptions: preparations at least 29 cycles apart, a due
+descriptor read within 8 cycles, which allows for eight contexts, one read
+a cycle and only of a due descriptor, and the load in the next cycle unless
+the context is aborted. Queue
+counts, job loads, preparation results, takes, aborts and list buffers are
+free. It proves that at most one context holds a first point after a late
+swap (``late_first_single``) and that such a point, when it asks, is granted
+(``late_first_served``). Twenty support assertions for each context place the descriptor
+read, the generator pipeline and the late first point against the cycles
+since the last preparation, so the induction closes at depth 3.
+
+The covers ``ctx-prep-reach`` and ``ctx-late-reach`` show that both bounds
+are reached and both properties are tested. The first reaches two
+preparations exactly 29 cycles apart and a read that waited 2 cycles. The
+second reaches late first points on both contexts one after the other, and a
+late first point asking in the same cycle as a first point of the other
+context.
+
+The two proofs are joined by the rules, not within one harness. The spacing
+that ``ctx-late`` assumes is what ``ctx-prep`` proves, and the read wait of 8
+cycles is wider than the 2 proved at two contexts. At eight contexts the
+rules rest on simulation, where the queue checker asserts the spacing
+(``a_prep_spacing``) and a load within 10 cycles of the pop
+(``a_load_bound``), and the sweep checker asserts both grant properties
+(``a_late_first_single``, ``a_late_first_served``). The support assertions
+are not repeated in simulation.
+
+A first harness held the engine and the sweep block together with all three
+properties and no support assertions. ``abc pdr`` left it undecided after
+10 minutes, so it is not part of ``make formal``. On copies of the sweep
+block with the faults of m119, m121 and m122 (section 10), the induction of
+``ctx-late`` fails, m119 on ``late_first_served`` and the other two on
+support assertions, and a bounded run of 70 cycles fails at step 4 for m121.
+The same bounded run passes for m119, whose failing case needs more
+preparations than 70 cycles hold. m120 passes, because neither property
+concerns class 2.
+
+Run one at a time on the shared project machine, the entries took the clock
+times that SymbiYosys reported, listed in the following table. An earlier
+run of ``formal-ctx-late-reach`` took 110 s.
+
+======================== ====== ==========
+Make target              Result Clock time
+======================== ====== ==========
+formal-ctx-prep          PASS   below 1 s
+formal-ctx-prep-reach    PASS   11 s
+formal-ctx-late          PASS   below 1 s
+formal-ctx-late-reach    PASS   77 s
+======================== ====== ==========
 
 12 Fairness and Deferral
 ========================
@@ -3029,12 +3138,14 @@ on a loaded machine took 4,646 s without its last five mutant rows, with
 about 31 minutes for lint, elab, test and coverage, 5 for formal and 42 for
 mutants, so the time depends strongly on the load.
 
-``make test`` holds 321 tests: 85 unit-bench targets (59 of the engine, the
+``make test`` holds 322 tests: 86 unit-bench targets (60 of the engine, the
 model self-test included, and 26 of the distance-to-fault engine) and 236
 top-level cases (140 of the engine, of which 20 run on the four-instance
-build, and 96 of the distance-to-fault engine). ``make formal`` holds 28
-entries, and ``dv/mutants/mutants.tsv`` holds 113 rows, 83 of the engine and
-30 of the distance-to-fault engine.
+build, and 96 of the distance-to-fault engine). ``make formal`` holds 32
+entries, and ``dv/mutants/mutants.tsv`` holds 117 rows, 87 of the engine and
+30 of the distance-to-fault engine. The CI runs above were made before the
+context bench case ``grant``, the four grant proofs and rows m119 to m122
+were added.
 
 15.1 Shared Runs and Builds
 ---------------------------
@@ -3097,7 +3208,8 @@ its top-level cases, and fails below 90 %, on an unreached cover point, or on
 an exclusion whose line text has moved.
 
 ``make formal`` runs the SymbiYosys proofs of the scheduler, the record
-writer, the demodulator queues, the descriptor queues, and of the
+writer, the demodulator queues, the descriptor queues, the preparation
+spacing and first-point grant of the context unit, and of the
 distance-to-fault engine's job queue and buffer ownership (sections 11 and
 16.3). ``make mutants`` runs the deliberate faults of
 ``dv/mutants/mutants.tsv`` against their tests, ends with ``N killed, N
@@ -3984,14 +4096,66 @@ of the RTL whose generator grant is a plain round robin, seeds 7, 11, 23 and
 26 fail with idle first points of 61 cycles.
 
 The bound checker of the sweep block asserts the 60-cycle bound for every
-idle start whose preparation is not a list (``a_idle_first_bound``), and
-that at most one context waits in the first grant class
-(``a_late_first_single``). The queue checker asserts that preparations end
+idle start whose preparation is not a list (``a_idle_first_bound``), that at
+most one context waits in the first grant class (``a_late_first_single``),
+and that a first point of that class is granted whenever it asks
+(``a_late_first_served``). The queue checker asserts that preparations end
 at least 29 cycles apart (``a_prep_spacing``). These run in the context unit
-bench and in the engine's top-level bench. The worst idle start seen (789 cycles) stays
+bench and in the engine's top-level bench, and the last three are also
+proved at two contexts (section 11.4). The worst idle start seen (789 cycles) stays
 below the design figure of 1,120 cycles, and the worst queued first point
 (698 cycles) below the 1,058 of the design, so the case does not reach
 either worst case. List sweeps are measured but not checked, because the
 specification gives no bound from the first list entry to the first point.
 The case drives no aborts, list errors or limit loads, and it observes the
 start on the queue pop of ``tnx_ctx`` rather than on a STATUS read.
+
+Random load seldom makes a first point meet a request that the rotating
+pointer would serve first, so ``bounds`` passed on copies of the RTL with
+class 1 or class 2 ignored (m119, m120, section 10). The case ``grant``
+(``make test-ctx-grant``) makes both meetings on purpose. In the first,
+context 1 runs a long sweep, and context 2 runs a one-point sweep with a
+prepared sweep queued behind it whose descriptor has been next for more than
+J cycles. Context 0 then starts idle. The bench takes the head of context 1
+in the cycle in which the preparation of context 0 ends, and the last point
+of context 2 in the next cycle. The first point of context 0 after its late
+swap then asks in the same cycle as the first point of context 2, and the
+grant to context 1 has moved the rotating pointer to context 2. Context 0
+must have its first point at most 60 cycles after its start, and context 2
+its own 7 to 10 cycles after its start.
+
+In the second, list sweeps on contexts 0 to 3 wait for their first entries,
+whose list answers the bench holds back. Contexts 4 to 6 run linear sweeps,
+and context 7 runs a one-point sweep with a prepared sweep queued behind it
+as above. The heads of contexts 4 to 6 and the last point of context 7 are
+taken in four consecutive cycles, and the held answers are released in the
+cycle of the first take or up to four cycles before or after it, one round
+for each of the nine offsets. The first point of context 7 must come 7 to
+10 cycles after its start in every round. In both meetings the case also
+counts, from inside the unit, the cycles in which a plain round robin would
+have served another request first, and it fails unless the first meeting
+and the round at offset 0 each have such a cycle.
+
+The results of ``make test-ctx-grant`` at its default seed 7 are listed in
+the following table. Seeds 1 to 30, run from the bench binary, passed with
+the same worst figures and contested-cycle counts.
+
+======================================== ========== ========
+Quantity                                 Required   Measured
+======================================== ========== ========
+idle first point after the late swap     at most 60 60
+prepared first point, first meeting      7 to 10    9
+prepared first point, each of 9 rounds   7 to 10    7
+contested cycles, first meeting          at least 1 1
+contested cycles, round at offset 0      at least 1 1
+======================================== ========== ========
+
+The prepared first point of the first meeting asks in the cycle in which
+its descriptor is read. Having lost that cycle to the late first point, it
+asks again only once the descriptor is loaded, two cycles later, so it comes
+9 cycles after its start and not 8. Over the nine rounds of the second
+meeting three cycles are contested, one each at offsets -4, -2 and 0, as a
+copy of the bench that printed each round showed. With class 2 ignored the
+prepared first point is late only in the round at offset 0, so the check
+depends on the list answer timing of the bench's memory model and on the
+order in which the list unit issues its reads.

@@ -29,7 +29,6 @@ module tnx_ctx_prep_formal (
     localparam PREP_SPACING = 29;
     localparam READ_WAIT = 2;
 
-    localparam [3:0] ST_IDLE = 4'd0;
     localparam [3:0] ST_READ = 4'd1;
     localparam [3:0] ST_LOAD = 4'd2;
     localparam [3:0] ST_DIFF_LOW = 4'd3;
