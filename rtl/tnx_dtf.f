@@ -11,6 +11,8 @@ rtl/tnx_db_log.v
 rtl/tnx_dtf_window_rom.v
 rtl/tnx_dtf_exp_rom.v
 rtl/tnx_dtf_window.v
+rtl/tnx_dtf_window_log_rom.v
+rtl/tnx_dtf_window_log.v
 rtl/tnx_dtf_kernel.v
 rtl/tnx_dtf_prep.v
 rtl/tnx_dtf_post.v

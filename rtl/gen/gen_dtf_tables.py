@@ -3,7 +3,7 @@
 # gen_dtf_tables.py
 # Writes the window and exponent tables of tnx_dtf
 # ============================================================================
-"""Two constant tables for the sample path of tnx_dtf_prep.
+"""Three constant tables for the sample path of tnx_dtf_prep.
 
 tnx_dtf_window_rom.v: for the Hann and the two Kaiser windows, entry i holds
 the window at t = i / 512 in 1/2^19 (two guard bits above the 18-bit value,
@@ -16,8 +16,17 @@ tnx_dtf_exp_rom.v: entry i holds 2^(i / 256) in 1/2^19, moved the same way,
 and the step to the next entry. tnx_dtf_prep interpolates it to the 18-bit
 mantissa of 10^(c / 20480).
 
-Both tables are checked here against their formula with the arithmetic of
-the RTL: the window over every N from 2 to 2,048 from the position step
+tnx_dtf_window_log_rom.v: -log2 of the Hann and Kaiser windows over
+s = 1 - t, in octaves of s from [1/2, 1) down to [2^-11, 2^-10) with 32
+segments each. Entry (z, i) holds the value at the start of segment i of
+octave z in 1/2^20, its drop to the segment end, and the curvature term
+2 (g0 + g1) - 4 gm that makes the quadratic through the two ends and the
+middle. tnx_dtf_window_log interpolates it with 16 fraction bits, so the
+window keeps its relative precision at the edges, where the linear table
+has only its absolute step.
+
+The tables are checked here against their formula with the arithmetic of
+the RTL: the windows over every N from 2 to 2,048 from the position step
 floor(2^32 / (N + 1)), the mantissa over every magnitude code. With --check
 the committed files must match a fresh generation.
 """
@@ -58,6 +67,18 @@ EXP_K_LOW = EXP_K & 0xFFF
 MAG_MIN = -(1 << 19)
 MAG_CLIP = 6144
 
+# Log window table
+LOG_OCTAVES = 11
+LOG_OCTAVE_W = 4
+LOG_INDEX_W = 5
+LOG_SEGMENTS = 1 << LOG_INDEX_W
+LOG_FRAC_W = 16
+LOG_VALUE_FRAC = 20
+LOG_BASE_W = 25
+LOG_DROP_W = 18
+LOG_CURVE_W = 13
+LOG_HALF_W = 31
+
 LIMIT = 2.0 ** -17
 
 
@@ -72,6 +93,15 @@ def window_formula(code, t):
         return np.cos(np.pi * t / 2.0) ** 2
     beta = 6.0 if code == 2 else 13.0
     return np.i0(beta * np.sqrt(np.clip(1.0 - t * t, 0.0, None))) / np.i0(beta)
+
+
+def window_of_s(code, s):
+    """Window at t = 1 - s, written so that it keeps its precision as s -> 0."""
+    s = np.asarray(s, dtype=float)
+    if code == 1:
+        return np.sin(np.pi * s / 2.0) ** 2
+    beta = 6.0 if code == 2 else 13.0
+    return np.i0(beta * np.sqrt(s * (2.0 - s))) / np.i0(beta)
 
 
 def second_derivative(func, t, h):
@@ -102,6 +132,24 @@ def window_table(code):
     return base, slope
 
 
+def log_window_table(code):
+    """Start value, drop and curvature of every segment, in 1/2^20."""
+    z = np.repeat(np.arange(LOG_OCTAVES), LOG_SEGMENTS)
+    i = np.tile(np.arange(LOG_SEGMENTS), LOG_OCTAVES)
+    width = np.exp2(-(z + 1.0)) / LOG_SEGMENTS
+    start = np.exp2(-(z + 1.0)) + i * width
+
+    def value(s):
+        return np.floor(-np.log2(window_of_s(code, s)) * (1 << LOG_VALUE_FRAC) + 0.5).astype(np.int64)
+
+    g0, g1, gm = value(start), value(start + width), value(start + width / 2.0)
+    base, drop, curve = g0, g0 - g1, 2 * (g0 + g1) - 4 * gm
+    assert base.min() >= 0 and base.max() < (1 << LOG_BASE_W)
+    assert drop.min() >= 0 and drop.max() < (1 << LOG_DROP_W)
+    assert -(1 << (LOG_CURVE_W - 1)) <= curve.min() and curve.max() < (1 << (LOG_CURVE_W - 1))
+    return base, drop, curve
+
+
 def exp_table():
     base, slope = centred_table(
         lambda t: np.exp2(t), EXP_SEGMENTS, (1 << (MANT_W - 1)) << EXP_GUARD, 1 << (EXP_GUARD - 1)
@@ -126,6 +174,27 @@ def window_rtl(code, position, tables):
     base, slope = tables[code]
     value = base[index] + ((slope[index] * frac) >> WIN_FRAC_W)
     return value >> WIN_GUARD
+
+
+def log_window_rtl(code, half, tables):
+    """-log2 of the window in 1/2^20 from tnx_dtf_window_log, for the
+    mirrored positions j floor(2^32 / (N + 1)), j = min(k + 1, N - k)."""
+    half = np.asarray(half, dtype=np.int64)
+    if code == 0:
+        return np.zeros(half.shape, dtype=np.int64)
+    low = np.minimum(half, (1 << LOG_HALF_W) - 1)
+    top = np.floor(np.log2(np.maximum(low, 1))).astype(np.int64)
+    octave = np.minimum(LOG_HALF_W - 1 - top, LOG_OCTAVES - 1)
+    norm = (low << octave) & ((1 << LOG_HALF_W) - 1)
+    index = (norm >> (LOG_HALF_W - 1 - LOG_INDEX_W)) & (LOG_SEGMENTS - 1)
+    frac = (norm >> (LOG_HALF_W - 1 - LOG_INDEX_W - LOG_FRAC_W)) & ((1 << LOG_FRAC_W) - 1)
+    return log_interpolate(tables[code], octave * LOG_SEGMENTS + index, frac)
+
+
+def log_interpolate(table, address, frac):
+    base, drop, curve = table
+    square = (frac * (((1 << LOG_FRAC_W) - 1) - frac)) >> LOG_FRAC_W
+    return base[address] - ((drop[address] * frac) >> LOG_FRAC_W) - ((curve[address] * square) >> LOG_FRAC_W)
 
 
 def mantissa_rtl(code, tables):
@@ -160,6 +229,37 @@ def window_errors(tables):
                 worst, worst_n = error, n
         worst_all = max(worst_all, worst)
         lines.append(f"window {name:<11} worst error {worst:.3e} = 2^{math.log2(max(worst, 1e-30)):6.2f} at N={worst_n}")
+    return worst_all, lines
+
+
+def log_window_errors(tables):
+    lines = []
+    worst_all = 0.0
+    lowest = 0
+    for name, code in WINDOWS:
+        base, drop, curve = tables[code]
+        # Every fraction of every segment must stay at or above zero
+        frac = np.arange(1 << LOG_FRAC_W, dtype=np.int64)
+        for address in range(LOG_OCTAVES * LOG_SEGMENTS):
+            lowest = min(lowest, int(log_interpolate(tables[code], np.full(frac.shape, address), frac).min()))
+        worst = 0.0
+        worst_n = 0
+        for n in range(2, 2049):
+            step = (1 << 32) // (n + 1)
+            k = np.arange(n, dtype=np.int64)
+            half = np.minimum(k + 1, n - k) * step
+            got = np.exp2(-log_window_rtl(code, half, tables) / float(1 << LOG_VALUE_FRAC))
+            u = 2.0 * (k + 1) / (n + 1) - 1.0
+            exact = window_of_s(code, 1.0 - np.abs(u))
+            error = np.abs(got / exact - 1.0).max()
+            if error > worst:
+                worst, worst_n = error, n
+        worst_all = max(worst_all, worst)
+        lines.append(f"log window {name:<8} worst relative error {worst:.3e} = 2^{math.log2(max(worst, 1e-30)):6.2f} "
+                     f"at N={worst_n}")
+    if lowest < 0:
+        lines.append(f"log window interpolation reaches {lowest}, below zero")
+        worst_all = 1.0
     return worst_all, lines
 
 
@@ -256,6 +356,50 @@ def render_exp(table):
     return "\n".join(lines)
 
 
+def render_log_window(tables):
+    data_w = LOG_BASE_W + LOG_DROP_W + LOG_CURVE_W
+    address_w = LOG_OCTAVE_W + LOG_INDEX_W
+    select_w = 2 + address_w
+    lines = header("tnx_dtf_window_log_rom.v", "Octave tables of -log2 of the windows")
+    lines += [
+        "module tnx_dtf_window_log_rom (",
+        "    input  wire [1:0]  i_window,",
+        f"    input  wire [{LOG_OCTAVE_W - 1}:0]  i_octave,",
+        f"    input  wire [{LOG_INDEX_W - 1}:0]  i_index,",
+        f"    output reg  [{LOG_BASE_W - 1}:0] o_base,",
+        f"    output reg  [{LOG_DROP_W - 1}:0] o_drop,",
+        f"    output reg  [{LOG_CURVE_W - 1}:0] o_curve",
+        ");",
+        "",
+        f"    reg [{data_w - 1}:0] entry;",
+        "",
+        "    // Entry: value, drop to the segment end, signed curvature",
+        "    always @(*) begin",
+        "        case ({i_window, i_octave, i_index})",
+    ]
+    for _, code in WINDOWS:
+        base, drop, curve = tables[code]
+        for address in range(LOG_OCTAVES * LOG_SEGMENTS):
+            octave, index = divmod(address, LOG_SEGMENTS)
+            select = (code << address_w) | (octave << LOG_INDEX_W) | index
+            word = ((int(base[address]) << (LOG_DROP_W + LOG_CURVE_W)) | (int(drop[address]) << LOG_CURVE_W)
+                    | (int(curve[address]) & ((1 << LOG_CURVE_W) - 1)))
+            label = f"{select_w}'d{select}:"
+            lines.append(f"            {label:<10} entry = {data_w}'h{word:014X};")
+    lines += [
+        f"            default:   entry = {data_w}'h{0:014X};",
+        "        endcase",
+        f"        o_base  = entry[{data_w - 1}:{LOG_DROP_W + LOG_CURVE_W}];",
+        f"        o_drop  = entry[{LOG_DROP_W + LOG_CURVE_W - 1}:{LOG_CURVE_W}];",
+        f"        o_curve = entry[{LOG_CURVE_W - 1}:0];",
+        "    end",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out-dir", default="rtl")
@@ -264,10 +408,12 @@ def main():
     args = parser.parse_args()
 
     window_tables = {code: window_table(code) for _, code in WINDOWS}
+    log_tables = {code: log_window_table(code) for _, code in WINDOWS}
     exp = exp_table()
     files = {
         "tnx_dtf_window_rom.v": render_window(window_tables),
         "tnx_dtf_exp_rom.v": render_exp(exp),
+        "tnx_dtf_window_log_rom.v": render_log_window(log_tables),
     }
 
     ok = True
@@ -283,10 +429,12 @@ def main():
 
     window_worst, report = window_errors(window_tables)
     lines += report
+    log_worst, report = log_window_errors(log_tables)
+    lines += report
     mantissa_worst, report = mantissa_errors(exp)
     lines += report
-    lines.append(f"limit 2^-17 = {LIMIT:.3e} for the window and the mantissa")
-    if window_worst > LIMIT or mantissa_worst > LIMIT:
+    lines.append(f"limit 2^-17 = {LIMIT:.3e} for the window, the relative log window and the mantissa")
+    if window_worst > LIMIT or log_worst > LIMIT or mantissa_worst > LIMIT:
         ok = False
 
     lines.insert(0, "PASS" if ok else "FAIL")
