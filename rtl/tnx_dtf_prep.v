@@ -69,16 +69,37 @@ module tnx_dtf_prep (
 
     // Exponent of 10^(c / 20480) in base 2 with 24 fraction bits, as
     // c * (K_HIGH + K_LOW / 2^12) (values from rtl/gen/gen_dtf_tables.py)
-    localparam EXP_W      = 32;
-    localparam EXP_FRAC_W = 24;
-    localparam INT_W      = EXP_W - EXP_FRAC_W;
+    localparam CODE_W     = LEVEL_W;
     localparam K_HIGH_W   = 12;
     localparam K_LOW_W    = 11;
     localparam LOW_SHIFT  = 12;
-    localparam HIGH_W     = MAG_W + K_HIGH_W;
-    localparam LOW_W      = MAG_W + K_LOW_W;
+    localparam HIGH_W     = CODE_W + K_HIGH_W + 1;
+    localparam LOW_W      = CODE_W + K_LOW_W + 1;
+    localparam EXP_W      = HIGH_W + 1;
+    localparam EXP_FRAC_W = 24;
+    localparam INT_W      = EXP_W - EXP_FRAC_W;
     localparam [K_HIGH_W-1:0] K_HIGH = 12'd2721;
     localparam [K_LOW_W-1:0]  K_LOW  = 11'd1325;
+
+    // Window as -log2 w in 1/2^20. For the level it becomes a code in
+    // 1/1024 dB as floor(w_log / 2^4 x 6165 / 2^16), and 6165 lies just
+    // below 20480 / log2(10), so a windowed code is never below its value.
+    localparam WLOG_W     = 25;
+    localparam WLOG_FRAC  = 20;
+    localparam WLOG_ALIGN = EXP_FRAC_W - WLOG_FRAC;
+    localparam DB_DROP    = 4;
+    localparam DB_IN_W    = WLOG_W - DB_DROP;
+    localparam DB_K_W     = 13;
+    localparam DB_SHIFT   = 16;
+    localparam DB_PROD_W  = DB_IN_W + DB_K_W;
+    localparam DB_W       = 17;
+    localparam [DB_K_W-1:0] DB_PER_OCTAVE = 13'd6165;
+
+    // Level pipeline: codes wait WAIT_LAT cycles for their log window, and
+    // the level takes the windowed code LEVEL_LAT cycles after the accept
+    localparam WAIT_LAT   = 5;
+    localparam WAIT_W     = 1 + MAG_W;
+    localparam LEVEL_LAT  = 7;
 
     // 2^f table and mantissa
     localparam INDEX_W    = 8;
@@ -90,11 +111,8 @@ module tnx_dtf_prep (
     localparam STEP_W     = SLOPE_W;
     localparam MANT_SUM_W = BASE_W + 1;
 
-    // Amplitude: mantissa times window, 1.0 at 2^17
-    localparam AMP_W      = 18;
-    localparam AMP_PROD_W = MANT_W + WIN_W;
-    localparam AMP_SHIFT  = 17;
-    localparam ROT_W      = AMP_W + 1 + SC_AMP_W;
+    // Rotation of the mantissa, 1.0 at 2^17
+    localparam ROT_W      = MANT_W + 1 + SC_AMP_W;
 
     // The rotated product carries 1.0 at 2^34 and the word at 2^22, so it
     // shifts right by 12 - I. One bit is kept for rounding.
@@ -104,17 +122,16 @@ module tnx_dtf_prep (
     localparam ROUND_W    = NARROW_W - 1;
 
     localparam [MAG_W-1:0]           MAG_CLIP  = `TNX_DTF_MAG_CLIP;
-    localparam [MAG_W-1:0]           MAG_ZERO  = `TNX_DTF_MAG_ZERO;
     localparam [LEVEL_W-1:0]         LEVEL_TOP = {1'b0, MAG_CLIP};
+    localparam [LEVEL_W-1:0]         LEVEL_LOW = {1'b1, {(LEVEL_W - 1) {1'b0}}};
     localparam [MANT_W-1:0]          MANT_MAX  = {MANT_W{1'b1}};
-    localparam [AMP_W-1:0]           AMP_MAX   = {AMP_W{1'b1}};
     localparam signed [ROUND_W-1:0]  COMP_MAX  = (1 <<< (COMP_W - 1)) - 1;
     localparam signed [ROUND_W-1:0]  COMP_MIN  = -COMP_MAX;
     localparam signed [NARROW_W-1:0] ROUND_ONE = 1;
 
     // Entries in flight from the store read to the FIFO input, and the FIFO
     // depth that keeps one entry per cycle with that many outstanding
-    localparam PIPE_LAT   = 13;
+    localparam PIPE_LAT   = 12;
     localparam DEPTH      = PIPE_LAT + 3;
     localparam CREDIT_W   = $clog2(DEPTH + 1);
     localparam [CREDIT_W-1:0] CREDIT_MAX = DEPTH;
@@ -176,20 +193,19 @@ module tnx_dtf_prep (
     end
 
     // ------------------------------------------------------------------------
-    // Entry store and input level
+    // Entry store
     // ------------------------------------------------------------------------
     // Entries are stored as codes, and are read back once the job's largest
-    // code is known. The read adds level_shift_reg to every code, which puts
-    // that largest code at full scale, so the error floor follows the input
-    // level. The post unit takes the shift off the output code again.
+    // windowed code is known. The read adds level_shift_reg to every code,
+    // which puts the largest windowed sample at full scale, so the error
+    // floor follows P. The post unit takes the shift off the output code.
     reg                        store_valid_reg;
     reg        [STORE_A_W-1:0] store_addr_reg;
     reg                        store_subst_reg;
     reg signed [    MAG_W-1:0] store_mag_reg;
     reg        [  PHASE_W-1:0] store_phase_reg;
-    reg signed [    MAG_W-1:0] level_reg;
-    reg        [  LEVEL_W-1:0] level_shift_reg;
     reg                        stored_reg;
+    wire                       stored_now;
 
     always @(posedge clk) begin
         if (!rst_n || i_job_start) begin
@@ -204,24 +220,6 @@ module tnx_dtf_prep (
         store_subst_reg <= entry_subst;
         store_mag_reg   <= entry_clip ? $signed(MAG_CLIP) : entry_mag;
         store_phase_reg <= s_entry_data[`TNX_DTF_ENTRY_PHASE];
-    end
-
-    // The level is final in the first cycle with every entry written, and
-    // the shift is taken from it in that cycle.
-    wire stored_now = active_reg && (entry_count_reg == i_job_n) && !store_valid_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n || i_job_start) begin
-            level_reg       <= MAG_ZERO;
-            level_shift_reg <= {LEVEL_W{1'b0}};
-            stored_reg      <= 1'b0;
-        end else if (!stored_reg) begin
-            if (store_valid_reg && !store_subst_reg && (store_mag_reg > level_reg)) begin
-                level_reg <= store_mag_reg;
-            end
-            level_shift_reg <= LEVEL_TOP - {level_reg[MAG_W-1], level_reg};
-            stored_reg      <= stored_now;
-        end
     end
 
     // ------------------------------------------------------------------------
@@ -271,6 +269,96 @@ module tnx_dtf_prep (
         .i_wdata(store_data),
         .o_rdata(read_data)
     );
+
+    // ------------------------------------------------------------------------
+    // Window position
+    // ------------------------------------------------------------------------
+    // The log window runs at s = 2 j / (N + 1) with j = min(k + 1, N - k),
+    // counted from the nearer edge so that the step's rounding stays small
+    // against s. It serves the writes for the level, then restarts for the
+    // reads, which never overlap them.
+    reg  [  POS_W-1:0] half_reg;
+
+    wire               advance = accept || issue;
+    wire [COUNT_W-1:0] position_index = stored_reg ? read_count_reg : entry_count_reg;
+    wire [  COUNT_W:0] position_twice = {position_index, 1'b0} + {{(COUNT_W - 1) {1'b0}}, 2'd2};
+    wire [  COUNT_W:0] job_n_wide = {1'b0, i_job_n};
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            half_reg <= {POS_W{1'b0}};
+        end else if (i_job_start || (stored_now && !stored_reg)) begin
+            half_reg <= i_job_window_step;
+        end else if (advance) begin
+            if (position_twice < job_n_wide) begin
+                half_reg <= half_reg + i_job_window_step;
+            end else if (position_twice != job_n_wide) begin
+                half_reg <= half_reg - i_job_window_step;
+            end
+        end
+    end
+
+    wire [WLOG_W-1:0] window_log;
+
+    tnx_dtf_window_log #(
+        .LOG_W(WLOG_W)
+    ) u_window_log (
+        .clk     (clk),
+        .i_window(i_job_window),
+        .i_half  (half_reg),
+        .o_log   (window_log)
+    );
+
+    // ------------------------------------------------------------------------
+    // Input level
+    // ------------------------------------------------------------------------
+    // The level is the largest windowed code among the entries kept
+    reg        [      LEVEL_LAT-1:0] level_valid_reg;
+    reg        [WAIT_LAT*WAIT_W-1:0] wait_reg;
+    reg        [           DB_W-1:0] window_db_reg;
+    reg                              windowed_subst_reg;
+    reg signed [        LEVEL_W-1:0] windowed_reg;
+    reg signed [        LEVEL_W-1:0] level_reg;
+    reg        [        LEVEL_W-1:0] level_shift_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            level_valid_reg <= {LEVEL_LAT{1'b0}};
+        end else begin
+            level_valid_reg <= {level_valid_reg[LEVEL_LAT-2:0], accept};
+        end
+    end
+
+    // verilator lint_off UNUSEDSIGNAL
+    wire        [DB_PROD_W-1:0] window_db_product = window_log[WLOG_W-1-:DB_IN_W] * DB_PER_OCTAVE;
+    // verilator lint_on UNUSEDSIGNAL
+    wire        [   WAIT_W-1:0] waited = wait_reg[WAIT_LAT*WAIT_W-1-:WAIT_W];
+    wire signed [    MAG_W-1:0] waited_mag = waited[MAG_W-1:0];
+
+    always @(posedge clk) begin
+        wait_reg           <= {wait_reg[(WAIT_LAT-1)*WAIT_W-1:0], store_subst_reg, store_mag_reg};
+        window_db_reg      <= window_db_product[DB_SHIFT+:DB_W];
+        windowed_subst_reg <= waited[MAG_W];
+        windowed_reg       <= {waited_mag[MAG_W-1], waited_mag} - {{(LEVEL_W - DB_W) {1'b0}}, window_db_reg};
+    end
+
+    // The level is final once the last write has left the pipeline, and the
+    // shift is taken from it in that cycle.
+    assign stored_now = active_reg && (entry_count_reg == i_job_n) && !(|level_valid_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n || i_job_start) begin
+            level_reg       <= LEVEL_LOW;
+            level_shift_reg <= {LEVEL_W{1'b0}};
+            stored_reg      <= 1'b0;
+        end else if (!stored_reg) begin
+            if (level_valid_reg[LEVEL_LAT-1] && !windowed_subst_reg && (windowed_reg > level_reg)) begin
+                level_reg <= windowed_reg;
+            end
+            level_shift_reg <= LEVEL_TOP - level_reg;
+            stored_reg      <= stored_now;
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Valid chain
@@ -338,26 +426,24 @@ module tnx_dtf_prep (
     // ------------------------------------------------------------------------
     // Stage 0: code at the job's level
     // ------------------------------------------------------------------------
-    // Every entry that is not substituted lands at or below full scale. A
-    // substituted one may wrap, and its sample is zero.
-    // verilator lint_off UNUSEDSIGNAL
-    wire       [LEVEL_W-1:0] read_code = {read_mag_reg[MAG_W-1], read_mag_reg} + level_shift_reg;
-    // verilator lint_on UNUSEDSIGNAL
+    // A code that is kept lands at most at full scale plus the window's own
+    // attenuation. A substituted one may wrap, and its sample is zero.
+    wire signed [ CODE_W-1:0] read_code = {read_mag_reg[MAG_W-1], read_mag_reg} + level_shift_reg;
 
-    reg signed [  MAG_W-1:0] in_mag_reg;
-    reg        [PHASE_W-1:0] in_phase_reg;
-    reg        [  ACC_W-1:0] in_chirp_reg;
-    reg        [  POS_W-1:0] in_position_reg;
+    reg signed  [ CODE_W-1:0] in_code_reg;
+    reg         [PHASE_W-1:0] in_phase_reg;
+    reg         [  ACC_W-1:0] in_chirp_reg;
+    reg         [  POS_W-1:0] in_position_reg;
 
     always @(posedge clk) begin
-        in_mag_reg      <= read_code[MAG_W-1:0];
+        in_code_reg     <= read_code;
         in_phase_reg    <= read_phase_reg;
         in_chirp_reg    <= chirp_reg;
         in_position_reg <= position_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Window
+    // Window for the sum
     // ------------------------------------------------------------------------
     // Four stages, so the value sits beside stage 4
     wire [WIN_W-1:0] window_value;
@@ -372,8 +458,8 @@ module tnx_dtf_prep (
     // ------------------------------------------------------------------------
     // Stage 1: exponent partial products, total phase
     // ------------------------------------------------------------------------
-    wire signed [HIGH_W-1:0] high_product = in_mag_reg * $signed({1'b0, K_HIGH});
-    wire signed [LOW_W-1:0] low_product = in_mag_reg * $signed({1'b0, K_LOW});
+    wire signed [HIGH_W-1:0] high_product = in_code_reg * $signed({1'b0, K_HIGH});
+    wire signed [LOW_W-1:0] low_product = in_code_reg * $signed({1'b0, K_LOW});
 
     // Entry phase plus chirp, rounded to the sine generator phase
     wire        [SC_PHASE_W-1:0] total_phase = {in_phase_reg, {(SC_PHASE_W - PHASE_W) {1'b0}}} +
@@ -389,8 +475,19 @@ module tnx_dtf_prep (
         phase1_reg <= total_phase;
     end
 
+    // Sine and cosine of the total phase, ready beside stage 6
+    wire signed [SC_AMP_W-1:0] wave_cos;
+    wire signed [SC_AMP_W-1:0] wave_sin;
+
+    tnx_sincos u_sincos (
+        .clk    (clk),
+        .i_phase(phase1_reg),
+        .o_cos  (wave_cos),
+        .o_sin  (wave_sin)
+    );
+
     // ------------------------------------------------------------------------
-    // Stage 2: exponent
+    // Stage 2: exponent of the code
     // ------------------------------------------------------------------------
     // verilator lint_off UNUSEDSIGNAL
     wire signed [LOW_W-1:0] low_shifted = low_reg >>> LOW_SHIFT;
@@ -399,36 +496,35 @@ module tnx_dtf_prep (
         {{(EXP_W - LOW_W + LOW_SHIFT) {low_shifted[LOW_W-1]}}, low_shifted[LOW_W-1-LOW_SHIFT:0]};
 
     reg signed [EXP_W-1:0] exponent_reg;
-    reg [SC_PHASE_W-1:0] phase2_reg;
 
     always @(posedge clk) begin
         exponent_reg <= exponent;
-        phase2_reg   <= phase1_reg;
     end
 
-    // Sine and cosine of the total phase, ready beside stage 7
-    wire signed [SC_AMP_W-1:0] wave_cos;
-    wire signed [SC_AMP_W-1:0] wave_sin;
+    // ------------------------------------------------------------------------
+    // Stage 3: window in the log domain
+    // ------------------------------------------------------------------------
+    // The log window of the entry leaves u_window_log in this cycle, and its
+    // subtraction applies the window with the relative precision of the
+    // exponent.
+    reg signed [EXP_W-1:0] exponent_total_reg;
 
-    tnx_sincos u_sincos (
-        .clk    (clk),
-        .i_phase(phase2_reg),
-        .o_cos  (wave_cos),
-        .o_sin  (wave_sin)
-    );
+    always @(posedge clk) begin
+        exponent_total_reg <= exponent_reg - {{(EXP_W - WLOG_W - WLOG_ALIGN) {1'b0}}, window_log, {WLOG_ALIGN{1'b0}}};
+    end
 
     // ------------------------------------------------------------------------
-    // Stage 3: 2^f table read, shift of the integer part
+    // Stage 4: 2^f table read, shift of the integer part
     // ------------------------------------------------------------------------
-    wire signed [INT_W-1:0] exp_int = exponent_reg[EXP_W-1:EXP_FRAC_W];
-    wire [EXP_FRAC_W-1:0] exp_frac = exponent_reg[EXP_FRAC_W-1:0];
+    wire signed [     INT_W-1:0] exp_int = exponent_total_reg[EXP_W-1:EXP_FRAC_W];
+    wire        [EXP_FRAC_W-1:0] exp_frac = exponent_total_reg[EXP_FRAC_W-1:0];
 
-    // 11 - I for I from -128 to 0, limited to the 6-bit shift
-    wire signed [INT_W+1:0] shift_full = SHIFT_BASE - {{2{exp_int[INT_W-1]}}, exp_int};
-    wire        [SHIFT_W-1:0] shift_clamped = (shift_full > 63) ? {SHIFT_W{1'b1}} : shift_full[SHIFT_W-1:0];
+    // 11 - I for I of 0 or below, limited to the 6-bit shift
+    wire signed [     INT_W+1:0] shift_full = SHIFT_BASE - {{2{exp_int[INT_W-1]}}, exp_int};
+    wire        [   SHIFT_W-1:0] shift_clamped = (shift_full > 63) ? {SHIFT_W{1'b1}} : shift_full[SHIFT_W-1:0];
 
-    wire [BASE_W-1:0] rom_base;
-    wire [SLOPE_W-1:0] rom_slope;
+    wire        [    BASE_W-1:0] rom_base;
+    wire        [   SLOPE_W-1:0] rom_slope;
 
     tnx_dtf_exp_rom u_exp_rom (
         .i_index(exp_frac[EXP_FRAC_W-1-:INDEX_W]),
@@ -439,17 +535,17 @@ module tnx_dtf_prep (
     reg [ BASE_W-1:0] table_base_reg;
     reg [SLOPE_W-1:0] table_slope_reg;
     reg [ FRAC_W-1:0] table_frac_reg;
-    reg [SHIFT_W-1:0] shift3_reg;
+    reg [SHIFT_W-1:0] shift4_reg;
 
     always @(posedge clk) begin
         table_base_reg  <= rom_base;
         table_slope_reg <= rom_slope;
         table_frac_reg  <= exp_frac[EXP_FRAC_W-1-INDEX_W-:FRAC_W];
-        shift3_reg      <= shift_clamped;
+        shift4_reg      <= shift_clamped;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 4: slope times fraction
+    // Stage 5: slope times fraction
     // ------------------------------------------------------------------------
     // verilator lint_off UNUSEDSIGNAL
     wire [SLOPE_W+FRAC_W-1:0] slope_product = table_slope_reg * table_frac_reg;
@@ -457,16 +553,16 @@ module tnx_dtf_prep (
 
     reg [BASE_W-1:0] step_base_reg;
     reg [STEP_W-1:0] step_reg;
-    reg [SHIFT_W-1:0] shift4_reg;
+    reg [SHIFT_W-1:0] shift5_reg;
 
     always @(posedge clk) begin
         step_base_reg <= table_base_reg;
         step_reg      <= slope_product[FRAC_W+:STEP_W];
-        shift4_reg    <= shift3_reg;
+        shift5_reg    <= shift4_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 5: mantissa
+    // Stage 6: mantissa
     // ------------------------------------------------------------------------
     // The top segment can round up to 2^18, which is held at all ones.
     // verilator lint_off UNUSEDSIGNAL
@@ -474,58 +570,32 @@ module tnx_dtf_prep (
     // verilator lint_on UNUSEDSIGNAL
 
     reg [MANT_W-1:0] mant_reg;
-    reg [WIN_W-1:0] window5_reg;
-    reg [SHIFT_W-1:0] shift5_reg;
+    reg [SHIFT_W-1:0] shift6_reg;
 
     always @(posedge clk) begin
-        mant_reg    <= mant_sum[GUARD_W+MANT_W] ? MANT_MAX : mant_sum[GUARD_W+:MANT_W];
-        window5_reg <= window_value;
-        shift5_reg  <= shift4_reg;
+        mant_reg   <= mant_sum[GUARD_W+MANT_W] ? MANT_MAX : mant_sum[GUARD_W+:MANT_W];
+        shift6_reg <= shift5_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 6: mantissa times window
+    // Stage 7: rotation
     // ------------------------------------------------------------------------
-    reg [AMP_PROD_W-1:0] amp_product_reg;
-    reg [   SHIFT_W-1:0] shift6_reg;
+    reg signed [  ROT_W-1:0] rot_re_reg;
+    reg signed [  ROT_W-1:0] rot_im_reg;
+    reg        [SHIFT_W-1:0] shift7_reg;
 
     always @(posedge clk) begin
-        amp_product_reg <= mant_reg * window5_reg;
-        shift6_reg      <= shift5_reg;
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 7: amplitude, rounded and held below 2^18
-    // ------------------------------------------------------------------------
-    wire [AMP_W:0] amp_sum = {1'b0, amp_product_reg[AMP_SHIFT+:AMP_W]} + {{AMP_W{1'b0}}, amp_product_reg[AMP_SHIFT-1]};
-
-    reg [AMP_W-1:0] amp_reg;
-    reg [SHIFT_W-1:0] shift7_reg;
-
-    always @(posedge clk) begin
-        amp_reg    <= amp_sum[AMP_W] ? AMP_MAX : amp_sum[AMP_W-1:0];
+        rot_re_reg <= $signed({1'b0, mant_reg}) * wave_cos;
+        rot_im_reg <= $signed({1'b0, mant_reg}) * wave_sin;
         shift7_reg <= shift6_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 8: rotation
-    // ------------------------------------------------------------------------
-    reg signed [  ROT_W-1:0] rot_re_reg;
-    reg signed [  ROT_W-1:0] rot_im_reg;
-    reg        [SHIFT_W-1:0] shift8_reg;
-
-    always @(posedge clk) begin
-        rot_re_reg <= $signed({1'b0, amp_reg}) * wave_cos;
-        rot_im_reg <= $signed({1'b0, amp_reg}) * wave_sin;
-        shift8_reg <= shift7_reg;
-    end
-
-    // ------------------------------------------------------------------------
-    // Stage 9: shift by the integer part of the exponent
+    // Stage 8: shift by the integer part of the exponent
     // ------------------------------------------------------------------------
     // verilator lint_off UNUSEDSIGNAL
-    wire signed [ROT_W-1:0] re_shifted = rot_re_reg >>> shift8_reg;
-    wire signed [ROT_W-1:0] im_shifted = rot_im_reg >>> shift8_reg;
+    wire signed [ROT_W-1:0] re_shifted = rot_re_reg >>> shift7_reg;
+    wire signed [ROT_W-1:0] im_shifted = rot_im_reg >>> shift7_reg;
     // verilator lint_on UNUSEDSIGNAL
 
     reg signed [NARROW_W-1:0] narrow_re_reg;
@@ -537,7 +607,7 @@ module tnx_dtf_prep (
     end
 
     // ------------------------------------------------------------------------
-    // Stage 10: round, saturate, substitute
+    // Stage 9: round, saturate, substitute
     // ------------------------------------------------------------------------
     // verilator lint_off UNUSEDSIGNAL
     wire signed [NARROW_W-1:0] re_plus = narrow_re_reg + ROUND_ONE;

@@ -7,9 +7,11 @@
 `include "tnx_dtf_defs.vh"
 
 module tnx_dtf_prep_checker #(
-    parameter DEPTH    = 16,
-    parameter CREDIT_W = 5,
-    parameter PIPE_LAT = 13
+    parameter DEPTH     = 15,
+    parameter CREDIT_W  = 4,
+    parameter PIPE_LAT  = 12,
+    parameter LEVEL_LAT = 7,
+    parameter EXP_W     = 35
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -34,7 +36,8 @@ module tnx_dtf_prep_checker #(
     input wire                            store_valid_reg,
     input wire                            stored_reg,
     input wire                            issue,
-    input wire [      `TNX_DTF_MAG_W-1:0] in_mag_reg,
+    input wire [               EXP_W-1:0] exponent_total_reg,
+    input wire [           LEVEL_LAT-1:0] level_valid_reg,
     input wire [            PIPE_LAT-4:0] subst_reg,
     input wire [            CREDIT_W-1:0] credit_reg,
     input wire [            PIPE_LAT-1:0] valid_reg,
@@ -43,7 +46,8 @@ module tnx_dtf_prep_checker #(
 );
 
     localparam COMP_MIN = -(1 << (`TNX_DTF_COMP_W - 1));
-    localparam LEVEL_MAX = `TNX_DTF_MAG_CLIP + (1 << (`TNX_DTF_MAG_W - 1));
+    localparam LEVEL_MAX = `TNX_DTF_MAG_CLIP + (1 << (`TNX_DTF_LEVEL_W - 1));
+    localparam EXP_ONE = 1 << 24;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -57,14 +61,10 @@ module tnx_dtf_prep_checker #(
     assert property (s_entry_valid && !s_entry_ready |=> s_entry_valid && $stable(s_entry_data));
 
     a_sample_hold :
-    assert property (m_sample_valid && !m_sample_ready |=> m_sample_valid && $stable(
-        m_sample_data
-    ));
+    assert property (m_sample_valid && !m_sample_ready |=> m_sample_valid && $stable(m_sample_data));
 
     a_kernel_hold :
-    assert property (m_kernel_valid && !m_kernel_ready |=> m_kernel_valid && $stable(
-        m_kernel_data
-    ));
+    assert property (m_kernel_valid && !m_kernel_ready |=> m_kernel_valid && $stable(m_kernel_data));
 
     a_ready_in_reset :
     assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_entry_ready);
@@ -123,13 +123,16 @@ module tnx_dtf_prep_checker #(
     a_level_held :
     assert property (stored_reg |=> $stable(o_level_shift));
 
+    a_level_drained :
+    assert property (stored_reg |-> level_valid_reg == 0);
+
     a_level_range :
     assert property (o_level_shift <= LEVEL_MAX);
 
-    // Every code that is not substituted lands at or below full scale, so
-    // the largest one sits exactly there
-    a_code_full_scale :
-    assert property (valid_reg[2] && !subst_reg[0] |-> $signed(in_mag_reg) <= `TNX_DTF_MAG_CLIP);
+    // Every windowed sample that is not substituted lands below 2.0, with
+    // the largest one at full scale
+    a_sample_full_scale :
+    assert property (valid_reg[5] && !subst_reg[3] |-> $signed(exponent_total_reg) < EXP_ONE);
 
     // The most negative code never appears, since samples are saturated
     // symmetrically
@@ -143,9 +146,11 @@ module tnx_dtf_prep_checker #(
 endmodule
 
 bind tnx_dtf_prep tnx_dtf_prep_checker #(
-    .DEPTH   (DEPTH),
-    .CREDIT_W(CREDIT_W),
-    .PIPE_LAT(PIPE_LAT)
+    .DEPTH    (DEPTH),
+    .CREDIT_W (CREDIT_W),
+    .PIPE_LAT (PIPE_LAT),
+    .LEVEL_LAT(LEVEL_LAT),
+    .EXP_W    (EXP_W)
 ) u_tnx_dtf_prep_checker (.*);
 
 // ============================================================================

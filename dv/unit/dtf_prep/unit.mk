@@ -6,14 +6,15 @@
 DTF_PREP_BUILD   := $(BUILD)/dtf_prep
 DTF_PREP_SIM     := $(DTF_PREP_BUILD)/obj/Vtb_dtf_prep
 DTF_PREP_SOURCES := rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_sincos_rom.v rtl/tnx_sincos.v \
-                    rtl/tnx_dtf_window_rom.v rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_window.v rtl/tnx_dtf_kernel.v \
+                    rtl/tnx_dtf_window_rom.v rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_window.v rtl/tnx_dtf_window_log_rom.v \
+                    rtl/tnx_dtf_window_log.v rtl/tnx_dtf_kernel.v \
                     rtl/tnx_dtf_prep.v \
                     dv/checkers/tnx_fifo_checker.sv dv/dtf/checkers/tnx_dtf_prep_checker.sv \
                     dv/unit/dtf_prep/tb_dtf_prep.sv
 DTF_PREP_MODEL   := dv/unit/dtf_prep/prep_model.py
 
 # Test name, seed, percent of input gaps and of output stalls
-DTF_PREP_CASES   := random:5:20:20 edge:7:10:30 rate:9:0:0 chain:3:10:10 tables:0:0:0
+DTF_PREP_CASES   := random:5:20:20 edge:7:10:30 rate:9:0:0 chain:3:10:10 window:11:10:10 tables:0:0:0
 
 DTF_PREP_TESTS   := $(foreach case,$(DTF_PREP_CASES),test-dtf-prep-$(word 1,$(subst :, ,$(case))))
 UNIT_TESTS       += $(DTF_PREP_TESTS)
