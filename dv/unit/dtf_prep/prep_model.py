@@ -19,12 +19,19 @@ MAG_CLIP = 6144
 MAG_MIN = -(1 << 19)
 MAG_MAX = (1 << 19) - 1
 
-# Sample error budget relative to |G_k| (window, mantissa, amplitude,
-# sine generator and its gain), plus the rounding of the output word
+# Sample error budget relative to |w_k G_k| (window, mantissa, sine
+# generator and its gain), plus the rounding of the output word
 SAMPLE_BUDGET = 2.0 ** -14.5
 KERNEL_BUDGET = 2.0 ** -15
 WORD_LSB = 1.0
 WINDOW_BUDGET = 2.0 ** -17
+
+# The level puts the largest windowed sample of a job at full scale, from
+# at most LEVEL_BELOW codes under it to LEVEL_ABOVE codes over it. With no
+# entry kept the level stays at its floor.
+LEVEL_BELOW = 6.0
+LEVEL_ABOVE = 0.5
+LEVEL_EMPTY = MAG_CLIP + (1 << 20)
 
 
 # ----------------------------------------------------------------------------
@@ -86,10 +93,16 @@ def reference(job):
     return samples * ONE, gains, w, kernel * ONE, w.sum(), subst, clip
 
 
-def level_shift(job):
-    """Shift that puts the job's largest code, clipped, at full scale."""
-    codes = [min(mag, MAG_CLIP) for mag, _, flags in map(entry_fields, job["entries"]) if not flags & job["mask"]]
-    return MAG_CLIP - max(codes, default=MAG_MIN)
+def level_error(job, window, shift):
+    """Codes by which the largest windowed sample at the given shift lies
+    above full scale, or None where no entry is kept."""
+    top = None
+    for (mag, _, flags), w in zip(map(entry_fields, job["entries"]), window):
+        if flags & job["mask"]:
+            continue
+        code = min(mag, MAG_CLIP) + 20480.0 * math.log10(w)
+        top = code if top is None else max(top, code)
+    return None if top is None else top + shift - MAG_CLIP
 
 
 # ----------------------------------------------------------------------------
@@ -157,10 +170,47 @@ def cable_job(rng, n, m, window, b, reflections):
     return job
 
 
+def edge_job(rng, n, m, window, kept, low_db=None):
+    """Entry kept at code 0 with the others substituted, or with the others
+    kept at low_db and random phases."""
+    entries = []
+    for k in range(n):
+        phase = int(rng.integers(0, 1 << 16))
+        if k in kept:
+            mag = 0
+        elif low_db is None:
+            mag = int(rng.integers(MAG_MIN, MAG_CLIP + 1))
+        else:
+            mag = int(round(low_db * 1024))
+        flags = 0x01 if (k not in kept and low_db is None) else 0
+        entries.append((flags << 56) | (phase << 20) | (mag & 0xFFFFF))
+    return {
+        "n": n, "m": m, "mask": 0x03, "window": window, "a": int(rng.integers(0, 1 << 32)), "b": 1 << 21,
+        "log2_len": max(6, (n + m - 2).bit_length()), "step": (1 << 32) // (n + 1), "restart": 0,
+        "entries": entries,
+    }
+
+
 def generate(mode, seed):
     rng = np.random.default_rng(seed)
     jobs = []
-    if mode == "chain":
+    if mode == "window":
+        for window in (1, 3, 2, 0):
+            for kept in ((0,), (10,), (2047,), (1024,)):
+                jobs.append(edge_job(rng, 2048, 2048, window, kept))
+        for n in (2, 3, 7, 1023, 1024):
+            jobs.append(edge_job(rng, n, 64, int(rng.integers(1, 4)), (0,)))
+            jobs.append(edge_job(rng, n, 64, int(rng.integers(1, 4)), (n - 1,)))
+        for window in (1, 3):
+            for low_db in (-80, -90):
+                jobs.append(edge_job(rng, 2048, 2048, window, (0,), low_db))
+        job = edge_job(rng, 2048, 2048, 1, (0, 2047), -500)
+        job["entries"][0] = (job["entries"][0] & ~0xFFFFF) | 7000
+        jobs.append(job)
+        job = edge_job(rng, 2048, 2048, 1, (0,))
+        job["entries"][0] = (job["entries"][0] & ~0xFFFFF) | (MAG_MIN & 0xFFFFF)
+        jobs.append(job)
+    elif mode == "chain":
         jobs.append(cable_job(rng, 1601, 2048, 3, 1.0 / 3202, ((0.01, 300), (1e-4, 900))))
         jobs.append(cable_job(rng, 1601, 2048, 1, 1.0 / 3202, ((1e-3, 500.5),)))
         jobs.append(cable_job(rng, 1601, 2048, 3, 1.0 / 6404, ((0.3, 3000), (1e-3, 700), (3e-4, 1500))))
@@ -235,6 +285,7 @@ def check(jobs, out_path, mode):
     worst_window = 0.0
     worst_db = 0.0
     worst_deg = 0.0
+    worst_level = 0.0
     samples_checked = 0
     for index, job in enumerate(jobs):
         block = blocks.get(index)
@@ -242,7 +293,17 @@ def check(jobs, out_path, mode):
             errors.append(f"job {index}: no output")
             continue
         samples, gains, window, kernel, wsum, subst, clip = reference(job)
-        shift = level_shift(job)
+        rtl_wsum, rtl_subst, rtl_clip, rtl_shift = block["W"]
+        above = level_error(job, window, rtl_shift)
+        if above is None:
+            if rtl_shift != LEVEL_EMPTY:
+                errors.append(f"job {index}: level shift {rtl_shift} with no entry kept, expected {LEVEL_EMPTY}")
+        else:
+            worst_level = max(worst_level, -above)
+            if not -LEVEL_BELOW <= above <= LEVEL_ABOVE:
+                errors.append(f"job {index}: level shift {rtl_shift} puts the largest windowed sample "
+                              f"{above:.2f} codes from full scale")
+        shift = rtl_shift
         samples = samples * 10.0 ** (shift / 20480.0)
         gains = gains * 10.0 ** (shift / 20480.0)
         n = job["n"]
@@ -257,7 +318,7 @@ def check(jobs, out_path, mode):
                 if rtl[k] != 0:
                     errors.append(f"job {index} sample {k}: substituted entry gives {rtl[k]}")
                 continue
-            scale = gains[k] * ONE
+            scale = window[k] * gains[k] * ONE
             relative = max(error[k] - 0.71, 0.0) / scale
             worst_sample = max(worst_sample, relative)
             if error[k] > scale * SAMPLE_BUDGET + WORD_LSB:
@@ -281,9 +342,6 @@ def check(jobs, out_path, mode):
             if kernel_error.max() > ONE * KERNEL_BUDGET + WORD_LSB:
                 errors.append(f"job {index}: kernel error {kernel_error.max():.2f} LSB")
 
-        rtl_wsum, rtl_subst, rtl_clip, rtl_shift = block["W"]
-        if rtl_shift != shift:
-            errors.append(f"job {index}: level shift {rtl_shift}, expected {shift}")
         window_error = abs(rtl_wsum / WIN_ONE - wsum) / n
         worst_window = max(worst_window, window_error)
         if abs(rtl_wsum / WIN_ONE - wsum) > n * WINDOW_BUDGET:
@@ -296,9 +354,10 @@ def check(jobs, out_path, mode):
                 errors.append(f"job {index}: sample span {spans[0]} (expected {n - 1}), "
                               f"kernel span {spans[1]} (expected {half - 1})")
 
-    figures = (f"figures: sample error {worst_sample:.2e} of |G| (2^{math.log2(max(worst_sample, 1e-30)):.1f}), "
+    figures = (f"figures: sample error {worst_sample:.2e} of |w G| (2^{math.log2(max(worst_sample, 1e-30)):.1f}), "
                f"{worst_db:.2e} dB, {worst_deg:.2e} deg where w >= 0.25 and |y| >= 2^12 LSB; kernel error {worst_kernel:.2e}; "
-               f"window sum error per entry {worst_window:.2e}; {samples_checked} samples")
+               f"window sum error per entry {worst_window:.2e}; largest windowed sample at most "
+               f"{worst_level:.2f} codes below full scale; {samples_checked} samples")
     return errors, figures
 
 
