@@ -79,6 +79,15 @@ LOG_DROP_W = 18
 LOG_CURVE_W = 13
 LOG_HALF_W = 31
 
+# Window attenuation of the input level in 1/1024 dB, floor(floor(w_log /
+# 2^4) x 6165 / 2^16), which may lie up to LEVEL_UNDER codes under its exact
+# value and LEVEL_OVER codes over it
+LEVEL_DROP = 4
+LEVEL_K = 6165
+LEVEL_SHIFT = 16
+LEVEL_UNDER = 6.0
+LEVEL_OVER = 0.5
+
 LIMIT = 2.0 ** -17
 
 
@@ -236,6 +245,9 @@ def log_window_errors(tables):
     lines = []
     worst_all = 0.0
     lowest = 0
+    level_under = 0.0
+    level_over = 0.0
+    level_largest = 0
     for name, code in WINDOWS:
         base, drop, curve = tables[code]
         # Every fraction of every segment must stay at or above zero
@@ -248,17 +260,28 @@ def log_window_errors(tables):
             step = (1 << 32) // (n + 1)
             k = np.arange(n, dtype=np.int64)
             half = np.minimum(k + 1, n - k) * step
-            got = np.exp2(-log_window_rtl(code, half, tables) / float(1 << LOG_VALUE_FRAC))
+            value = log_window_rtl(code, half, tables)
+            got = np.exp2(-value / float(1 << LOG_VALUE_FRAC))
             u = 2.0 * (k + 1) / (n + 1) - 1.0
             exact = window_of_s(code, 1.0 - np.abs(u))
             error = np.abs(got / exact - 1.0).max()
+            level = ((value >> LEVEL_DROP) * LEVEL_K) >> LEVEL_SHIFT
+            level_error = -20480.0 * np.log10(exact) - level
+            level_under = max(level_under, level_error.max())
+            level_over = max(level_over, -level_error.min())
+            level_largest = max(level_largest, int(level.max()))
             if error > worst:
                 worst, worst_n = error, n
         worst_all = max(worst_all, worst)
         lines.append(f"log window {name:<8} worst relative error {worst:.3e} = 2^{math.log2(max(worst, 1e-30)):6.2f} "
                      f"at N={worst_n}")
+    lines.append(f"level attenuation from {level_under:.3f} codes under to {level_over:.3f} over its exact value, "
+                 f"at most {level_largest} codes (limits {LEVEL_UNDER} under, {LEVEL_OVER} over)")
     if lowest < 0:
         lines.append(f"log window interpolation reaches {lowest}, below zero")
+        worst_all = 1.0
+    if level_under > LEVEL_UNDER or level_over > LEVEL_OVER:
+        lines.append("level attenuation out of its limits")
         worst_all = 1.0
     return worst_all, lines
 
