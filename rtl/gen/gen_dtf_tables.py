@@ -380,9 +380,10 @@ def render_exp(table):
 
 
 def render_log_window(tables):
+    """One case per window, so that each is inferred as a ROM of its own
+    below the synthesis flow's memory limit."""
     data_w = LOG_BASE_W + LOG_DROP_W + LOG_CURVE_W
     address_w = LOG_OCTAVE_W + LOG_INDEX_W
-    select_w = 2 + address_w
     lines = header("tnx_dtf_window_log_rom.v", "Octave tables of -log2 of the windows")
     lines += [
         "module tnx_dtf_window_log_rom (",
@@ -394,23 +395,40 @@ def render_log_window(tables):
         f"    output reg  [{LOG_CURVE_W - 1}:0] o_curve",
         ");",
         "",
-        f"    reg [{data_w - 1}:0] entry;",
-        "",
-        "    // Entry: value, drop to the segment end, signed curvature",
-        "    always @(*) begin",
-        "        case ({i_window, i_octave, i_index})",
     ]
-    for _, code in WINDOWS:
+    for name, _ in WINDOWS:
+        lines.append(f"    reg [{data_w - 1}:0] {name}_entry;")
+    lines += [f"    reg [{data_w - 1}:0] entry;", "", "    // Entry: value, drop to the segment end, signed curvature", ""]
+    titles = {"hann": "Hann", "kaiser6": "Kaiser, beta 6", "kaiser13": "Kaiser, beta 13"}
+    for name, code in WINDOWS:
         base, drop, curve = tables[code]
+        lines += [
+            f"    // {titles[name]}",
+            "    always @(*) begin",
+            "        case ({i_octave, i_index})",
+        ]
         for address in range(LOG_OCTAVES * LOG_SEGMENTS):
             octave, index = divmod(address, LOG_SEGMENTS)
-            select = (code << address_w) | (octave << LOG_INDEX_W) | index
+            select = (octave << LOG_INDEX_W) | index
             word = ((int(base[address]) << (LOG_DROP_W + LOG_CURVE_W)) | (int(drop[address]) << LOG_CURVE_W)
                     | (int(curve[address]) & ((1 << LOG_CURVE_W) - 1)))
-            label = f"{select_w}'d{select}:"
-            lines.append(f"            {label:<10} entry = {data_w}'h{word:014X};")
+            label = f"{address_w}'d{select}:"
+            lines.append(f"            {label:<9} {name}_entry = {data_w}'h{word:014X};")
+        lines += [
+            f"            default:  {name}_entry = {data_w}'h{0:014X};",
+            "        endcase",
+            "    end",
+            "",
+        ]
     lines += [
-        f"            default:   entry = {data_w}'h{0:014X};",
+        "    // Window select",
+        "    always @(*) begin",
+        "        case (i_window)",
+    ]
+    for name, code in WINDOWS:
+        lines.append(f"            2'd{code}:    entry = {name}_entry;")
+    lines += [
+        f"            default: entry = {data_w}'h{0:014X};",
         "        endcase",
         f"        o_base  = entry[{data_w - 1}:{LOG_DROP_W + LOG_CURVE_W}];",
         f"        o_drop  = entry[{LOG_DROP_W + LOG_CURVE_W - 1}:{LOG_CURVE_W}];",
