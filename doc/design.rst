@@ -917,7 +917,8 @@ Unit               Function
                    (``tnx_dtf_regs_queue``), window step divide, results and
                    interrupt
 ``tnx_dtf_fetch``  AXI4 reads, strided gather with ring wrap, read errors
-``tnx_dtf_prep``   entry store and input level, entries to samples, window
+``tnx_dtf_prep``   entry store and input level, log window
+                   (``tnx_dtf_window_log``), entries to samples, window
                    sum (``tnx_dtf_window``), substitution and clip counts,
                    chirp kernel pairs (``tnx_dtf_kernel``)
 ``tnx_dtf_fft``    pass sequencer and job end (``tnx_dtf_seq``), butterfly
@@ -1163,60 +1164,90 @@ sample. Otherwise a magnitude code above 6,144 is counted and stored as
 6,144. Each word holds the substitution bit, the phase code and the
 magnitude code (37 bits).
 
-The input level is the largest stored magnitude code among the entries that
-are not substituted, tracked as they are written. It is final in the first
-cycle after the last write, and the level shift, 6,144 less the level (0 to
-530,432, 21 bits), is registered in that cycle. From the next cycle the
-store is read back in order at one word per cycle, and every magnitude code
-is raised by the level shift before its conversion. The largest code of
-the job therefore converts at full scale (+6 dB) before the window is
-applied, and the error floor of the transform follows P instead of the fixed
-full scale while that entry's window value is not small (section 7.11). The
-shift is held until the next start, and the post unit subtracts it from the
-output code (section 7.6). Where every entry is substituted the level stays
-at -524,288, and every sample and bin is zero. Every write of a job comes
-before its first read, so the port never sees both in one cycle, and the
-bound checker asserts this.
+The window is applied in the log domain by ``tnx_dtf_window_log``. Its
+position is s = 1 - t = 2 j / (N + 1) with j = min(k + 1, N - k), held as
+j x floor(2^32 / (N + 1)) in units of 2^-31. An accumulator adds, keeps or
+subtracts the step as j rises to the middle of the job and falls again, so
+the position is counted from the nearer edge and the rounding of the step
+stays below 2^-21 of s at both ends (derived by reading the RTL). Counted
+from k = 0 alone, the rounding would grow with k and spoil the window's
+relative precision at the far edge. The leading one
+of s selects one of eleven octaves, from [1/2, 1) down to [2^-11, 2^-10),
+and the next five bits one of 32 segments. The table holds -log2 w at the
+start of the segment in units of 2^-20 (25 bits), the drop to its end
+(18 bits) and a signed curvature term (13 bits). The value w_log is the
+quadratic through the ends and the middle of the segment, interpolated with
+16 fraction bits as base - drop x f - curvature x f (1 - f), and is 0 for
+the rectangular window. The unit has five stages and no enable.
 
-The store delays the first sample until all N entries have arrived. In the
-throughput case of section 7.8 that delay stays hidden under the kernel
-pass. The window position, the input chirp and the window sum follow the
-reads.
+The input level is the largest windowed code among the entries that are
+not substituted. While the entries are written, the log window runs at the
+write positions and its value becomes an attenuation in 1/1024 dB,
+floor(floor(w_log / 2^4) x 6,165 / 2^16). The factor 6,165 lies just below
+20,480 / log2(10) = 6,165.15, so the attenuation is at most 2.80 codes
+under its exact value and 0.01 code over it. The largest attenuation is
+115,275 codes, at the edges of the Hann window with N = 2,048. Both figures
+come from ``make test-dtf-prep-tables``. The level is the largest code less its attenuation, and it
+is final once the last write has left the level pipeline, seven cycles
+after its accept. The level shift, 6,144 less the level, is registered in
+that cycle, and the window position starts again for the reads. The shift
+is 0 to 645,707 with any entry kept, which fits its 21 bits, and in the
+post unit the loss terms less the shift stay within the 28 bits of its
+subtractor (derived by reading the RTL). Where every entry is substituted
+the level stays at -1,048,576, the shift is 1,054,720, and every sample and
+bin is zero. Every write of a job comes before its first read, so the port
+never sees both in one cycle, and the bound checker asserts this.
+
+From the next cycle the store is read back in order at one word per cycle,
+and every magnitude code is raised by the level shift. The raised code c of
+a kept entry lies between -524,288 and 121,419 (derived by reading the RTL).
+Its exponent
+c log2(10) / 20480 less w_log goes to the conversion, so the largest
+windowed sample of the job converts at most 2.80 codes below full scale
+(+6 dB), and the error floor of the transform follows P. The shift is held
+until the next start, and the post unit subtracts it from the output code
+(section 7.6).
+
+The store delays the first sample until all N entries have arrived and the
+level is known. In the throughput case of section 7.8 that delay stays
+hidden under the kernel pass. The window position, the input chirp and the
+window sum follow the reads.
 
 The input chirp a k + b k^2 / 2 is held exactly as 2 A k + B k^2 in 1/2^33
 turn by a second-order accumulator, added to the entry phase and rounded to
-the 24-bit phase of ``tnx_sincos``. With c the raised code, the exponent
-e = c log2(10) / 20480 has 24 fraction bits and is formed as
-c x 11,146,541 / 2^36 from two
-products, by 2,721 and by 1,325 / 2^12. Its fraction selects one of 256
-segments of a table of 2^f with a 21-bit base and a 13-bit slope, and 16
-more fraction bits interpolate. The result is the 18-bit mantissa with 1.0
-at 2^17, held at all ones where the top segment rounds up to 2^18. The
-integer part I is 0 or below, because the raised code is at most 6,144. It
-sets a right shift of 11 - I in a 6-bit field, which is held at 63 for I of
--53 or less (raised codes below about -320,600). I reaches -86 at a raised
-code of -524,288.
+the 24-bit phase of ``tnx_sincos``. The exponent of the raised code,
+c log2(10) / 20480, has 24 fraction bits and is formed as
+c x 11,146,541 / 2^36 from two products, by 2,721 and by 1,325 / 2^12.
+The next stage subtracts w_log, aligned to the same 24 fraction bits. The
+fraction of the difference selects one of 256 segments of a table of 2^f
+with a 21-bit base and a 13-bit slope, and 16 more fraction bits
+interpolate. The result is the 18-bit mantissa with 1.0 at 2^17, held at
+all ones where the top segment rounds up to 2^18. The integer part I is 0
+or below, because no windowed sample of a kept entry lies above the
+largest, and the bound checker asserts this. It sets a right shift of
+11 - I in a 6-bit field, which is held at 63 for I of -53 or less. I
+reaches -104 at a raised code of -524,288 with the largest attenuation
+(derived by reading the RTL).
 
-The window position is (k + 1) x floor(2^32 / (N + 1)) in units of 2^-32,
-folded to t = abs(2 x - 1). Hann and both Kaiser windows have tables of 512
-segments over t, with a 20-bit base that includes two guard bits and a
-13-bit signed slope, interpolated with 16 fraction bits to an 18-bit value
-with 1.0 at 2^17. The rectangular window is the constant 2^17. The window
-sum (29 bits) adds every window value, substituted entries included.
+The window for the sum keeps its linear form. Its position is
+(k + 1) x floor(2^32 / (N + 1)) in units of 2^-32, folded to
+t = abs(2 x - 1). Hann and both Kaiser windows have tables of 512 segments
+over t, with a 20-bit base that includes two guard bits and a 13-bit signed
+slope, interpolated with 16 fraction bits to an 18-bit value with 1.0 at
+2^17. The rectangular window is the constant 2^17. The window sum (29 bits)
+adds every window value, substituted entries included.
 
-The amplitude is the mantissa times the window value, rounded to 18 bits and
-held below 2^18. Its products with the 18-bit cosine and sine have 1.0 at
+The products of the mantissa with the 18-bit cosine and sine have 1.0 at
 2^34 and stay below 2^35 in magnitude. They are shifted right by 11 - I,
 which leaves one bit below the LSB of the sample, and that bit is rounded
 half up, so the total shift is 12 - I and the sample carries 1.0 at 2^22.
 The result is saturated to +/-(2^23 - 1), which a product below 2^35 cannot
 reach. At a raised code of 6,144 with the rectangular window and phase 0
 the mantissa is 261,521 and the sample 8,368,608 (1.995 x 2^22). From a
-shift of 35 (I of -24 or less, raised codes below about -141,800) the
-shifted product is 0 or -1 and rounds to a zero sample, so the hold at 63
-changes no sample. The conversion keeps about 13 significant bits for an
-entry 66 dB below the largest code of its job (Tayberry-NEXT Design Review
-Results, section 5, DTF-2).
+shift of 35 (I of -24 or less) the shifted product is 0 or -1 and rounds to
+a zero sample, so the hold at 63 changes no sample. The conversion keeps
+about 13 significant bits for a sample 66 dB below the largest windowed
+sample of its job (Tayberry-NEXT Design Review Results, section 5, DTF-2).
 
 ``tnx_dtf_kernel`` follows b n^2 / 2 as B n^2 in 1/2^33 turn with four
 second-order accumulators, one for each direction of each word (the low
@@ -1225,11 +1256,13 @@ n = L/2 - i). It negates and rounds the phase to 24 bits and reads two
 ``tnx_sincos``, whose peak of 2^17 - 1 puts 1.0 at 2^22 - 32. It offers
 one pair per cycle.
 
-The window and 2^f tables are generated by ``rtl/gen/gen_dtf_tables.py`` and
-committed with it. ``make test-dtf-prep-tables`` compares them with a fresh
-run and measures their errors over every N from 2 to 2,048 and every
-magnitude code, against a limit of 2^-17 (7.63e-6) for each. Its results
-are listed in the following table.
+The window, log window and 2^f tables are generated by
+``rtl/gen/gen_dtf_tables.py`` and committed with it.
+``make test-dtf-prep-tables`` compares them with a fresh run and measures
+their errors over every N from 2 to 2,048, every k and every magnitude
+code, against a limit of 2^-17 (7.63e-6) for each, absolute for the linear
+windows and relative for the log windows and the mantissa. Its results are
+listed in the following table.
 
 ============================== ==========================
 Quantity                       Worst error
@@ -1238,6 +1271,9 @@ Hann window                    6.14e-6 (2^-17.31)
 Kaiser window, beta 6          6.06e-6 (2^-17.33)
 Kaiser window, beta 13         7.61e-6 (2^-17.00)
 rectangular window             0
+Hann log window                3.83e-6 (2^-17.99)
+Kaiser beta 6 log window       3.11e-6 (2^-18.29)
+Kaiser beta 13 log window      5.25e-6 (2^-17.54)
 dB to linear, relative         4.97e-6 (4.31e-5 dB)
 ============================== ==========================
 
@@ -1331,13 +1367,17 @@ The latencies of the datapath are listed in the following table.
 Path                                     Cycles
 ======================================== =================
 kernel generator, start to first pair    11
-prep, last entry accepted to first read  3
-prep, store read to sample offered       14
+prep, last entry accepted to first read  9
+prep, store read to sample offered       13
 window sum, last store read to valid     8
 butterfly, issue to write                12
 transform stage                          L/2 + 18
 post, bin accepted to entry offered      34
 ======================================== =================
+
+The two prep latencies were derived by reading the RTL. The level pipeline
+of section 7.5 takes six of the nine cycles between the last entry and the
+first read.
 
 The throughput case of the Interface Specification, section 14.9, has
 N = 1,601, M = 2,048 and L = 4,096, with reads answered after 64 cycles.
@@ -1380,42 +1420,43 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. The run on the committed RTL gave 171,723 cells and 65,998.6 um2
+pins only. The run on the committed RTL gave 182,455 cells and 67,181.4 um2
 with thirteen ``fakeram7_2048x39`` macros, the twelve buffer macros and the
 entry store of the prep unit (section 7.5), one above the twelve of
 Distance-to-Fault Engine Architecture, section 6. The worst setup slack
-before placement is +204.1 ps, from the product select of the sequencer into
+before placement is +200.6 ps, from the product select of the sequencer into
 a 15 x 18-bit partial product of the butterfly's twiddle multiplier. The FFT
-unit ``u_fft`` takes 52,495 cells, of which the butterfly takes 39,794.
-
-The other units are listed in the following table from an earlier run of
-the same target (164,909 cells and 61,804 um2), made before the register
-block acted on a write in the cycle it is accepted, before the entry store
-and before the 28-bit buffer components. The figures of the other units in
-the run on the committed RTL are not given here.
+unit ``u_fft`` takes 52,421 cells and 46,927.3 um2 with its twelve macros,
+of which the butterfly takes 39,672 cells and the worst slack is that of the
+block. The other units of the same run are listed in the following table.
 
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= =======================================
-``tnx_dtf_prep``  55,906  6,902.8   857.7
-``tnx_dtf_post``  34,917  4,696.8   934.4
-``tnx_dtf_wr``    14,328  2,088.7   1,114.5
-``tnx_dtf_regs``  7,896   1,181.7   1,087.1
-``tnx_dtf_fetch`` 4,611   613.8     866.0
+``tnx_dtf_prep``  68,042  11,631.2  796.1
+``tnx_dtf_post``  35,140  4,720.4   895.7
+``tnx_dtf_wr``    14,309  2,086.2   803.7
+``tnx_dtf_regs``  7,852   1,186.5   830.7
+``tnx_dtf_fetch`` 4,753   629.7     736.2
 ports                               1,065.6
 ================= ======= ========= =======================================
 
-In that run the largest submodules after the butterfly were the kernel
-generator (24,816 cells, with two sine generators for one pair per cycle),
-the CORDIC (21,002), the write side's beat buffer (12,926, 20 beats of 129
-bits in flip-flops) and the window tables (7,741).
+The prep unit's area includes the entry store macro (3,353.9 um2). The
+largest submodules after the butterfly are the kernel generator (24,563
+cells, with two sine generators for one pair per cycle), the CORDIC
+(21,053), the write side's beat buffer (12,926, 20 beats of 129 bits in
+flip-flops), the log window of the prep unit (11,398) and the linear window
+of the window sum (7,770). The log window table is written as one ROM per
+window, because a single case over window, octave and segment is inferred
+as a memory of 112,640 bits, above the limit of 69,632 bits that the
+synthesis configuration sets for the block.
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 171,723 cells (section 7.10), and the
+- Area. ``make synth-dtf`` gives 182,455 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
   block. It has not been laid out. The larger reductions would cost rate or
   change the engine's cells. One multiplier for both words of the product
@@ -1433,19 +1474,9 @@ The following limits are known and were left in the design.
   the bins outside the band within 40 dB of P stay at -110.6 dB in each. The limit is 85 dB below P (Interface Specification, section
   14.4.3). Random coefficients reach -110.2 dB in ``make
   test-dtf-fft-random``.
-- Input level at the window edge. The level follows the largest code, not
-  the largest windowed sample, and the window value has an absolute step of
-  2^-17. Where the largest entry sits near the edge of a tapered window, the
-  samples of the job lie far below the full scale of the sample word, and
-  where it is kept alone its sample can round to zero. ``make
-  test-dtf-il_edge_alone`` gives zero results in every bin with the Hann
-  window and a floor 26.7 dB below P with Kaiser beta 13, and ``make
-  test-dtf-il_edge_high`` a floor 82.4 dB below P with the other entries
-  at -80 dB and 72.3 dB with them at -90 dB, against 85 dB
-  (Tayberry-NEXT Design Review Results, section 6, IL-1 and IL-2).
-- Window margin. The Kaiser beta 13 table meets its limit of 2^-17 by 0.3 %
-  (``make test-dtf-prep-tables``), so any change to it or to its
-  interpolation must be measured again.
+- Window margin. The Kaiser beta 13 table of the window sum meets its limit
+  of 2^-17 by 0.3 % (``make test-dtf-prep-tables``), so any change to it or
+  to its interpolation must be measured again.
 - First kernel stage. Its fixed shift of 2 costs H about one bit, because
   the largest kernel value is not measured ahead.
 - Amplitude. The sample rotation and the kernel use ``tnx_sincos`` at its
