@@ -344,31 +344,31 @@ about 10,400 cycles against a kernel pass of 11,462.
 ``make test-dtf-level_20db`` and ``make test-dtf-input_level_floor`` also
 passed on the changed RTL.
 
-The faults are listed in the following table. IL-1 and IL-2 are open, and
-their cases are listed as known issues. IL-3 is accepted and IL-4 is fixed
-in the text of the design description.
+The faults are listed in the following table. IL-1 and IL-2 are fixed in
+the prep unit, IL-3 is accepted and IL-4 is fixed in the text of the design
+description.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
-IL-1  N = 2,048, M = 2,048, Hann window,      high     Open. The level is taken from the    ``test-dtf-il_edge_alone``,
-      CHIRP_B 2^21, every entry substituted            largest windowed magnitude (the code fails (a known issue). Hann
-      except entry 0, which has code 0. The            plus the window in 1/1024 dB), and   gives zero results in every bin,
-      level raises entry 0 to full scale, but          the window is applied with relative  Kaiser beta 13 a floor 26.7 dB
-      its window value of 2.35e-6 is 0.31 of           precision, for example in the log    below P and 0.394 dB
-      the 2^-17 step of the window and the             domain before the conversion. In the
-      amplitude, so it becomes 0 or 2^-17.             model this keeps entry 0 or entry 10
-      Every bin is then a zero result or               kept alone, with either window,
-      about 10 dB high, where each should              within 0.4 of the allowed error
+IL-1  N = 2,048, M = 2,048, Hann window,      high     Fixed. The level is taken from the   ``test-dtf-il_edge_alone``
+      CHIRP_B 2^21, every entry substituted            largest windowed code, the code less passes. The complex error uses
+      except entry 0, which has code 0. The            its window attenuation in 1/1024 dB, 0.145 (Hann) and 0.437 (Kaiser
+      level raises entry 0 to full scale, but          and the window is subtracted from    beta 13) of the allowed error,
+      its window value of 2.35e-6 is 0.31 of           the exponent before the conversion.  and every bin is within
+      the 2^-17 step of the window and the             The log window has a relative error  0.0006 dB of P.
+      amplitude, so it becomes 0 or 2^-17.             of at most 2^-17.54 (Tayberry-NEXT   ``test-dtf-prep-window`` checks
+      Every bin is then a zero result or               Engine Design Description, section   lone entries at both window
+      about 10 dB high, where each should              7.5)                                 edges
       equal P within 0.05 dB. With Kaiser
       beta 13 the floor is 26.8 dB below P
       and the bins are 0.39 dB off
-IL-2  N = 2,048, M = 2,048, Hann window, no   high     Open. The fix of IL-1, which in the  ``test-dtf-il_edge_high``, fails
-      entry substituted, entry 0 at 0 dB and           model gives a floor of 112 dB in     (a known issue). The floor is
-      the other 2,047 at -80 dB with random            both cases                           82.4 dB below P at -80 dB and
-      phases. The level is set by entry 0,                                                  72.3 dB at -90 dB
-      whose window value is small, so the
-      other samples lie 74 dB or more below
+IL-2  N = 2,048, M = 2,048, Hann window, no   high     Fixed with IL-1. The largest         ``test-dtf-il_edge_high``
+      entry substituted, entry 0 at 0 dB and           windowed sample of the job converts  passes. The complex error is
+      the other 2,047 at -80 dB with random            at most 2.80 codes below full scale  107.3 dB below P at -80 dB and
+      phases. The level is set by entry 0,             (``make test-dtf-prep-tables``)      105.4 dB at -90 dB, and the bins
+      whose window value is small, so the                                                   within 40 dB of P are within
+      other samples lie 74 dB or more below                                                 0.0008 dB and 0.0049 degree
       the full scale of the 24-bit sample
       word, and its rounding sets the floor.
       The floor is 80.9 dB below P, and 71.8
