@@ -5,7 +5,8 @@
 # ============================================================================
 """gen writes the jobs of tb_dtf_prep; check compares the samples, kernel
 pairs, window sum and counts with the formulas of the transform definition
-evaluated in double precision."""
+evaluated in double precision, and bounds the input level by the largest
+windowed sample."""
 
 import argparse
 import math
