@@ -83,7 +83,8 @@ module tnx_dtf_prep (
 
     // Window as -log2 w in 1/2^20. For the level it becomes a code in
     // 1/1024 dB as floor(w_log / 2^4 x 6165 / 2^16), and 6165 lies just
-    // below 20480 / log2(10), so a windowed code is never below its value.
+    // below 20480 / log2(10), so a windowed code errs upwards, by at most
+    // three codes, and the largest sample stays clear of saturation.
     localparam WLOG_W     = 25;
     localparam WLOG_FRAC  = 20;
     localparam WLOG_ALIGN = EXP_FRAC_W - WLOG_FRAC;
