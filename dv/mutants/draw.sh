@@ -285,7 +285,7 @@ done
 # Units of the distance-to-fault engine by file
 declare -A dtf_unit=(
     [tnx_dtf]=top [tnx_dtf_regs]=regs [tnx_dtf_regs_queue]=regs [tnx_dtf_fetch]=fetch
-    [tnx_dtf_prep]=prep [tnx_dtf_window]=prep [tnx_dtf_kernel]=prep
+    [tnx_dtf_prep]=prep [tnx_dtf_window]=prep [tnx_dtf_window_log]=prep [tnx_dtf_kernel]=prep
     [tnx_dtf_fft]=fft [tnx_dtf_seq]=fft [tnx_dtf_buffer]=fft [tnx_dtf_bfly]=fft
     [tnx_dtf_cmul]=fft [tnx_dtf_twiddle]=fft [tnx_dtf_post]=post [tnx_dtf_wr]=wr
 )
