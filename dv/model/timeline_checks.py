@@ -13,6 +13,11 @@ import tnx_model as tm
 DAC_TOLERANCE    = 2.0
 MIN_START_GAP    = 64
 NEXT_START_LIMIT = 4
+NEXT_START_LEAD  = 6
+JOIN_DELAY       = 13
+QUEUED_JOIN      = 23
+UNPREPARED_JOIN  = 1071
+NEXT_FOR_J       = 1051
 PIPELINE_CREDITS = 8
 ABORT_REACH      = 32
 
@@ -158,6 +163,19 @@ def abort_spans(checker, state):
     return spans
 
 
+def guard_spans(checker, epoch, inst):
+    """Cycle spans in which a GUARD_MIN or GUARD_BINS write may come in
+    force. It is in force from the cycle after it is accepted and ends the
+    backlog run of every context, which then takes part again only 13
+    cycles later."""
+    spans = []
+    for addr in (tm.REG_GUARD_MIN, tm.REG_GUARD_BINS):
+        for index, _ in write_commands(checker, epoch, inst, addr):
+            before, after = checker.bracket(index)
+            spans.append((before, None if after is None else after + 1))
+    return spans
+
+
 def overlaps(spans, first, last):
     return any(low <= last and (high is None or high >= first) for low, high in spans)
 
@@ -180,14 +198,40 @@ def queued_prior(record):
     return prior
 
 
-def waiting_context(placed, position, index):
-    """A record of another point, played after the gap, whose sweep had its
-    previous point placed at or before the start of the point that ends
-    the gap. Its context then had a ready point through that point. The
-    first point of a queued sweep counts after the last point of the sweep
-    ahead of it. Only linear sweeps count, because list reads may hold a
-    point back, and only rings that can never fill before it."""
+def queued_join(checker, later, prior, index):
+    """Latest cycle from which the first point of a surely queued sweep
+    takes part in the selection. The sweep starts at the selection of the
+    last point of the sweep ahead, before that point's first sample. Its
+    first point takes part within 23 cycles of the start when the
+    descriptor was next for J cycles, counted from its submit response or
+    the first point ahead, whichever is later, and within 1,071 cycles
+    otherwise. That selection comes after a credit was returned, so after
+    the first sample of the point played eight points before it."""
+    last = index["points"].get((id(prior), len(prior.points) - 1))
+    if last is None:
+        return None
+    joined = last.t0 + UNPREPARED_JOIN
+    first = index["points"].get((id(prior), 0))
+    response = checker.bracket(later.point.sweep.command)[1]
+    order = index["order"].get(id(last))
+    if first is None or response is None or order is None or order < PIPELINE_CREDITS:
+        return joined
+    selected_after = index["starts"][order - PIPELINE_CREDITS]
+    if max(response, first.t0) + NEXT_FOR_J <= selected_after:
+        joined = last.t0 + QUEUED_JOIN
+    return joined
+
+
+def waiting_context(checker, placed, position, end, index):
+    """A record of another point, played after the gap, whose context
+    surely takes part in the selection from the sixth cycle before the end
+    of the point ahead of the gap. A point within a linear sweep is taken
+    as ready from the first sample of the point before it, and takes part
+    13 cycles later. The first point of a surely queued sweep follows the
+    bounds of queued_join. Only linear sweeps count, because list reads may
+    hold a point back, and only rings that can never fill before it."""
     previous = placed[position]
+    deadline = end - NEXT_START_LEAD
     for later in placed[position + 1:]:
         point = later.point
         sweep = point.sweep
@@ -197,10 +241,13 @@ def waiting_context(placed, position, index):
             prior = queued_prior(later)
             if prior is None:
                 continue
-            before = index["points"].get((id(prior), len(prior.points) - 1))
+            joined = queued_join(checker, later, prior, index)
         else:
             before = index["points"].get((id(sweep), point.index - 1))
-        if before is None or before.t0 > previous.t0:
+            joined = None
+            if before is not None and before.t0 <= previous.t0:
+                joined = before.t0 + JOIN_DELAY
+        if joined is None or joined > deadline:
             continue
         ring = sweep.ring
         if ring.tail_written:
@@ -212,15 +259,17 @@ def waiting_context(placed, position, index):
 
 
 def placement_index(placed):
-    """Records by sweep and point index, and the starts of every ring's points."""
-    points, rings = {}, {}
-    for record in placed:
+    """Records by sweep and point index, the starts of every ring's points,
+    and the place of every record in the order of play."""
+    points, rings, order = {}, {}, {}
+    for position, record in enumerate(placed):
+        order[id(record)] = position
         sweep = record.point.sweep
         if sweep is None:
             continue
         points[(id(sweep), record.point.index)] = record
         rings.setdefault(id(sweep.ring), []).append(record.t0)
-    return {"points": points, "rings": rings}
+    return {"points": points, "rings": rings, "order": order, "starts": [r.t0 for r in placed]}
 
 
 # =============================================================================
@@ -304,18 +353,34 @@ def check_point_gaps(checker, epoch, state, records):
         return
     spans = enable_low_spans(checker, epoch, state.inst, placed)
     spans += abort_spans(checker, state)
+    guards = guard_spans(checker, epoch, state.inst)
     index = placement_index(placed)
+
+    # First points of queued sweeps, by the bound they take part under
+    for record in placed:
+        prior = queued_prior(record) if record.point.index == 0 else None
+        if prior is None:
+            continue
+        joined = queued_join(checker, record, prior, index)
+        if joined is None:
+            continue
+        last = index["points"][(id(prior), len(prior.points) - 1)]
+        key = "queued_prepared" if joined - last.t0 == QUEUED_JOIN else "queued_unprepared"
+        checker.figures[key] = checker.figures.get(key, 0) + 1
+
     credits = PIPELINE_CREDITS - 1 if halted else PIPELINE_CREDITS
     starts = np.array([r.t0 for r in placed])
     answers = np.array([r.cycle for r in placed])
     for position, a, b, end, where in bounded:
         if overlaps(spans, a.t0, b.t0) or (hidden_from is not None and b.t0 >= hidden_from):
             continue
+        if overlaps(guards, end - NEXT_START_LEAD - JOIN_DELAY, b.t0):
+            continue
 
         # Points started by the end whose record was not yet answered at the
         # previous start may hold credits, and one must be left
         flying = int(np.count_nonzero((starts <= end) & (answers >= a.t0)))
-        ready = waiting_context(placed, position, index) if flying < credits else None
+        ready = waiting_context(checker, placed, position, end, index) if flying < credits else None
         if ready is None:
             continue
         gap = b.t0 - end
@@ -326,12 +391,13 @@ def check_point_gaps(checker, epoch, state, records):
         if largest is None or gap > largest[0]:
             checker.figures["largest_gap"] = (gap, f"{where}, next point in cycle {b.t0} after the last sample "
                                                    f"in cycle {end} at R {a.point.ramp}, ctx {ready.point.ctx} "
-                                                   f"point {ready.point.index} ready")
+                                                   f"point {ready.point.index} taking part")
         if gap > NEXT_START_LIMIT:
             checker.fail(f"{where}: next point starts in cycle {b.t0}, {gap} cycles after the last sample "
                          f"of the previous one (cycle {end}, R {a.point.ramp}, S + D "
-                         f"{a.point.settle + a.point.dwell}), while ctx {ready.point.ctx} had point "
-                         f"{ready.point.index} ready, more than {NEXT_START_LIMIT}")
+                         f"{a.point.settle + a.point.dwell}), while point {ready.point.index} of ctx "
+                         f"{ready.point.ctx} took part from cycle {end - NEXT_START_LEAD}, more than "
+                         f"{NEXT_START_LIMIT}")
 
 
 def report(checker):
@@ -339,10 +405,15 @@ def report(checker):
     gaps = checker.figures.get("gaps", {})
     for (ramp, lane), (low, high, count) in sorted(gaps.items()):
         checker.notes.append(f"point gaps: R {ramp}, last sample in lane {lane}: {low} to {high} "
-                             f"cycles after the last sample over {count} gaps with a ready context")
+                             f"cycles after the last sample over {count} gaps with a context taking part")
     largest = checker.figures.get("largest_gap")
     if largest is not None:
         checker.notes.append(f"point gaps: largest {largest[0]} cycles, {largest[1]}")
+    prepared = checker.figures.get("queued_prepared", 0)
+    unprepared = checker.figures.get("queued_unprepared", 0)
+    if prepared or unprepared:
+        checker.notes.append(f"point gaps: first points of queued sweeps, {prepared} shown next for J cycles "
+                             f"(23-cycle bound), {unprepared} not shown (1,071-cycle bound)")
     cuts = checker.figures.get("cuts", {})
     if cuts:
         counts = ", ".join(f"{cuts[p]} in the {p}" for p in ("ramp up", "settle", "dwell") if p in cuts)
