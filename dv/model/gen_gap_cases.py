@@ -25,6 +25,9 @@ POINT_DWELL  = 256
 POINT_SETTLE = 64
 RING_LOG2    = 8
 MASK_OWN     = 1
+QUEUE_SWEEPS = 5
+QUEUE_POINTS = 24
+QUEUE_DWELLS = (256, 257, 258, 259, 260)
 
 
 def staging(case, ctx, points):
@@ -75,6 +78,36 @@ def random_starts(name, seed, ramp_log2):
     return case.write()
 
 
+def prepared_queue(name, seed, ramp_log2):
+    ramp = 1 << ramp_log2
+    case = Case(name, f"next point start across queued sweeps that meet the J condition, R {ramp}")
+    case.setup(seed=seed, timeout=600000, ramp_log2=ramp_log2)
+    case.ring(0, size_log2=RING_LOG2)
+    case.add("trace dac on")
+
+    # Sweeps of 24 points keep each queued head next for more than J cycles
+    # before its start, also on the lower bound the record checker can show.
+    case.blank(f"{QUEUE_SWEEPS} sweeps of {QUEUE_POINTS} points on ctx 0, the first running and "
+               f"the others queued with the enable low")
+    for n, dwell in enumerate(QUEUE_DWELLS[:QUEUE_SWEEPS]):
+        f_start = BASE_FCW * (n + 1)
+        case.submit(0, f_start=f_start, f_stop=f_start + SPAN_FCW, points=QUEUE_POINTS, dwell=dwell,
+                    settle=max(POINT_SETTLE, ramp), phase=PHASE_STEP * n,
+                    comment=f"sweep {n + 1}, D {dwell}")
+        if n == 0:
+            case.add(f"poll 0x{ctx_reg(0, tm.CR_STATUS):04x} 0x1 0xF 2000", "first sweep running")
+    queued = QUEUE_SWEEPS - 1
+    case.add(f"rd 0x{ctx_reg(0, tm.CR_STATUS):04x} 0x{(queued << 1) | 1:x} 0xF", "the others queued")
+    case.enable()
+    case.add(f"rdlog 0x{ctx_reg(0, tm.CR_STATUS):04x}", "bounds the enable write")
+
+    case.blank("completion")
+    case.add(f"waitrec 0 0 {QUEUE_SWEEPS * QUEUE_POINTS} 200000")
+    case.add(f"poll 0x{ctx_reg(0, tm.CR_STATUS):04x} 0x0 0xF 20000")
+    case.add("trace dac off")
+    return case.write()
+
+
 GENERATORS = [
     lambda: random_starts("ctl_gap_random_r16_a", 921, 4),
     lambda: random_starts("ctl_gap_random_r16_b", 922, 4),
@@ -83,6 +116,8 @@ GENERATORS = [
     lambda: random_starts("ctl_gap_random_r16_e", 925, 4),
     lambda: random_starts("ctl_gap_random_r32", 932, 5),
     lambda: random_starts("ctl_gap_random_r64", 964, 6),
+    lambda: prepared_queue("ctl_gap_prepared_r16", 941, 4),
+    lambda: prepared_queue("ctl_gap_prepared_r32", 942, 5),
 ]
 
 
