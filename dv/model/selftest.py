@@ -24,6 +24,9 @@ BUILD_DIR = os.path.join(ROOT, os.environ.get("BUILD") or "build", "model")
 # Four-instance cases without conflicting tones, which the stand-in can play
 QUAD_CLEAN = ["quad_ident_alone", "quad_iso_base_steady"]
 
+# Cycles from the start of a sweep's last point to its queued head
+QUEUED_LATE = 120
+
 
 def case_path(name):
     return os.path.join(CASE_DIR, f"{name}.cmd")
@@ -145,6 +148,10 @@ def plant_faults():
           synth_options={"cut_rule": lambda response, last_dwell: False})
     fault("late_cut", "sig_dr4_aborts", "abort cuts points whose dwell had finished",
           synth_options={"cut_rule": lambda response, last_dwell: response < last_dwell + 40})
+    fault("late_start", "sig_odd_lengths", "every next point starts five cycles late",
+          synth_options={"start_delay": 5})
+    fault("queued_late", "ctl_gap_prepared_r16", "first points of prepared queued sweeps 120 cycles late",
+          synth_options={"queued_first_delay": QUEUED_LATE})
     fault("gap", "sig_dr1_aborts", "a completed record of context 3 lost",
           lambda f: edit_records(f, nth_of_ctx(3, 2), lambda v, w: None))
     fault("dac_phase", "sig_odd_lengths", "DAC start phase 16/65536 turn off",
@@ -282,10 +289,27 @@ def cut_at_first_samples():
     return None
 
 
+def unprepared_head_late():
+    """A queued head that was not next for J cycles may take part up to
+    1,071 cycles after its start, so a late first point passes."""
+    name = "ctl_gap_queued_r16"
+    if not os.path.exists(case_path(name)):
+        return f"{name}.cmd not found"
+    folder = os.path.join(BUILD_DIR, f"{name}__late_head")
+    shutil.rmtree(folder, ignore_errors=True)
+    tnx_synth.synthesize(case_path(name), folder, queued_first_delay=QUEUED_LATE)
+    status, lines = run_checker(name, folder)
+    verdict = lines[-1] if lines else "no output"
+    if status != 0 or verdict != "PASS":
+        return f"late first points of unprepared queued sweeps fail: {verdict[:80]}"
+    return None
+
+
 def unit_checks():
     failures = []
     for name, test in (("settings at play", settings_at_play), ("cut point before its twin", cut_before_twin),
-                       ("cut at its first samples", cut_at_first_samples)):
+                       ("cut at its first samples", cut_at_first_samples),
+                       ("unprepared queued head late", unprepared_head_late)):
         error = test()
         print(f"  {name:<28} {'PASS' if error is None else 'FAIL ' + error}")
         if error is not None:

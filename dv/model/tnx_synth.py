@@ -48,7 +48,8 @@ class ContextRun:
 class Synth:
     """Plays a case at point granularity with the spec's timing rules."""
 
-    def __init__(self, case_path, out_dir, cut_rule=None, dac_error=None, fixed_plant=False):
+    def __init__(self, case_path, out_dir, cut_rule=None, dac_error=None, fixed_plant=False, start_delay=0,
+                 queued_first_delay=None):
         self.model = tm.CaseModel(case_path)
         if self.model.errors:
             raise RuntimeError("; ".join(self.model.errors))
@@ -56,6 +57,8 @@ class Synth:
         self.cut_rule = cut_rule or (lambda response, last_dwell: response < last_dwell - ABORT_GUARD)
         self.dac_error = dac_error
         self.fixed_plant = fixed_plant
+        self.start_delay = start_delay
+        self.queued_first_delay = queued_first_delay
         self.time = 0
         self.reset_lines = []
         self.reads = []
@@ -127,11 +130,17 @@ class Synth:
                 point = runs[chosen].pending.pop(0)
                 self.play(inst, point, start)
 
+                # Queued head held back from the start of the last point ahead
+                pending = runs[chosen].pending
+                if self.queued_first_delay is not None and pending and pending[0].index == 0 \
+                        and pending[0].sweep is not point.sweep:
+                    runs[chosen].available = max(runs[chosen].available, start + self.queued_first_delay)
+
     def play(self, inst, point, t0):
         total = point.settle + point.dwell + point.ramp
         samples = self.waveform(point, np.arange(total))
         played = Played(inst, point, t0, samples)
-        self.dac_free[inst] = t0 + (total + 3) // 4 + 1
+        self.dac_free[inst] = t0 + (total + 3) // 4 + 1 + self.start_delay
         self.last_start[inst] = t0
         capture_end = (4 * t0 + point.latency + point.settle + point.dwell - 1) // 4
         done = max(capture_end + BACK_END_CYCLES, self.last_done[inst] + 2)
