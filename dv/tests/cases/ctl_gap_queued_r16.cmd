@@ -1,9 +1,13 @@
 # ctl_gap_queued_r16: next point start across queued sweeps at R 16
 # Context 0 alone plays five linear sweeps of one to three points per round,
 # the first running and four queued with the enable low, at R 16 with S + D
-# ending in every lane. The first point of every queued sweep must start
-# within four cycles of the last sample of the sweep ahead of it (Interface
-# Specification, sections 4.1 and 5.3). DAC trace on.
+# ending in every lane. Each queued sweep starts at the last selection of the
+# sweep ahead of it (Interface Specification, section 5.3), but is not shown
+# to have been next for J cycles, so its first point may take part up to 1,071
+# cycles after the start (section 6.3) and its gap is not judged. Every next
+# point within a sweep must start within four cycles of the last sample
+# (section 4.1). ctl_gap_prepared_r16 judges prepared queued sweeps. DAC
+# trace on.
 seed 631
 timeout 600000
 
