@@ -360,9 +360,9 @@ cut ramp down          a cut at full gain follows the ramp-down profile of
                        must be zero R samples after the cut. The cut lies no
                        later than the end of the dwell
 next start             on one instance, the next point starts within four
-                       cycles of the end of the previous one when another
-                       point was surely ready through the whole previous
-                       point
+                       cycles of the end of the previous one when a point
+                       surely takes part in the selection from the sixth
+                       cycle before that end on
 ====================== =======================================================
 
 The specification does not give the shape of a ramp down that starts in the
@@ -372,20 +372,42 @@ before the first sample that leaves the uncut waveform up to that sample is
 tried, and the latest one that fits is taken, because an earlier cut would
 make the quiet-sample rule stricter.
 
-A point is taken as surely ready when it is the next point of a linear sweep
-whose previous point started no later than the previous point of the gap, on
-a ring whose tail was never written and whose records up to that point fit
-in size - 1 slots. The first point of a surely queued linear sweep (section
-1) counts in the same way after the last point of the sweep ahead of it,
-because the sweep starts at that point's selection. The check takes that
-first point as ready from the start. The Interface Specification, section
-6.3, has it ready within 10 cycles of the start only when its descriptor has
-been next for J cycles after the sweep ahead of it had a point ready. The
-check does not test that condition, so a surely queued sweep that was next
-for a shorter time can fail the rule on a design that meets the
-specification. List sweeps are left out, because their reads may hold a
-point back. The next-start rule is also left out where the enable may have
-been low (from a reset to the first point after the first write that sets
+A context takes part in the selection from the 14th cycle of an unbroken run
+of cycles in which it is backlogged (Interface Specification, section 6.3).
+Its claim always wins at once on one instance. The checker counts a point as
+taking part from the sixth cycle before the end of the previous point when
+the tail of its ring was never written, its records up to that point fit in
+size - 1 slots, and one of the following holds:
+
+- It is the next point of a linear sweep whose point before it started no
+  later than the previous point of the gap. The specification gives no time
+  in which such a point becomes ready, so the checker takes it as ready from
+  the first sample of the point before it, which was selected earlier, and as
+  taking part 13 cycles later.
+- It is the first point of a surely queued linear sweep (section 1), which
+  starts at the selection of the last point of the sweep ahead of it, before
+  that point's first sample. The first point then takes part within 23
+  cycles of the start when its descriptor has been next for J = 1,051 cycles,
+  and within 1,071 cycles otherwise.
+
+For the second case the checker takes the J cycles to begin no later than the
+later of the submit's response (the logged event after the submit) and the
+first sample of the sweep ahead. It takes the start to come after the first
+sample of the point played eight points before the last point ahead, because
+a selection needs a free pipeline credit and a credit returns only after the
+last write beat of its record, which follows the point's first sample. The 23
+cycles are used where these two cycles are at least J apart, and the 1,071
+cycles otherwise. The checker prints how many first points of queued sweeps
+it counted under each bound.
+
+A GUARD_MIN or GUARD_BINS write ends the backlog run of every context, so a
+gap is left out where such a write may come in force from 19 cycles before
+the end of the previous point up to the next start. List sweeps are left out,
+because their reads may hold a point back. The first point of a sweep started
+on an idle context is not counted either, because it may take part up to 73
+cycles after a start that may itself come up to 1,147 cycles after the
+submit's response. The next-start rule is also left out where the enable may
+have been low (from a reset to the first point after the first write that sets
 it, and between the reads around a write that clears it and those around the
 next write that sets it), within 32 cycles after the reads around an abort
 of any context, because an abort may withdraw a point that was already
@@ -398,7 +420,7 @@ point and reported, not failed. The next-start rule then counts only the
 gaps before the first of them and keeps one more credit free. The measured
 gaps are printed per R and lane of the last sample, followed by the largest
 gap with the cycles of its last sample and next start, the records on either
-side and the context whose point was ready. Of equal largest gaps the first
+side and the context whose point took part. Of equal largest gaps the first
 is printed.
 
 2.6 Interrupt Output
@@ -642,10 +664,18 @@ ctl_gap_random_r64       the same at R 64
 ctl_gap_queued_r16       three rounds of five linear sweeps of one to three
                          points on context 0 at R 16, the first running and
                          four queued with the enable low, with S of 64 to 99,
-                         D of 256 to 400 and the last sample in every lane. The
-                         first point of every queued sweep counts in the
-                         next-start rule of section 2.5
+                         D of 256 to 400 and the last sample in every lane. No
+                         queued sweep is shown to have been next for J cycles,
+                         so the next-start rule of section 2.5 judges only the
+                         gaps within sweeps
 ctl_gap_queued_r32       the same at R 32
+ctl_gap_prepared_r16     five linear sweeps of 24 points on context 0 at R 16,
+                         the first running and four queued with the enable low,
+                         with S 64 and D of 256 to 260. Every queued sweep is
+                         shown to have been next for J cycles, so the gap before
+                         its first point counts in the next-start rule of
+                         section 2.5
+ctl_gap_prepared_r32     the same at R 32
 ctl_queued_bind          banks 0 and 1 valid with E_T of 1 and 0.5. Context 0
                          runs two points of D 4,000 with an RL sweep queued
                          behind them, and contexts 1 to 7 submit open-standard
@@ -996,54 +1026,71 @@ soak_ring_write_status   one RL point of D 256 and S 64 under B backpressure and
 
 ctl_clear_points_meet, ctl_clear_worst_meet and ctl_clear_overflows_meet are
 written by ``dv/model/gen_meet_cases.py``.
-The seven ctl_gap_random cases are written by ``dv/model/gen_gap_cases.py``,
-each on its own seed.
+The seven ctl_gap_random cases and the two ctl_gap_prepared cases are
+written by ``dv/model/gen_gap_cases.py``, each on its own seed.
 
 The next-start rule of section 2.5 checks the gap between a point's last
-sample and the next start in every one-instance case with the DAC trace.
-Since the synthesizer announces a point's end from its last dwell cycle,
-ctl_gap_r16_even, ctl_gap_r16_odd, ctl_back_to_back and the other cases with
-back-to-back points at R 16 meet four cycles. ctl_gap_sweep_start,
-ctl_gap_sweep_start_even, sig_dr1_aborts and sig_abort_burst fail it, by up
-to 14, 13, 12 and 8 cycles, where another context enters the backlog shortly
-before the end of a point, because the scheduler makes no choice until the
-new head has been scanned for conflicts. The four are listed as known issues,
-and sig_dr4_aborts passes.
-ctl_gap_queued_r16, ctl_gap_queued_r32, ctl_queued_bind and
+sample and the next start in every one-instance case with the DAC trace. The
+directed cases of the rule are listed in the following table, with figures
+from the point-gap lines of the record checker in ``make test-<case>``. The
+Gaps column gives the number of gaps with a point that surely takes part
+(section 2.5), and the Cycle column the cycle of the next start after the
+largest gap. The Queued column gives the first points of queued sweeps
+counted under the 23-cycle bound and under the 1,071-cycle bound.
+
+======================== =========== ==== ======= ===== ====== ======
+Case                     R           Gaps Largest Cycle Queued Result
+======================== =========== ==== ======= ===== ====== ======
+ctl_gap_r16_even         16          13   4       264   none   pass
+ctl_gap_r16_odd          16          16   4       263   none   pass
+ctl_gap_ramps            32 to 1,024 47   1       588   none   pass
+ctl_gap_sweep_start      16          87   4       607   none   pass
+ctl_gap_sweep_start_even 16          87   4       610   none   pass
+ctl_gap_queued_r16       16          15   4       377   0, 12  pass
+ctl_gap_queued_r32       32          15   1       391   0, 12  pass
+ctl_gap_prepared_r16     16          119  4       420   4, 0   pass
+ctl_gap_prepared_r32     32          119  1       429   4, 0   pass
+ctl_back_to_back         16, 1,024   30   4       265   none   pass
+sig_dr1_aborts           16          221  4       405   none   pass
+sig_abort_burst          16          326  4       1,147 none   pass
+sig_dr4_aborts           16          303  4       316   none   pass
+======================== =========== ==== ======= ===== ====== ======
+
+In every case of the table each gap at R 16 is 4 cycles and each gap at R 32
+and above is 1 cycle. ctl_gap_sweep_start, ctl_gap_sweep_start_even,
+sig_dr1_aborts and sig_abort_burst, where other contexts enter the backlog
+shortly before the end of a point, meet the rule as well. The queued first
+points of the ctl_gap_queued cases are not shown to have been next for J
+cycles and are not judged. Only the ctl_gap_prepared cases judge a queued
+first point. ctl_gap_queued_r16, ctl_gap_queued_r32, ctl_queued_bind and
 ctl_queued_bind_alone check the start of a queued sweep in the cycle of the
 last selection ahead of it (Tayberry-NEXT Design Review Results, section 4,
-IR-14). This plan gives no figures of their runs. In ctl_halt_credits only
-the gaps of context 0 before the first dropped record count, so a credit lost
-after a halt still fails the case only if it stops a sweep from ending.
+IR-14). In ctl_halt_credits only the gaps of context 0 before the first
+dropped record count, so a credit lost after a halt still fails the case only
+if it stops a sweep from ending.
 
 The ctl_gap_random cases measure the gap where the sweep starts are placed by
 a seed rather than by hand. Each case runs on one instance with no other
-instance on the sideband. The figures below are taken from the largest-gap
-line of the record checker in ``make test-<case>`` and are listed in the
-following table. The Gaps column gives the number of gaps with a surely ready
-point (section 2.5), and the Cycle column the cycle of the next start after
-the largest gap.
+instance on the sideband. Their figures are taken in the same way and are
+listed in the following table.
 
 ==================== ==== ==== ======= ======= ======
 Case                 R    Gaps Largest Cycle   Result
 ==================== ==== ==== ======= ======= ======
-ctl_gap_random_r16_a 16   59   16      1,749   fail
-ctl_gap_random_r16_b 16   66   5       2,412   fail
-ctl_gap_random_r16_c 16   97   4       685     pass
-ctl_gap_random_r16_d 16   89   6       948     fail
-ctl_gap_random_r16_e 16   71   7       2,022   fail
-ctl_gap_random_r32   32   104  8       1,031   fail
-ctl_gap_random_r64   64   80   5       3,476   fail
+ctl_gap_random_r16_a 16   61   4       688     pass
+ctl_gap_random_r16_b 16   66   4       759     pass
+ctl_gap_random_r16_c 16   97   4       689     pass
+ctl_gap_random_r16_d 16   89   4       688     pass
+ctl_gap_random_r16_e 16   71   4       889     pass
+ctl_gap_random_r32   32   104  1       675     pass
+ctl_gap_random_r64   64   80   1       690     pass
 ==================== ==== ==== ======= ======= ======
 
-The six failing cases are listed as known issues. The largest gaps measured
-are 16 cycles at R 16, 8 at R 32 and 5 at R 64. They lie below the worst
-cases of 19, 15 and 7 cycles that were derived by reading the RTL for one
-context entering the backlog in the cycle of the synthesizer's ready, so
-these seven seeds do not reach the worst case. The checker's rule leaves out
-gaps with no point surely ready, such as those where only the first point of
-a newly started sweep waits, so a longer gap of that kind is neither counted
-nor failed.
+The seven cases pass. No worst case of the gap has been derived for the
+current scheduler, so these seeds show only that the gaps they reach meet the
+rule. The rule leaves out gaps with no point that surely takes part, such as
+those where only the first point of a sweep started on an idle context waits,
+so a longer gap of that kind is neither counted nor failed.
 
 4 Four-Instance Cases
 =====================
