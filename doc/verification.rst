@@ -1375,22 +1375,29 @@ specification, writes the same logs as the testbench and rounds the window and
 LO to 18 bits. The stand-in applies each ``fir`` and ``noise`` command from
 the cycle in which the command runs, so a case such as sig_lat_edges can
 change the plant delay between sweeps. Every clean run must pass. It then
-plants 24 faults in copies of those logs, for example a lost record, a
-repeated sequence number, a record one slot off, a magnitude 0.05 dB high, a
-phase 1 degree off, a tuning word one LSB off, a margin one unit off, an abort
-that never cuts or cuts too late, a DAC start phase 16/65536 turn off, a 0.03
-dB error against the demodulation, a record differing from the run alone and
-sig_lat_edges played with its last plant for every sweep, and every one must
-be reported. Two four-instance cases without conflicting tones
-(quad_ident_alone and quad_iso_base_steady) are played clean. The stand-in has
-no sideband, so quad_dr8_continuous played by it puts two conflicting tones on
-the DAC at once, which must be reported. The isolation check is exercised with
-a -60 dB channel moved by 0.06 dB and the deferral ceiling with a DEFERRALS
-read of 5 where no point was deferred.
+plants 26 faults in copies of those logs or in runs of the stand-in, for
+example a lost record, a repeated sequence number, a record one slot off, a
+magnitude 0.05 dB high, a phase 1 degree off, a tuning word one LSB off, a
+margin one unit off, an abort that never cuts or cuts too late, a DAC start
+phase 16/65536 turn off, a 0.03 dB error against the demodulation, a record
+differing from the run alone and sig_lat_edges played with its last plant for
+every sweep, and every one must be reported. Two four-instance cases without
+conflicting tones (quad_ident_alone and quad_iso_base_steady) are played
+clean. The stand-in has no sideband, so quad_dr8_continuous played by it puts
+two conflicting tones on the DAC at once, which must be reported. The
+isolation check is exercised with a -60 dB channel moved by 0.06 dB and the
+deferral ceiling with a DEFERRALS read of 5 where no point was deferred.
 
 The stand-in writes ``irq.log`` with its own interrupt level at every
 IRQ_STATUS read, so the interrupt check of section 2.6 runs on the clean
-runs. No fault is planted for the checks of sections 2.5 and 2.6.
+runs. The stand-in starts a point with a ready context two cycles after the
+last sample of the previous one. Two faults test the next-start rule of section 2.5 and
+must be reported: every point of sig_odd_lengths started five cycles late,
+and the first point of every queued sweep of ctl_gap_prepared_r16 held back
+until 120 cycles after the first sample of the last point ahead of it. The
+same hold-back in ctl_gap_queued_r16, whose queued sweeps are not shown to
+have been next for J cycles, must pass. No other fault is planted for the
+checks of section 2.5, and none for section 2.6.
 
 7 Limits
 ========
