@@ -1440,6 +1440,18 @@ through the checker outside make, one with the final DEFERRALS read after the
 clear that meets the count set to 0, one with that after the clear a cycle
 later set to 1, and the check reported both.
 
+The next-start rule of section 2.5 rests on one assumption. The
+specification gives no time in which a point within a sweep becomes ready,
+and the checker takes it as ready from the first sample of the point before
+it. A queued sweep that was next for J cycles is judged only where the logs
+show it, which needs eight points played before the last point of the sweep
+ahead, and the first point of a sweep started on an idle context is never
+judged. The bounds of Interface Specification, section 6.3, on when a first
+point takes part (73, 20 to 23 and 1,071 cycles) are not checked on their
+own. The deferral replay of section 12.1 ranks every backlogged context,
+also one that does not yet take part in the selection, so it may count a
+pass-over that the specification does not.
+
 Every write of the engine carries AWID 0 (Interface Specification, section
 10.3), so write responses are never reordered across IDs, and no case
 reorders them. A logged list read error is given to the latest list sweep of
