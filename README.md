@@ -132,7 +132,7 @@ seeds, except where a row says it was derived by reading the RTL. The shared mac
 | The same with every context running short sweeps and four more queued, topped up every 50 cycles (1,218 windows) | 2 points | 1.18 points | `test-fair_queued_topup` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 (5 cycles at R = 16 at SB_LAT = 3, derived by reading the RTL), also for the first point of a queued sweep, unless another context enters the backlog shortly before the end of a point, by its sweep start or its next point. With one such context the next point starts up to 19 cycles after the last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 and 7 at R = 64, derived by reading the RTL, and later when several contexts enter one after another, missed (see known issues). The named cases measure up to 14 cycles. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 in every gap the record checker judges, also for the first point of a queued sweep and where other contexts enter the backlog shortly before the end of a point by their sweep starts, their next points or after aborts. A context that enters too late to take part in the choice waits for the next one (see known issues). At SB_LAT = 3 the figure is 5 cycles at R = 16, derived by reading the RTL. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_prepared_r16`, `test-ctl_gap_prepared_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_random_r16_a` to `_e`, `test-ctl_gap_random_r32`, `test-ctl_gap_random_r64`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness`, `test-sched-newcomer` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (736) and 100.00 % of branches (1,021), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
@@ -424,78 +424,33 @@ as a known issue and does not fail the run.
   restart shows how many points were dropped, and the margins of dropped
   points are known only to within the model's magnitude tolerance. No case
   clears WORST_MARGIN while points are in flight.
-- ``test-ctl_gap_sweep_start``, ``test-ctl_gap_sweep_start_even``,
-  ``test-sig_dr1_aborts``, ``test-sig_abort_burst``,
-  ``test-ctl_gap_random_r16_a``, ``test-ctl_gap_random_r16_b``,
-  ``test-ctl_gap_random_r16_d``, ``test-ctl_gap_random_r16_e``,
-  ``test-ctl_gap_random_r32`` and ``test-ctl_gap_random_r64`` fail. With R = 16
-  the next point starts later than four cycles after the previous point's
-  last sample (Tayberry-NEXT Engine Interface Specification, section 4.1)
-  when another context enters the backlog shortly before the end of the
-  previous point, by its sweep start or its next point. The scheduler makes
-  no choice while a backlogged head has not been scanned for conflicts. A
-  head that enters the backlog is ready for the scan three cycles later,
-  waits up to seven more cycles for the scan pointer, which visits one
-  context per cycle, and is marked fresh three cycles after its visit. It is
-  therefore scanned 6 to 13 cycles after it enters, and the choice can
-  follow two cycles later. The synthesizer raises its ready in the last
-  dwell cycle, R / 4 cycles before the cycle of the last sample, whatever
-  the lane of that sample. No claim is up in that time, so the delay does
-  not come from a claim replaced by another context's claim (section 6.2).
-  In ``test-ctl_gap_sweep_start_even`` context 2 enters the backlog in cycle
-  1,046, the synthesizer is ready in cycle 1,055, the choice is made in
-  cycle 1,059, and the next point starts 8 cycles after the last sample of
-  cycle 1,068. The longest gaps are 14 cycles in
-  ``test-ctl_gap_sweep_start``, 13 in ``test-ctl_gap_sweep_start_even``, 12
-  in ``test-sig_dr1_aborts`` and 8 in ``test-sig_abort_burst``. The cause
-  in ``test-sig_abort_burst``, whose aborted contexts start their next
-  sweeps about 180 cycles before the two late starts, is taken to be the
-  same from its timing and was not traced. Whether a case reaches this
-  phase depends on its start timing. The case sig_dr4_aborts had gaps of up
-  to 19 cycles on earlier RTL and now passes.
-  
-  The worst cases were derived by reading the RTL, and no make target
-  measures them. A head that enters the backlog between 14 cycles before the
-  synthesizer's ready and the cycle of the ready delays the choice. When it
-  enters in the cycle of the ready and the scan reaches it last, the choice
-  is held back by 15 cycles, and the next point starts 19 cycles after the
-  last sample at R = 16 (20 at SB_LAT = 3), 15 at R = 32 (16) and 7 at
-  R = 64 (8). From R = 128 up it still starts one cycle after the last
-  sample. The scan does not depend on SB_LAT, which adds only to the claim
-  that follows the choice. A head of another context that enters by the
-  cycle in which the choice would be made holds it back again, by up to 15
-  cycles each. With seven contexts entering one after another the choice
-  waits 105 cycles, a gap of 109 cycles at R = 16. The sweep starts and
-  next points of linear sweeps on one instance cannot chain in this way, so
-  without aborts and with room in every ring the gap stays within 19 cycles
-  (20 at SB_LAT = 3). Random runs of that kind, with one to three point
-  sweeps submitted in turn to the eight contexts 0 to 150 cycles apart, were
-  made outside the repository on the engine's bench, 400 seeds at SB_LAT = 2
-  and 200 seeds at SB_LAT = 3 from a copy of the bench with that parameter
-  set, and reached 19 and 20 cycles and no more. They ran on the RTL before
-  the context unit served linear first points ahead of its point generator's
-  round robin and were not repeated. That change moves when heads enter the
-  backlog by a cycle or two and leaves the scheduler's scan as it was. An idle start waits for its preparation, and
-  the shared divider ends preparations at least 29 cycles apart. A queued
-  sweep starts with the selection of the last point of the sweep ahead of
-  it, and the next point of a running sweep enters soon after its take,
-  both early in a point. Heads can enter closer together from list sweeps
-  whose entries arrive from memory, from ring room returned by record writes
-  and tail writes, and from aborted contexts started again, and no bound
-  below 109 cycles was derived for these.
-
-  The specification gives no exception for this. At SB_LAT = 3 four cycles
-  cannot be met without announcing a point that may still be cut. There the
-  next point starts five cycles after the last sample at R = 16 with every
-  context backlogged, and one cycle from R = 32. No make target builds the
-  whole engine at SB_LAT = 3, so the figures at SB_LAT = 3 were all derived
-  by reading the RTL. While ``test-sig_dr1_aborts`` fails on the gap, a new
-  failure of its other checks would not change the pass count, so its log
-  must be read. The record checker checks the gap on one instance
-  (Tayberry-NEXT Signal-Path Verification Plan, section 2.5). `make soak`
-  was not run with the new checks. The scheduler bench's synthesizer model
-  starts a point two cycles too early, so `test-sched-fairness` reports 3
-  cycles.
+- A context takes part in the selection only from the 14th cycle of an
+  unbroken run in which it is backlogged (Tayberry-NEXT Engine Interface
+  Specification, section 6.3), the latest cycle in which the scheduler's
+  conflict scan can have reached its head. A head that enters the backlog
+  shortly before the end of a point is left out of that choice, and where it
+  is the only one, as for the first point of a sweep on an idle instance,
+  the next point waits until it takes part, up to 7 cycles longer than the
+  scan itself needs (derived by reading the RTL). A first point therefore
+  takes part up to 13 cycles after the bounds of section 6.3 make it ready.
+  The record checker owes the four cycles of section 4.1 only where another
+  context surely takes part in time. It takes a point within a sweep as
+  ready from the first sample of the point before it, because the
+  specification gives no time for it, judges a queued first point only where
+  the logs show its descriptor next for J cycles, and never judges the first
+  point of a sweep on an idle context, so the take-part bounds of 73, 20 to
+  23 and 1,071 cycles are not checked on their own. It skips a gap where a
+  GUARD_MIN or GUARD_BINS write may come in force, and checks the gap on one
+  instance only. The deferral replay of the four-instance cases still ranks
+  backlogged contexts that do not yet take part, so it could count a
+  pass-over that the specification does not, and all of them pass.
+- At SB_LAT = 3 four cycles cannot be met without announcing a point that
+  may still be cut. There the next point starts five cycles after the last
+  sample at R = 16 and one cycle from R = 32. No make target builds the whole
+  engine at SB_LAT = 3, so these figures were derived by reading the RTL.
+  The scheduler bench's synthesizer model starts a point two cycles too
+  early, so `test-sched-fairness` and `test-sched-newcomer` report 3 cycles.
+  `make soak` was not run after the change of the selection.
 - The sweep start bounds under random load (`make test-ctx-bounds`) pass on
   seeds 1 to 30, with idle linear first points of at most 60 cycles, the
   bound of Tayberry-NEXT Engine Interface Specification, section 6.3. The
@@ -504,13 +459,16 @@ as a known issue and does not fail the run.
   time, so the design's worst cases of 1,120 and 1,058 cycles are reached by
   no case. The 60 cycles rest on the grant of a first point after a late
   preparation swap in the cycle it asks, and that on preparations ending at
-  least 29 cycles apart. Both are checked by assertions in simulation
-  (Tayberry-NEXT Signal-Path Verification Plan, section 19), not proved.
-  The case seldom has a first point after a late swap and another linear
-  first point asking in one cycle. On a copy of the RTL that served both
-  alike, seeds 1 to 30 met every bound, and only seed 20 failed, on the
-  assertion that such a point is granted at once. No mutant row covers the
-  grant classes.
+  least 29 cycles apart. Both are proved without a bound at two contexts
+  (`make formal`, `ctx-late` and `ctx-prep`, Tayberry-NEXT Signal-Path
+  Verification Plan, section 11.4), and at eight contexts they rest on
+  assertions in simulation. The proof of the grant takes the queue engine's
+  rules as assumptions instead of proving both blocks together, because one
+  proof of both was still undecided after 10 minutes, and its 60 support
+  assertions are not checked in simulation. The 7 to 10 cycles of a prepared
+  first point have no proof, and `test-ctx-grant` kills the mutant row that
+  serves linear first points through the round robin (m120) only through the
+  bench's timing of list answers.
 - `test-ctl_clear_deferrals_meet` times DEFERRALS clears against one kind
   of deferral only, a candidate passed over for an active tone of another
   instance, once per trial. Its check takes the count to fall at the same
