@@ -260,10 +260,10 @@ registers through `sw/tnx_dtf_regs.h`. Its features are listed below.
 - Flag-mask substitution, clipping at +6 dB, rectangular, Hann and Kaiser
   (beta 6 and 13) windows, and exact chirp phases.
 - An input level per job. The entries are held as codes in an entry store
-  until the largest is known, and are converted with it at full scale, so
-  the error floor follows P at any input level while the largest entry does
-  not sit at a small window value. Where it does, the floor does not follow
-  P (section Known issues).
+  until the largest windowed code is known, and the window is applied in
+  the log domain with a relative error below 2^-17, so the largest windowed
+  sample converts at full scale and the error floor follows P at any input
+  level and window position.
 - Transform lengths L from 64 to 4,096 on one radix-2 butterfly per cycle,
   with three buffers on twelve `fakeram7_2048x39` macros and block floating
   point that no stage can overflow. The entry store takes a thirteenth.
@@ -280,18 +280,18 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 290 jobs of the top-level cases other than the two window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.545 of the limit | `test-dtf-length_boundaries` (worst case) |
+| Bins within 40 dB of P, worst over the 294 jobs of the top-level cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.535 of the limit | `test-dtf-chirp_half_windows` (worst case) |
 | Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
-| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | Every bin a zero result with the Hann window, and 26.7 dB with Kaiser beta 13 with the band 0.394 dB off, missed (see known issues). | `test-dtf-il_edge_alone` |
-| Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 82.4 dB at -80 dB, 72.3 dB at -90 dB (and 0.142 dB, 0.861 degree off in the band). Missed (see known issues). | `test-dtf-il_edge_high` |
+| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.437 (Kaiser beta 13) of the allowed error, every bin within 0.0006 dB of P | `test-dtf-il_edge_alone` |
+| Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 107.3 dB at -80 dB and 105.4 dB at -90 dB, bins within 40 dB of P within 0.0008 dB and 0.0049 degree | `test-dtf-il_edge_high` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
-on the committed RTL gave 171,723 cells and 65,999 um2 for its six units,
+on the committed RTL gave 182,455 cells and 67,181 um2 for its six units,
 with thirteen `fakeram7_2048x39` macros (one above the twelve of the plan,
-for the entry store of the prep unit), a worst setup slack of +204.1 ps
+for the entry store of the prep unit), a worst setup slack of +200.6 ps
 before placement and no failing path. The figures of each unit are given in
 the Tayberry-NEXT Engine Design Description, section 7.10.
 
@@ -525,17 +525,18 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 171,723 cells (`make
+- The distance-to-fault engine synthesizes to 182,455 cells (`make
   synth-dtf`), well above the estimate of 40,000 to 60,000 in
   Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
-  beats in flip-flops, and the CORDIC and the two complex multipliers of the
-  butterfly are built at full width. It has not been laid out (`make pnr`
+  beats in flip-flops, the log-domain window of the prep unit takes 11,398
+  cells, and the CORDIC and the two complex multipliers of the butterfly are
+  built at full width. It has not been laid out (`make pnr`
   does not take it yet), so the block cannot be part of a release, and above
   40,000 cells it needs reduced sizes or a layout by units. It has thirteen
   `fakeram7_2048x39` macros, because the entry store of the prep unit adds
   one to the twelve of the same section. Its worst setup slack before
-  placement is +204.1 ps, on the product select into the twiddle
+  placement is +200.6 ps, on the product select into the twiddle
   multiplier's 15 x 18 partial product.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P, and for concentrated kernel
@@ -546,7 +547,7 @@ as a known issue and does not fail the run.
   rests on those cases, the three top-level half-turn cases and a NumPy
   model of the fixed-point path over 756 chirp and input combinations
   (worst 88.8 dB), not on a proof.
-  The Kaiser beta 13 table meets its 2^-17 error limit with 0.3 % to spare
+  The Kaiser beta 13 table of the window sum meets its 2^-17 error limit with 0.3 % to spare
   (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
   bits because it cannot measure its stream ahead, so H loses about one bit
   there.
@@ -589,24 +590,5 @@ as a known issue and does not fail the run.
   the register port. The cases that place an error response in one exact
   cycle (`test-dtf-read_error_edge`, `test-dtf-write_error_edge`) hold there
   only at their seed and latency.
-- ``test-dtf-il_edge_alone`` fails. Its two jobs (N = 2,048, M = 2,048) keep
-  entry 0 alone at code 0 and substitute every other entry, so every bin
-  should read P within 0.05 dB. The input level raises entry 0 to full
-  scale, but its Hann window value of 2.35e-6 is 0.31 of the 2^-17 step of
-  the window value and the amplitude and rounds to zero, so the Hann job
-  gives a zero result in all 2,048 bins. With Kaiser beta 13 the bins are
-  0.394 dB off and the complex error reaches 26.7 dB below P, against 85 dB.
-  The level follows the largest code, not the largest windowed sample, and
-  the window is applied with an absolute step of 2^-17 (Tayberry-NEXT
-  Design Review Results, section 6, IL-1).
-- ``test-dtf-il_edge_high`` fails. Entry 0 is at 0 dB and the other 2,047
-  entries are at -80 dB in its first job and at -90 dB in its second, with
-  random phases, the Hann window, N = 2,048 and M = 2,048. The level is set
-  by entry 0, whose window value is small, so the other samples lie 74 dB or
-  more below the full scale of the 24-bit sample word and its rounding sets
-  the floor. The complex error reaches 82.4 dB and 72.3 dB below P against
-  85 dB, and in the second job the bins within 40 dB of P are up to 0.142 dB
-  and 0.861 degree off against 0.05 dB and 0.3 degree. The fault predates
-  the entry store (Tayberry-NEXT Design Review Results, section 6, IL-2).
 - The distance-to-fault job fields are data registers without reset and are
   undefined before the first job, which no unit reads before a start.
