@@ -526,6 +526,120 @@ def case_input_level_edges():
     case.save()
 
 
+# =============================================================================
+# Window edge levels
+# =============================================================================
+CODE_LARGEST = 524287
+CODE_LOWEST  = -524288
+KEEP_MASK    = 0x81
+
+
+def entry_word(code, phase, flags=0):
+    return (code & 0xFFFFF) | ((phase & 0xFFFF) << 20) | ((flags & 0xFF) << 56)
+
+
+def kept_entries(rng, n, kept):
+    """Masked entries of random codes up to the largest, and the kept ones
+    {k: (code, phase)} unflagged."""
+    words = []
+    for k in range(n):
+        if k in kept:
+            words.append(entry_word(*kept[k]))
+        else:
+            code = int(rng.integers(-40960, CODE_LARGEST + 1))
+            flags = int(rng.choice([0x01, 0x80, 0x81]))
+            words.append(entry_word(code, int(rng.integers(0, 1 << 16)), flags))
+    return words
+
+
+def level_jobs(case, jobs):
+    """Jobs of (window, N, M, kept entries, chirp words, LOSS_START), kept
+    entries given as {k: (code, phase)}."""
+    rng = case.rng
+    for index, (window, n, m, kept, chirp, loss_start) in enumerate(jobs):
+        if chirp == "random":
+            a, b, g0, g1 = (int(rng.integers(0, 1 << 32)) for _ in range(4))
+        else:
+            a, b, g0, g1 = 0, bin_word(2 * n), 0, 0
+        values = fields(n, m, window, a=a, b=b, g=(g0, g1), in_addr=IN_BASE + index * 0x10000,
+                        out_addr=OUT_BASE + index * OUT_STEP, mask=KEEP_MASK,
+                        loss_start=loss_start, threshold=-200 * 1024)
+        case.entries(values, kept_entries(rng, n, kept))
+        case.stage(values)
+        number = case.jobs
+        case.submit()
+        case.waitend(number, 4 * job_cycles(n, m))
+
+
+def tie_code(n, window, edge, code, middle):
+    """Code that puts entry middle's windowed code on entry edge's."""
+    w = dm.window(n, window)
+    return code + 20480.0 * math.log10(w[edge] / w[middle])
+
+
+def case_window_edge_levels():
+    # One entry kept at k = N - 1, at entry 10 or at its mirror, rectangular first
+    jobs = [
+        # window  N     M     kept entries               chirp words  LOSS_START
+        (0,       2048, 2048, {2047: (0, 0x0000)},       "bins",      0),
+        (0,       2048, 1,    {10: (6144, 0x8000)},      "bins",      0),
+        (1,       2048, 2048, {2047: (0, 0x0000)},       "bins",      0),
+        (2,       2047, 2048, {2046: (6144, 0x4000)},    "random",    0),
+        (3,       2048, 2048, {2047: (-20480, 0xC000)},  "bins",      0),
+        (1,       2048, 2048, {10: (6144, 0x0000)},      "random",    0),
+        (2,       2048, 1,    {10: (0, 0x8000)},         "bins",      0),
+        (3,       2048, 2048, {10: (9000, 0x2000)},      "bins",      0),
+        (3,       1500, 300,  {1489: (-4096, 0x5A5A)},   "random",    0),
+    ]
+    case = Case("il_lone_edge", "One entry kept at k = N - 1 or at entry 10, every window",
+                seed=2050, timeout=sum(4 * job_cycles(n, m) for _, n, m, _, _, _ in jobs) + 20000)
+    level_jobs(case, jobs)
+    case.save()
+
+    # Odd N with the middle entry alone, where every window is 1, then entry
+    # N/2 of an even N
+    jobs = [
+        (0,       3,    64,   {1: (0, 0x0000)},          "random",    0),
+        (1,       3,    64,   {1: (6144, 0x0000)},       "bins",      0),
+        (1,       2047, 2048, {1023: (6144, 0x0000)},    "bins",      0),
+        (2,       1025, 1000, {512: (0, 0x8000)},        "random",    0),
+        (3,       2047, 2048, {1023: (-61440, 0x4000)},  "random",    0),
+        (3,       5,    2048, {2: (7000, 0xC000)},       "bins",      0),
+        (1,       2048, 2048, {1024: (0, 0x0000)},       "bins",      0),
+    ]
+    case = Case("il_lone_middle", "Odd N with only the middle entry kept, every window",
+                seed=2051, timeout=sum(4 * job_cycles(n, m) for _, n, m, _, _, _ in jobs) + 20000)
+    level_jobs(case, jobs)
+    case.save()
+
+    # Largest code at an edge under a smaller middle code, and the most
+    # negative code at an edge. Near ties put the middle entry's windowed
+    # code just above and just below the edge entry's. The lone most
+    # negative code is lifted by LOSS_START so that its bins do not saturate.
+    tie = tie_code(2047, 2, 0, 0, 1023)
+    tie_hann = tie_code(2048, 1, 2047, 6144, 1024)
+    tie_kaiser = tie_code(2048, 3, 10, 0, 1023)
+    jobs = [
+        (1, 2048, 2048, {0: (0, 0x0000), 1024: (-102400, 0x0000)},                     "bins",   0),
+        (3, 2048, 2048, {2047: (6144, 0x0000), 1023: (-81920, 0x8000)},                "bins",   0),
+        (1, 2047, 2048, {0: (CODE_LARGEST, 0x0000), 1023: (-102400, 0x0000)},          "random", 0),
+        (2, 2047, 2048, {0: (0, 0x0000), 1023: (math.ceil(tie), 0x0000)},              "bins",   0),
+        (2, 2047, 2048, {0: (0, 0x0000), 1023: (math.floor(tie), 0x0000)},             "bins",   0),
+        (1, 2048, 2048, {2047: (6144, 0x0000), 1024: (math.ceil(tie_hann), 0x0000)},   "bins",   0),
+        (1, 2048, 2048, {2047: (6144, 0x0000), 1024: (math.floor(tie_hann), 0x0000)},  "random", 0),
+        (3, 2048, 2048, {10: (0, 0x4000), 1023: (math.ceil(tie_kaiser), 0x4000)},      "bins",   0),
+        (1, 2048, 2048, {0: (CODE_LOWEST, 0x0000), 1024: (-20480, 0x3000)},            "random", 0),
+        (3, 2048, 2048, {2047: (CODE_LOWEST, 0x7000), 700: (-163840, 0x0000)},         "bins",   0),
+        (1, 2048, 2048, {0: (CODE_LOWEST, 0x1234)},                                    "bins",   0),
+        (1, 2048, 2048, {2047: (CODE_LOWEST, 0x0000)},                                 "random", 524287),
+        (3, 2048, 2048, {0: (CODE_LOWEST, 0x8000)},                                    "bins",   524287),
+    ]
+    case = Case("il_edge_codes", "Largest and most negative codes at a window edge",
+                seed=2052, timeout=sum(4 * job_cycles(n, m) for _, n, m, _, _, _ in jobs) + 20000)
+    level_jobs(case, jobs)
+    case.save()
+
+
 def case_input_layout():
     # Ring wrap across the ring end and a 4 KB page
     case = Case("ring_wrap", "Rings that wrap, cross 4 KB and start on an upper half", seed=9,
@@ -1467,6 +1581,7 @@ def main():
     case_edges()
     case_half_turn_chirp()
     case_input_level_edges()
+    case_window_edge_levels()
     case_input_layout()
     case_queue()
     case_peak_below_band()
