@@ -3334,17 +3334,24 @@ bins, printed as ``error``, also takes the bins of the band.
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0031 dB, 0.0254 degree | ``test-dtf-chirp_half_windows``|
 | worst over the 290 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
 | the top-level cases other    |                |                          | cases)                         |
-| than the two window edge     |                |                          |                                |
-| cases                        |                |                          |                                |
+| than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Complex error of every bin,  | 85 dB below P  | 0.545 of the limit       | ``test-dtf-length_boundaries`` |
 | worst share of the allowed   | plus output    |                          | (worst case)                   |
-| error                        | rounding       |                          |                                |
+| error, cases other than the  | rounding       |                          |                                |
+| window edge cases            |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Single reflections at -20,   | 85 dB          | 110.6 dB in the bins     | ``test-dtf-level_20db``,       |
 | -40 and -60 dB, complex      |                | more than 40 dB below P  | ``test-dtf-level_40db``,       |
 | error below P                |                | and 88.1 dB over all     | ``test-dtf-level_60db``        |
 |                              |                | bins, at each level      |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
+| One entry kept alone at a    | 85 dB below P  | 0.617 of the limit, and  | ``test-dtf-il_edge_codes``     |
+| window edge, at entry 10 and | plus output    | 0.0073 dB and 0.0514     | (worst case),                  |
+| in the middle, extreme codes | rounding,      | degree in the band       | ``test-dtf-il_lone_middle``,   |
+| at an edge, worst share of   | 0.05 dB, 0.3   |                          | ``test-dtf-il_lone_edge``,     |
+| the allowed complex error    | degree         |                          | ``test-dtf-il_edge_alone``,    |
+|                              |                |                          | ``test-dtf-il_edge_high``      |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Entries at -100 and -110 dB, | 85 dB below P  | 88.5 dB below P or more  | ``test-dtf-input_level_floor`` |
 | a -80 dB reflection and the  | plus output    |                          |                                |
@@ -3383,14 +3390,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 96 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 99 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 76 cases listed in the following table are written by
+The 79 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3449,10 +3456,34 @@ level_40_80db           N 1,601, M 2,048, Kaiser beta 6, reflections at -40 dB o
 il_edge_alone           N 2,048, M 2,048, every entry substituted except entry 0
                         at code 0, once with the Hann window and once with Kaiser
                         beta 13, so the only entry sits at the smallest window
-                        value. Fails, listed as a known issue
+                        value
 il_edge_high            N 2,048, M 2,048, Hann window, entry 0 at 0 dB and the
-                        other 2,047 at -80 dB, then at -90 dB, with random phases.
-                        Fails, listed as a known issue
+                        other 2,047 at -80 dB, then at -90 dB, with random phases
+il_lone_edge            nine jobs with one entry kept and every other entry
+                        masked (flags 0x01, 0x80 or 0x81 under mask 0x81, with
+                        codes up to the largest). The kept entry is k = N - 1
+                        with each window at N 2,048 or 2,047, entry 10 with each
+                        window, and entry N - 11 with Kaiser beta 13 at N 1,500.
+                        Two rectangular jobs are the control. The kept codes run
+                        from -20 to +6 dB with one clipped, M is 1, 300 or 2,048,
+                        and three jobs have random chirp and phase words
+il_lone_middle          odd N of 3, 5, 1,025 and 2,047 with only the middle entry
+                        kept, where every window is 1, with each window and codes
+                        from -60 to +6 dB, one of them clipped, then entry 1,024
+                        of N 2,048 alone with the Hann window
+il_edge_codes           thirteen jobs of N 2,047 or 2,048 with two entries kept or
+                        one. The largest code of the job sits at an edge while a
+                        smaller code in the middle sets the windowed level, with
+                        the Hann window and Kaiser beta 13, once at code 524,287,
+                        which is clipped. In three pairs of jobs the middle code
+                        lies within one code above and below the windowed code of
+                        the edge entry (Kaiser beta 6 and Hann at the edges, Kaiser
+                        beta 13 at entry 10). The most negative code sits at an
+                        edge beside a middle entry at -20 dB or an entry at -160
+                        dB, then alone, where every bin saturates low and must not
+                        be a zero result, and alone with LOSS_START 524,287, which
+                        lifts the bins to -172.8 dB (Hann) and -150.1 dB (Kaiser
+                        beta 13)
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
