@@ -3475,13 +3475,14 @@ il_edge_codes           thirteen jobs of N 2,047 or 2,048 with two entries kept 
                         one. The largest code of the job sits at an edge while a
                         smaller code in the middle sets the windowed level, with
                         the Hann window and Kaiser beta 13, once at code 524,287,
-                        which is clipped. In three pairs of jobs the middle code
-                        lies within one code above and below the windowed code of
-                        the edge entry (Kaiser beta 6 and Hann at the edges, Kaiser
-                        beta 13 at entry 10). The most negative code sits at an
-                        edge beside a middle entry at -20 dB or an entry at -160
-                        dB, then alone, where every bin saturates low and must not
-                        be a zero result, and alone with LOSS_START 524,287, which
+                        which is clipped. In five jobs the windowed code of the
+                        middle entry lies less than one code from that of the
+                        other entry, above and below it with Kaiser beta 6 and
+                        with Hann at the edges, and above it with Kaiser beta 13
+                        at entry 10. The most negative code sits at an edge beside
+                        a middle entry at -20 dB or an entry at -160 dB, then
+                        alone, where every bin saturates low and must not be a
+                        zero result, and alone with LOSS_START 524,287, which
                         lifts the bins to -172.8 dB (Hann) and -150.1 dB (Kaiser
                         beta 13)
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
