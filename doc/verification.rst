@@ -3332,11 +3332,11 @@ bins, printed as ``error``, also takes the bins of the band.
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0031 dB, 0.0254 degree | ``test-dtf-chirp_half_windows``|
-| worst over the 290 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
+| worst over the 294 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
 | the top-level cases other    |                |                          | cases)                         |
 | than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Complex error of every bin,  | 85 dB below P  | 0.545 of the limit       | ``test-dtf-length_boundaries`` |
+| Complex error of every bin,  | 85 dB below P  | 0.535 of the limit       | ``test-dtf-chirp_half_windows``|
 | worst share of the allowed   | plus output    |                          | (worst case)                   |
 | error, cases other than the  | rounding       |                          |                                |
 | window edge cases            |                |                          |                                |
