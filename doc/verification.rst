@@ -3332,7 +3332,7 @@ bins, printed as ``error``, also takes the bins of the band.
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0031 dB, 0.0254 degree | ``test-dtf-chirp_half_windows``|
-| worst over the 294 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
+| worst over the 290 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
 | the top-level cases other    |                |                          | cases)                         |
 | than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+

@@ -280,7 +280,7 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the jobs of the top-level cases other than the window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
+| Bins within 40 dB of P, worst over the 290 jobs of the top-level cases other than the window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
 | Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.617 of the limit, and 0.535 outside the window edge cases | `test-dtf-il_edge_codes`, `test-dtf-chirp_half_windows` (worst cases) |
 | Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
