@@ -43,6 +43,23 @@ UNIT_EXTRA_demod              = rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
 # The vector unit's complex multiply-add is laid out as a block of its own
 UNIT_FILES_vec_cmac           = rtl/tnx_vec_cmac.v rtl/tnx_vec_norm.v
 
+# Distance-to-fault engine by units
+# The engine is laid out unit by unit, each from its own files and the
+# default shared cells. The post-processor takes its logarithm and magnitude
+# from the dB unit, the preparation stage and the transform their sine tables
+# from the synthesizer, and the job queue its divider from the context unit.
+UNIT_FILES_dtf_fetch          = rtl/tnx_dtf_fetch.v
+UNIT_FILES_dtf_regs           = rtl/tnx_dtf_regs.v rtl/tnx_dtf_regs_queue.v rtl/tnx_ctx_div.v
+UNIT_FILES_dtf_wr             = rtl/tnx_dtf_wr.v
+UNIT_FILES_dtf_post           = rtl/tnx_dtf_post.v rtl/tnx_db_cordic.v rtl/tnx_db_atan_rom.v \
+                                rtl/tnx_db_log.v rtl/tnx_db_log2_rom.v
+UNIT_FILES_dtf_prep           = rtl/tnx_dtf_prep.v rtl/tnx_dtf_window.v rtl/tnx_dtf_window_rom.v \
+                                rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_kernel.v rtl/tnx_sincos.v \
+                                rtl/tnx_sincos_rom.v
+UNIT_FILES_dtf_fft            = rtl/tnx_dtf_fft.v rtl/tnx_dtf_bfly.v rtl/tnx_dtf_cmul.v \
+                                rtl/tnx_dtf_buffer.v rtl/tnx_dtf_seq.v rtl/tnx_dtf_twiddle.v \
+                                rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
+
 # SRAM macros per unit
 MACROS_ctx                    = fakeram7_64x256
 MACROS_sched                  =
@@ -53,6 +70,12 @@ MACROS_db                     = fakeram7_2048x39
 MACROS_dma                    =
 MACROS_vec_cmac               =
 MACROS_dtf                    = fakeram7_2048x39
+MACROS_dtf_fetch              =
+MACROS_dtf_regs               =
+MACROS_dtf_wr                 =
+MACROS_dtf_post               =
+MACROS_dtf_prep               = fakeram7_2048x39
+MACROS_dtf_fft                = fakeram7_2048x39
 
 ifneq ($(UNIT),)
 export VERILOG_FILES          = $(addprefix $(REPO_ROOT)/,$(UNIT_FILE_LIST) $(UNIT_EXTRA_$(UNIT)) $(UNIT_SHARED))
@@ -171,4 +194,5 @@ export POST_FINAL_REPORT_TCL  = $(SYN_ROOT)/pnr_corners.tcl
 # table of the distance-to-fault engine holds three windows in one ROM of
 # 67,584 bits.
 SYNTH_MEMORY_MAX_BITS_dtf     = 69632
+SYNTH_MEMORY_MAX_BITS_dtf_prep = 69632
 export SYNTH_MEMORY_MAX_BITS  = $(or $(SYNTH_MEMORY_MAX_BITS_$(UNIT)),32768)

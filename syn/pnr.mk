@@ -3,27 +3,40 @@
 # Unit layouts with the OpenROAD flow (outside CI)
 # ============================================================================
 
-PNR_UNITS := sched dma db dds ctx demod vec_cmac vec
+PNR_UNITS     := sched dma db dds ctx demod vec_cmac vec
+PNR_DTF_UNITS := dtf_fetch dtf_regs dtf_wr dtf_post dtf_prep dtf_fft
+PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_DTF_UNITS)
 PNR_WORK  := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: pnr pnr-dtf pnr-report pnr-dtf-report $(addprefix pnr-,$(PNR_ALL_UNITS)) \
+        $(addprefix pnr-synth-,$(PNR_ALL_UNITS))
 
 # Full flow, then the summary of every unit
+# make pnr lays out the engine and the distance-to-fault engine, and
+# make pnr-dtf the distance-to-fault engine alone.
 # A detailed route holds 8 to 12 GB whatever its thread count, so two
 # units run at a time, each on half the cores. A unit whose flow fails still
 # lets the others run, and then fails the target.
 PNR_CORES ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 
+PNR_RUN    = status=0; \
+             NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(1)) || status=1; \
+             $(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(1) || status=1; \
+             exit $$status
+
 pnr:
-	@status=0; \
-	NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
-	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS) || status=1; \
-	exit $$status
+	@$(call PNR_RUN,$(PNR_ALL_UNITS))
+
+pnr-dtf:
+	@$(call PNR_RUN,$(PNR_DTF_UNITS))
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_ALL_UNITS)
+
+pnr-dtf-report:
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_DTF_UNITS)
 
 # Sources of a unit's layout
 # The stamp names the commit and holds a checksum of the unit's flow
@@ -60,7 +73,13 @@ ifneq ($(filter pnr-vec_cmac,$(MAKECMDGOALS)),)
 pnr-vec: pnr-vec_cmac
 endif
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+# The preparation stage and the transform are above 40,000 cells and have
+# no layout size yet, so their layout fails before the flow starts.
+PNR_UNSIZED := dtf_prep dtf_fft
+PNR_UNSIZED_MESSAGE = pnr-$*: no layout size below 40,000 cells is set in syn/config.mk
+
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	@$(if $(filter $*,$(PNR_UNSIZED)),echo "$(PNR_UNSIZED_MESSAGE)"; exit 1)
 	@$(if $(PNR_BLOCK_$*),$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCK_$*) > /dev/null || \
 	    { echo "pnr-$*: no passing layout of $(PNR_BLOCK_$*) from the current sources"; exit 1; })
 	@$(call PNR_CLEAN,$*) && $(call PNR_STAMP,$*)
@@ -72,6 +91,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $*
 
 # Synthesis alone at the layout size, for the cell count
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%:
 	@$(call PNR_CLEAN,$*)
 	$(call PNR_FLOW,$*) synth
