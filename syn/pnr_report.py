@@ -180,7 +180,8 @@ def main():
     if args.work is None or not args.units:
         parser.error("--work and at least one unit are needed")
 
-    header = (f"{'unit':<8} {'size':<12} {'cells':>8} {'area um2':>10} "
+    width = max(8, *(len(unit) for unit in args.units))
+    header = (f"{'unit':<{width}} {'size':<12} {'cells':>8} {'area um2':>10} "
               + " ".join(f"{c + ' ' + k:>9}" for c in CORNERS for k in CHECKS)
               + f" {'drc':>5} {'unrouted':>8} {'minutes':>8}  result  commit")
     print(header)
@@ -190,7 +191,7 @@ def main():
         try:
             row = unit_row(args.work, unit)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            print(f"{unit:<8} FAIL {error}")
+            print(f"{unit:<{width}} FAIL {error}")
             failed += 1
             continue
 
@@ -198,7 +199,7 @@ def main():
         clean = (row["drc"] == 0 and row["unrouted"] == 0
                  and all(value >= 0.0 for value in slacks.values()))
         failed += 0 if clean else 1
-        print(f"{unit:<8} {row['size']:<12} {row['cells']:>8} {row['area']:>10.1f} "
+        print(f"{unit:<{width}} {row['size']:<12} {row['cells']:>8} {row['area']:>10.1f} "
               + " ".join(f"{slacks[(c, k)]:>9.1f}" for c in CORNERS for k in CHECKS)
               + f" {row['drc']:>5} {row['unrouted']:>8} {row['minutes']:>8.1f}  "
               + ("pass" if clean else "FAIL") + f"  {row['commit']}")
