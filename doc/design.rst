@@ -1401,9 +1401,11 @@ The following limits are known and were left in the design.
 
 - Area. ``make synth-dtf`` gives 171,723 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
-  block. It has not been laid out. The larger reductions would cost rate or
-  change the engine's cells. One multiplier for both words of the product
-  stage would add about 2,050 cycles a job, and one sine generator for the
+  block. It is laid out unit by unit, and the preparation stage and the
+  transform, each above 40,000 cells, have not been laid out (section
+  7.12). The larger reductions would cost rate or change the engine's
+  cells. One multiplier for both words of the product stage would add about
+  2,050 cycles a job, and one sine generator for the
   kernel would halve the kernel rate. The CORDIC and the sine generators are
   the engine's cells at the engine's widths, and the FIFOs of the block sit
   in flip-flops.
@@ -1435,3 +1437,74 @@ The following limits are known and were left in the design.
 - Amplitude. The sample rotation and the kernel use ``tnx_sincos`` at its
   peak of 2^17 - 1 without correction, which lowers every bin by
   1.3e-4 dB.
+
+7.12 Layout
+-----------
+
+The block is far above 40,000 cells, so it is laid out unit by unit with
+the configuration and constraint file of the engine (section 6.1). The flow
+variable ``UNIT=dtf_<unit>`` selects one unit (``UNIT=dtf_post`` builds
+``tnx_dtf_post``), which is synthesized flat from its file list
+``UNIT_FILES_dtf_<unit>`` in ``syn/config.mk`` together with ``tnx_fifo``,
+``tnx_ram_sp`` and ``tnx_ram_macro``. Each list names the engine's cells that
+its unit reuses (section 7.9). Every unit is built at its default
+parameters, which are those of the block, and with only the SRAM macros it
+contains. ``make pnr-dtf`` lays out the six units two at a time and then
+prints their summary with ``syn/pnr_report.py``, and ``make pnr`` does the
+same for the units of the engine and of the block together. ``make
+pnr-dtf-report`` prints the block's summary alone.
+
+The units laid out are listed in the following table, with the figures
+printed by ``syn/pnr_report.py`` after ``make pnr-dtf_<unit>``, slack in ps
+and the run time in minutes. The peak memory is the largest resident set of
+the run, taken with ``/usr/bin/time -v`` around the make target.
+
+========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+Unit      Layout size Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
+========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+dtf_fetch full        5,202  654.0    +413.9   +75.3   +802.5   +36.6   0   0        4.8     2.7
+dtf_regs  full        6,619  1,022.4  +418.6   +102.0  +667.9   +50.2   0   0        10.0    3.4
+dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        22.9    5.7
+dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        26.3    9.0
+========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+
+Each unit ran with four threads, one at a time beside other work on the
+machine, at the flow's 40 % utilization and with the repair margins of the
+engine's units (20 ps for setup and 10 ps for hold). The fetch, register
+and write units ran from commit 7008c25 and the post-processor from commit
+90ead1c, which differs only in the summary script. Detailed routing reached
+no violation in its fourth iteration in the fetch and write units, from 738
+and 3,153 after the first, and in its fifth in the register unit and the
+post-processor, from 1,781 and 5,697. The first run of the post-processor
+was ended by the kernel's out-of-memory killer in detailed routing at
+7.4 GiB, while other work held most of the memory. Its worst slack after
+global routing was +198.6 ps for setup and +22.2 ps for hold, as the flow's
+metrics give it. The table gives the second run, with the same settings.
+
+The preparation stage and the transform are above 40,000 cells at full size
+and have not been laid out. No layout size is set for them in
+``syn/config.mk``, so ``make pnr-dtf_prep`` and ``make pnr-dtf_fft`` stop
+before the flow starts, and ``make pnr-dtf`` and ``make pnr`` fail. Their
+flat syntheses are given in the following table. The full units come from
+``make pnr-synth-dtf_prep`` and ``make pnr-synth-dtf_fft``. The other rows come
+from the flow's synthesis step called directly with ``UNIT`` and its file
+list, or with ``SYNTH_BLACKBOXES``, set on the command line, and no make
+target of the repository runs them. The cell counts and areas include the
+SRAM macros, of 3,350 um2 each. A black box counts as one cell of no area.
+All were made from the RTL of commit 7008c25.
+
+==================================== ====== ======== =======================
+Netlist                              Cells  Area um2 SRAM macros
+==================================== ====== ======== =======================
+``tnx_dtf_prep``                     53,555 9,884.3  one fakeram7_2048x39
+``tnx_dtf_kernel`` alone             21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box   31,944 7,193.7  one fakeram7_2048x39
+``tnx_dtf_fft``                      49,751 46,628.9 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone               37,794 4,913.0  none
+``tnx_dtf_fft``, butterfly black box 12,006 41,721.6 twelve fakeram7_2048x39
+==================================== ====== ======== =======================
+
+Both units would fit a split like that of the vector unit (section 6.1).
+The kernel generator and the butterfly are each below 40,000 cells at full
+size and could be laid out first as blocks, then placed as hard blocks in
+their parents. Neither has been tried.
