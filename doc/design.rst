@@ -1446,10 +1446,11 @@ the configuration and constraint file of the engine (section 6.1). The flow
 variable ``UNIT=dtf_<unit>`` selects one unit (``UNIT=dtf_post`` builds
 ``tnx_dtf_post``), which is synthesized flat from its file list
 ``UNIT_FILES_dtf_<unit>`` in ``syn/config.mk`` together with ``tnx_fifo``,
-``tnx_ram_sp`` and ``tnx_ram_macro``. Each list names the engine's cells that
-its unit reuses (section 7.9). Every unit is built at its default
-parameters, which are those of the block, and with only the SRAM macros it
-contains. ``make pnr-dtf`` lays out the six units two at a time and then
+``tnx_ram_sp`` and ``tnx_ram_macro``. The lists of the register unit, the
+post-processor, the preparation stage and the transform also name the
+engine's cells that these reuse (section 7.9). Every unit is built at its
+default parameters, which are those of the block, and with only the SRAM
+macros it contains. ``make pnr-dtf`` lays out the six units two at a time and then
 prints their summary with ``syn/pnr_report.py``, and ``make pnr`` does the
 same for the units of the engine and of the block together. ``make
 pnr-dtf-report`` prints the block's summary alone.

@@ -45,9 +45,10 @@ UNIT_FILES_vec_cmac           = rtl/tnx_vec_cmac.v rtl/tnx_vec_norm.v
 
 # Distance-to-fault engine by units
 # The engine is laid out unit by unit, each from its own files and the
-# default shared cells. The post-processor takes its logarithm and magnitude
-# from the dB unit, the preparation stage and the transform their sine tables
-# from the synthesizer, and the job queue its divider from the context unit.
+# default shared cells. The post-processor takes its CORDIC and log converter
+# from the dB unit, the preparation stage and the transform their sine
+# generator from the synthesizer, and the job queue its divider from the
+# context unit.
 UNIT_FILES_dtf_fetch          = rtl/tnx_dtf_fetch.v
 UNIT_FILES_dtf_regs           = rtl/tnx_dtf_regs.v rtl/tnx_dtf_regs_queue.v rtl/tnx_ctx_div.v
 UNIT_FILES_dtf_wr             = rtl/tnx_dtf_wr.v
