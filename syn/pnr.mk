@@ -6,7 +6,7 @@
 PNR_UNITS     := sched dma db dds ctx demod vec_cmac vec
 PNR_DTF_UNITS := dtf_fetch dtf_regs dtf_wr dtf_post dtf_prep dtf_fft
 PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_DTF_UNITS)
-PNR_WORK  := $(abspath $(BUILD)/pnr)
+PNR_WORK      := $(abspath $(BUILD)/pnr)
 PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
 
