@@ -7,18 +7,33 @@
 
 `include "tnx_defs.vh"
 
+// TNX_GATE_DTF selects the distance-to-fault engine in place of the instance.
+// Both have the same register and memory ports, so only the instance's
+// converters and sideband, the register map and the data report differ.
 module tnx_gate_reset_tb;
 
     localparam HALF_PERIOD  = 1111;
     localparam RESET_CYCLES = 16;
     localparam IDLE_CYCLES  = 256;
     localparam WAIT_LIMIT   = 64;
-    localparam CONTROL_N    = 13;
 
-    localparam ADDR_ID      = 16'h0000;
-    localparam ADDR_STATUS  = 16'h0008;
-    localparam ADDR_LATENCY = 16'h0010;
-    localparam BLOCK_ID     = 32'h544E5801;
+`ifdef TNX_GATE_DTF
+    localparam CONTROL_N       = 11;
+    localparam ADDR_W          = 12;
+    localparam ADDR_ID         = 16'h0000;
+    localparam ADDR_STATUS     = 16'h0008;
+    localparam ADDR_IRQ_ENABLE = 16'h0014;
+    localparam ADDR_IN_STRIDE  = 16'h0048;
+    localparam ADDR_RESULT     = 16'h00C0;
+    localparam BLOCK_ID        = 32'h54444601;
+`else
+    localparam CONTROL_N       = 13;
+    localparam ADDR_W          = 16;
+    localparam ADDR_ID         = 16'h0000;
+    localparam ADDR_STATUS     = 16'h0008;
+    localparam ADDR_LATENCY    = 16'h0010;
+    localparam BLOCK_ID        = 32'h544E5801;
+`endif
 
     // ------------------------------------------------------------------------
     // Clock, reset and inputs
@@ -38,11 +53,12 @@ module tnx_gate_reset_tb;
     reg  [15:0] s_axil_araddr  = 16'd0;
     reg         s_axil_rready  = 1'b0;
 
-    reg  [`TNX_ADC_BUS_W-1:0] adc_data = {`TNX_ADC_BUS_W{1'b0}};
-
     always #HALF_PERIOD clk = ~clk;
 
     always @(posedge clk) cycle <= cycle + 1;
+
+`ifndef TNX_GATE_DTF
+    reg  [`TNX_ADC_BUS_W-1:0] adc_data = {`TNX_ADC_BUS_W{1'b0}};
 
     // ADC streams never stop, so they carry known random words from the start
     always @(negedge clk) begin : adc_drive
@@ -50,6 +66,7 @@ module tnx_gate_reset_tb;
         for (i = 0; i < `TNX_ADC_BUS_W / 32; i = i + 1)
             adc_data[i*32 +: 32] = $random(seed);
     end
+`endif
 
     // ------------------------------------------------------------------------
     // Netlist
@@ -84,6 +101,9 @@ module tnx_gate_reset_tb;
     wire [3:0]                 m_axi_arcache;
     wire [2:0]                 m_axi_arprot;
     wire                       m_axi_rready;
+    wire                       irq;
+
+`ifndef TNX_GATE_DTF
     wire [`TNX_DAC_BUS_W-1:0]  m_dac_data;
     wire                       m_tone_active_valid;
     wire [`TNX_TONE_W-1:0]     m_tone_active_word;
@@ -91,7 +111,6 @@ module tnx_gate_reset_tb;
     wire                       m_tone_claim_valid;
     wire [`TNX_TONE_W-1:0]     m_tone_claim_word;
     wire [`TNX_GUARD_W-1:0]    m_tone_claim_guard;
-    wire                       irq;
 
     // Own sideband outputs return in slot 0, the other slots are empty
     wire [`TNX_INST_N-1:0]              tone_active_valid;
@@ -107,14 +126,34 @@ module tnx_gate_reset_tb;
     assign tone_claim_valid  = {{(`TNX_INST_N-1){1'b0}}, m_tone_claim_valid};
     assign tone_claim_word   = {{((`TNX_INST_N-1)*`TNX_TONE_W){1'b0}}, m_tone_claim_word};
     assign tone_claim_guard  = {{((`TNX_INST_N-1)*`TNX_GUARD_W){1'b0}}, m_tone_claim_guard};
+`endif
 
+`ifdef TNX_GATE_DTF
+    tnx_dtf u_top (
+`else
     tnx_top u_top (
+        .i_instance_id       (2'd0),
+        .s_adc_data          (adc_data),
+        .s_adc_ovr           ({`TNX_STREAMS{1'b0}}),
+        .m_dac_data          (m_dac_data),
+        .m_tone_active_valid (m_tone_active_valid),
+        .m_tone_active_word  (m_tone_active_word),
+        .m_tone_active_guard (m_tone_active_guard),
+        .m_tone_claim_valid  (m_tone_claim_valid),
+        .m_tone_claim_word   (m_tone_claim_word),
+        .m_tone_claim_guard  (m_tone_claim_guard),
+        .s_tone_active_valid (tone_active_valid),
+        .s_tone_active_word  (tone_active_word),
+        .s_tone_active_guard (tone_active_guard),
+        .s_tone_claim_valid  (tone_claim_valid),
+        .s_tone_claim_word   (tone_claim_word),
+        .s_tone_claim_guard  (tone_claim_guard),
+`endif
         .clk                 (clk),
         .rst_n               (rst_n),
-        .i_instance_id       (2'd0),
         .s_axil_awvalid      (s_axil_awvalid),
         .s_axil_awready      (s_axil_awready),
-        .s_axil_awaddr       (s_axil_awaddr),
+        .s_axil_awaddr       (s_axil_awaddr[ADDR_W-1:0]),
         .s_axil_awprot       (3'd0),
         .s_axil_wvalid       (s_axil_wvalid),
         .s_axil_wready       (s_axil_wready),
@@ -125,7 +164,7 @@ module tnx_gate_reset_tb;
         .s_axil_bresp        (s_axil_bresp),
         .s_axil_arvalid      (s_axil_arvalid),
         .s_axil_arready      (s_axil_arready),
-        .s_axil_araddr       (s_axil_araddr),
+        .s_axil_araddr       (s_axil_araddr[ADDR_W-1:0]),
         .s_axil_arprot       (3'd0),
         .s_axil_rvalid       (s_axil_rvalid),
         .s_axil_rready       (s_axil_rready),
@@ -164,21 +203,6 @@ module tnx_gate_reset_tb;
         .m_axi_rdata         (128'd0),
         .m_axi_rresp         (2'd0),
         .m_axi_rlast         (1'b0),
-        .s_adc_data          (adc_data),
-        .s_adc_ovr           ({`TNX_STREAMS{1'b0}}),
-        .m_dac_data          (m_dac_data),
-        .m_tone_active_valid (m_tone_active_valid),
-        .m_tone_active_word  (m_tone_active_word),
-        .m_tone_active_guard (m_tone_active_guard),
-        .m_tone_claim_valid  (m_tone_claim_valid),
-        .m_tone_claim_word   (m_tone_claim_word),
-        .m_tone_claim_guard  (m_tone_claim_guard),
-        .s_tone_active_valid (tone_active_valid),
-        .s_tone_active_word  (tone_active_word),
-        .s_tone_active_guard (tone_active_guard),
-        .s_tone_claim_valid  (tone_claim_valid),
-        .s_tone_claim_word   (tone_claim_word),
-        .s_tone_claim_guard  (tone_claim_guard),
         .irq                 (irq)
     );
 
@@ -186,6 +210,10 @@ module tnx_gate_reset_tb;
     // Control outputs
     // ------------------------------------------------------------------------
     wire [CONTROL_N-1:0] control = {
+`ifndef TNX_GATE_DTF
+        m_tone_active_valid,
+        m_tone_claim_valid,
+`endif
         s_axil_awready,
         s_axil_wready,
         s_axil_bvalid,
@@ -196,8 +224,6 @@ module tnx_gate_reset_tb;
         m_axi_bready,
         m_axi_arvalid,
         m_axi_rready,
-        m_tone_active_valid,
-        m_tone_claim_valid,
         irq
     };
 
@@ -205,18 +231,18 @@ module tnx_gate_reset_tb;
         input integer index;
         begin
             case (index)
-                12: control_name = "s_axil_awready";
-                11: control_name = "s_axil_wready";
-                10: control_name = "s_axil_bvalid";
-                9:  control_name = "s_axil_arready";
-                8:  control_name = "s_axil_rvalid";
-                7:  control_name = "m_axi_awvalid";
-                6:  control_name = "m_axi_wvalid";
-                5:  control_name = "m_axi_bready";
-                4:  control_name = "m_axi_arvalid";
-                3:  control_name = "m_axi_rready";
-                2:  control_name = "m_tone_active_valid";
-                1:  control_name = "m_tone_claim_valid";
+                12: control_name = "m_tone_active_valid";
+                11: control_name = "m_tone_claim_valid";
+                10: control_name = "s_axil_awready";
+                9:  control_name = "s_axil_wready";
+                8:  control_name = "s_axil_bvalid";
+                7:  control_name = "s_axil_arready";
+                6:  control_name = "s_axil_rvalid";
+                5:  control_name = "m_axi_awvalid";
+                4:  control_name = "m_axi_wvalid";
+                3:  control_name = "m_axi_bready";
+                2:  control_name = "m_axi_arvalid";
+                1:  control_name = "m_axi_rready";
                 0:  control_name = "irq";
                 default: control_name = "none";
             endcase
@@ -271,6 +297,18 @@ module tnx_gate_reset_tb;
     task report_data;
         input [8*8-1:0] stage;
         begin
+`ifdef TNX_GATE_DTF
+            $display("%0s: unknown data output bits: awaddr %0d, araddr %0d, request fields %0d, wdata %0d, wstrb %0d, rdata %0d",
+                     stage,
+                     unknown_bits(m_axi_awaddr, 40),
+                     unknown_bits(m_axi_araddr, 40),
+                     unknown_bits({m_axi_awid, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                                   m_axi_awcache, m_axi_awprot, m_axi_arid, m_axi_arlen,
+                                   m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot}, 48),
+                     unknown_bits(m_axi_wdata, 128),
+                     unknown_bits(m_axi_wstrb, 16),
+                     unknown_bits(s_axil_rdata, 32));
+`else
             $display("%0s: unknown data output bits: dac %0d, tone words %0d, awaddr %0d, araddr %0d, wdata %0d, rdata %0d",
                      stage,
                      unknown_bits(m_dac_data, `TNX_DAC_BUS_W),
@@ -280,6 +318,7 @@ module tnx_gate_reset_tb;
                      unknown_bits(m_axi_araddr, 40),
                      unknown_bits(m_axi_wdata, 128),
                      unknown_bits(s_axil_rdata, 32));
+`endif
         end
     endtask
 
@@ -379,9 +418,17 @@ module tnx_gate_reset_tb;
         // Access in the first cycle after reset
         rst_n = 1'b1;
         axil_read(ADDR_ID, BLOCK_ID);
+`ifdef TNX_GATE_DTF
+        axil_read(ADDR_IN_STRIDE, 32'd8);
+        axil_write(ADDR_IRQ_ENABLE, 32'd7);
+        axil_read(ADDR_IRQ_ENABLE, 32'd7);
+        axil_read(ADDR_STATUS, 32'd0);
+        axil_read(ADDR_RESULT, 32'd0);
+`else
         axil_write(ADDR_LATENCY, 32'd64);
         axil_read(ADDR_LATENCY, 32'd64);
         axil_read(ADDR_STATUS, 32'd0);
+`endif
 
         repeat (IDLE_CYCLES) @(negedge clk);
         report_data("idle");
