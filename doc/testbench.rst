@@ -621,6 +621,118 @@ outputs that go with a valid bit, 64 of the 128 bits of the tone words and
 guards, 34 bits of ``m_axi_awaddr`` and every bit of ``m_axi_araddr`` and
 ``m_axi_wdata`` stay unknown while that valid bit is low.
 
+8.1 Distance-to-Fault Engine
+----------------------------
+
+The netlist of ``tnx_dtf`` that ``make synth-dtf`` writes is simulated by
+``make gate-case-dtf`` and ``make gate-reset-dtf``, with the cell and macro
+models of the table above and the same conversion for Verilator. The make
+variable ``GATE_DTF_NETLIST`` names the netlist and defaults to
+``build/syn-dtf/results/asap7/tnx_dtf/base/1_2_yosys.v``. Its copy in
+``build/gate-dtf`` keeps the name ``tnx_dtf`` and gets the parameter
+``AXI_ADDR_W`` back at 40, the value it was synthesized with, so the bench of
+section 10 and its port checker set it as they do on the RTL. Yosys drops a
+parameter that no logic uses, so the converted netlist receives the same
+edit. A case
+that names another address width is refused. The netlist is converted in
+four parts (``GATE_DTF_PARTS``). Neither target runs in CI.
+
+``gate-case-dtf`` builds the bench of section 10 on the converted netlist.
+Of the checkers in ``dv/dtf/checkers`` only ``tnx_dtf_axi_checker`` is
+compiled, because it alone binds to the ports of ``tnx_dtf``, and the cover
+points are left out. The case ``GATE_DTF_CASE`` runs with its own seed and is
+judged by ``check_dtf.py`` as ``make test-dtf-<case>`` judges it. The same
+case is also run on the RTL, as ``make test-dtf-<case>`` runs it, and the
+target fails unless the two ``trace.log`` files are identical, cycle numbers
+included. The trace holds every register read with its data and every write
+beat, so the written entries and the register reads are compared in full.
+The interrupt level traced at cycle 0 comes from the random initial state,
+which the two builds draw for different variables, so each trace is
+compared with the level after the first reset edge in its place.
+
+The default case is ``subst_clip``, because it is short and its data pass
+through every unit. Its two jobs of N = 200 and M = 150 (L = 512) fetch by
+16-byte bursts, substitute masked entries, clip codes above +6 dB, apply the
+Hann and then the rectangular window, run every transform pass, convert
+every bin with threshold flags and peak, and write their entries in bursts.
+It holds no Kaiser window, loss ramp, error response or reset, so further
+cases were run with ``GATE_DTF_CASE`` set (see the results below).
+
+``gate-reset-dtf`` builds the bench of ``gate-reset`` with ``TNX_GATE_DTF``
+defined, which puts ``tnx_dtf`` in place of the instance on the same
+register and memory ports. Its check, register accesses and port ties are
+those of ``gate-reset``. After 16 cycles of reset it reads ID in the first
+cycle after reset, reads IN_STRIDE, writes IRQ_ENABLE and reads it back,
+reads STATUS and RESULT_CODE, and then idles for 256 cycles. The control
+outputs that it judges are those that the Interface Specification, section
+14.2, holds low in reset. They are listed in the following table.
+
+=================== ========================================================
+Group               Outputs
+=================== ========================================================
+AXI4-Lite           ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+                    ``s_axil_arready``, ``s_axil_rvalid``
+AXI4                ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+                    ``m_axi_arvalid``, ``m_axi_rready``
+Interrupt           ``irq``
+=================== ========================================================
+
+The results on the netlist from ``make synth-dtf`` on the committed RTL
+(171,663 cells, of which 17,048 are flip-flops and 13 are
+``fakeram7_2048x39`` macros) are listed in the following table. Times are
+wall-clock times on a shared machine.
+
+======================= ============================ ======= ==================
+Target                  Result                       Cycles  Time
+======================= ============================ ======= ==================
+``make gate-reset-dtf`` pass, no unknown control     286     build 21 s,
+                        output, all low in reset             simulation 12 s
+``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 17 s,
+                        pass, trace identical to the         build 270 s,
+                        RTL run (6,746 lines)                simulation 2 s
+======================= ============================ ======= ==================
+
+The converted netlist holds 17,048 ``always @(posedge clk)`` blocks, one per
+flip-flop, counted on this netlist. Each Yosys run of the conversion peaked
+at 0.56 GB. The Verilator build with two C++ jobs peaked at about 4.4 GB,
+summed over its processes and sampled every three seconds.
+
+The comparison with the RTL run was tried once outside the make targets on
+a deliberate test fault, applied to a copy of the netlist: the flip-flop of
+bit 0 of the post unit's ``mag_reg`` held its value. ``subst_clip`` on that
+copy passed ``check_dtf.py``, because the fault stays within the accuracy
+limits, and ``gate-case-dtf`` failed with 212 trace lines that differ.
+
+The cases in the following table were also run with ``GATE_DTF_CASE`` set,
+on the same netlist and bench. Each passed its checker, and its trace was
+identical to that of its RTL run.
+
+===================== ============================================== =======
+Case                  Adds                                           Cycles
+===================== ============================================== =======
+``open_end``          loss ramp                                      16,568
+``short_end``         Kaiser beta 6 window                           16,568
+``ring_wrap``         ring wrap, a 4 KB crossing                     15,577
+``read_error_beat``   read errors on single beats                    9,697
+``write_error``       a write error under B backpressure             18,671
+``reset_mid_traffic`` resets with memory traffic open                153,353
+``reset_cut_access``  resets that cut register accesses              6,633
+``lite_same_cycle``   register writes and reads in one cycle         9,667
+``random_jobs_61``    five random jobs, random latency and           82,018
+                      backpressure
+``throughput``        N = 1,601, M = 2,048 (L = 4,096)               76,890
+``length_boundaries`` six jobs with N + M - 1 at and above 1,024 and 275,117
+                      2,048
+===================== ============================================== =======
+
+After the reset, ``s_axil_rdata`` is known. While their valid bits are low,
+32 bits of ``m_axi_awaddr``, 37 of ``m_axi_araddr``, 11 of the other 48
+request field bits, all 128 of ``m_axi_wdata`` and 8 of ``m_axi_wstrb`` stay
+unknown. That the bench sees the unknown start was confirmed once outside
+the make target, on a copy of the bench that printed the control outputs.
+At 1 ps, 8 of the 11 were unknown, and after the first clock edge of the
+reset all 11 were 0.
+
 9 Limitations
 =============
 

@@ -3821,6 +3821,19 @@ flag to one, which changes that unit's idle ready, and its stored flag where
 the N field reads 0, with no store read issued. The read side offers no
 entry before the first job starts.
 
+16.6 Gate-Level Simulation
+--------------------------
+
+The gate-level checks of the release are made on the block's netlist by
+``make gate-case-dtf`` and ``make gate-reset-dtf`` outside CI
+(Tayberry-NEXT Testbench, section 8.1). On the netlist from ``make
+synth-dtf`` on the committed RTL, ``make gate-case-dtf`` ran ``subst_clip``
+on the netlist, its checker passed, and its trace was identical to that of
+the same case on the RTL. ``make gate-reset-dtf`` passed, with every control
+output of the Interface Specification, section 14.2, known after reset and
+low during it. Both targets simulate the netlist of whatever RTL was last
+synthesized, so a result holds only for the RTL of its run.
+
 17 Random Soak
 ==============
 
