@@ -102,8 +102,8 @@ gives what each one checks and when it fails.
 | `make formal` | yes | the SymbiYosys proofs of both blocks |
 | `make mutants` | yes | the deliberate faults of `dv/mutants/mutants.tsv`, ending with `N killed, N proved equivalent, N waived, N survived` and failing on any survivor |
 | `make synth`, `make synth-dtf` | no | synthesis of the full instance and of the distance-to-fault engine, each timed before placement |
-| `make pnr` | no | layout of the units (section Layout) |
-| `make gate-reset`, `make gate-case` | no | simulation of the synthesized netlist (section Gate-level tests) |
+| `make pnr`, `make pnr-dtf` | no | layout of the units of both blocks, and of the distance-to-fault engine's alone (section Layout) |
+| `make gate-reset`, `make gate-case`, `make gate-reset-dtf`, `make gate-case-dtf` | no | simulation of the synthesized netlists of both blocks (section Gate-level tests) |
 | `make soak SOAK_SEEDS="1 2 3"` | no | random cases of the whole instance, one a seed, against the model and the checkers |
 | `make iso-study ISO_SEEDS="1 2 3"` | no | the isolation cases over other plant noise and bench seeds, and NumPy trials of the conversion over many noise draws (`ISO_TRIALS`) |
 
@@ -186,17 +186,18 @@ The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
 `syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Every row comes
 from a run that recorded its sources, and `syn/pnr_report.py` accepts each
-against the committed tree. The scheduler, synthesizer and record writer ran
-from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
+against the committed tree. The scheduler ran from commit d6411dc, the
+synthesizer and record writer from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
 context unit from commit 23f1409, the block from commit adb5cdb and the
 vector unit from commit 304d4ac. Each ran in one piece, the vector unit with
-six threads and the others with four. All but the vector unit and its block
-ran on one day on a lightly loaded machine, at most two beside each other,
-which is why their times are shorter than those of earlier runs.
+six threads and the others with four. The scheduler ran beside other
+layouts and builds. The synthesizer, record writer, dB unit, demodulator and
+context unit ran on one day on a lightly loaded machine, at most two beside
+each other, which is why their times are shorter than those of earlier runs.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_sched | full | 33,699 | 4,784.7 | +309.9 | +56.6 | +613.6 | +26.2 | 0 | 0 | 28.6 |
+| tnx_sched | full | 34,226 | 4,855.2 | +284.8 | +57.5 | +617.9 | +24.5 | 0 | 0 | 41.4 |
 | tnx_dds | `LANES=2` | 26,447 | 3,213.8 | +668.5 | +65.1 | +1,215.9 | +30.7 | 0 | 0 | 27.6 |
 | tnx_dma | full | 37,417 | 5,600.1 | +401.7 | +87.1 | +671.0 | +42.5 | 0 | 0 | 37.2 |
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 38.9 |
@@ -205,10 +206,31 @@ which is why their times are shorter than those of earlier runs.
 | tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 |
 | tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
 
-Every unit has a passing layout on the committed RTL. `make pnr` itself,
-which lays out every unit again in one build folder, was not run as a whole.
-The work folders of the vector unit's and its block's runs were not kept
-beside the others, so no single report lists all eight.
+Every unit of the engine has a passing layout on the committed RTL. `make
+pnr` itself, which lays out every unit of both blocks again in one build
+folder, was not run as a whole, and it fails until the distance-to-fault
+engine's preparation stage and transform have a layout (below). The work
+folders of the vector unit's and its block's runs were not kept beside the
+others, so no single report lists all eight.
+
+The distance-to-fault engine is laid out unit by unit from the same
+`syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
+whole at its default parameters, and `make pnr-dtf` runs its six units. Its
+preparation stage (53,555 cells before the log-domain window, which added
+about 11,400) and its transform (49,751 cells, both by `make
+pnr-synth-dtf_<unit>`) have no layout size or split yet, so `make
+pnr-dtf_prep` and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf`
+fails (Tayberry-NEXT Engine Design Description, section 7.12). The other four
+units passed, as listed in the following table, the fetch, register and
+write units from commit 7008c25 and the post-processor from commit 90ead1c,
+each alone with four threads.
+
+| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
+|---|---|---|---|---|---|---|---|---|---|---|
+| tnx_dtf_fetch | full | 5,202 | 654.0 | +413.9 | +75.3 | +802.5 | +36.6 | 0 | 0 | 4.8 |
+| tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 10.0 |
+| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 22.9 |
+| tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 26.3 |
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -217,9 +239,11 @@ reached none, with a peak of 18.9 GB. The unit has its own power grid script
 macros on M5 and M6 only and left the M4 power pins of the SRAM macros
 unconnected, which the final report's power grid check refused.
 
-Detailed routes with four threads held 8.8 GB (tnx_dds) to 16.3 GB
+Detailed routes with four threads held 2.7 GB (tnx_dtf_fetch) to 16.3 GB
 (tnx_db), and the vector unit's with six threads 18.9 GB, so at most two
-run beside each other on 24 GB.
+run beside each other on 24 GB, and the vector unit's only beside the
+smallest units. `make pnr` runs two units at a time in its list order and
+does not pair them by memory (section Known issues).
 
 The scheduler registers the increment and the guard settings ahead of the
 multiply fed from `i_head_point`, so a head is ready after four valid cycles
