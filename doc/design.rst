@@ -1171,42 +1171,58 @@ subtracts the step as j rises to the middle of the job and falls again, so
 the position is counted from the nearer edge and the rounding of the step
 stays below 2^-21 of s at both ends (derived by reading the RTL). Counted
 from k = 0 alone, the rounding would grow with k and spoil the window's
-relative precision at the far edge. The leading one
-of s selects one of eleven octaves, from [1/2, 1) down to [2^-11, 2^-10),
-and the next five bits one of 32 segments. The table holds -log2 w at the
-start of the segment in units of 2^-20 (25 bits), the drop to its end
-(18 bits) and a signed curvature term (13 bits). The value w_log is the
-quadratic through the ends and the middle of the segment, interpolated with
-16 fraction bits as base - drop x f - curvature x f (1 - f), and is 0 for
-the rectangular window. The unit has five stages and no enable.
+relative precision at the far edge. The leading one of s selects one of
+eleven octaves, from [1/2, 1) down to [2^-11, 2^-10), and the next five bits
+one of 32 segments. The table holds -log2 w at the start of the segment in
+units of 2^-20 (25 bits), the drop to its end (18 bits) and a signed
+curvature term (13 bits). The value w_log is the quadratic through the ends
+and the middle of the segment, interpolated with 16 fraction bits as
+base - drop x f - curvature x f (1 - f), and is 0 for the rectangular
+window. The unit has five stages and no enable. The position reaches s = 1
+only at the middle entry of a job with N + 1 a power of two (N = 3, 7 and so
+on up to 2,047), where j = (N + 1) / 2 gives exactly 2^31. That value is
+held at 2^31 - 1, the last step of the top octave, to avoid wrapping the
+31-bit position to zero. Every window is flat at its centre, so the hold
+changes w by far less than the table error, and ``make
+test-dtf-prep-tables`` applies the same hold at every N and k.
 
-The input level is the largest windowed code among the entries that are
-not substituted. While the entries are written, the log window runs at the
-write positions and its value becomes an attenuation in 1/1024 dB,
-floor(floor(w_log / 2^4) x 6,165 / 2^16). The factor 6,165 lies just below
-20,480 / log2(10) = 6,165.15, so the attenuation is at most 2.80 codes
-under its exact value and 0.01 code over it. The largest attenuation is
-115,275 codes, at the edges of the Hann window with N = 2,048. Both figures
-come from ``make test-dtf-prep-tables``. The level is the largest code less its attenuation, and it
-is final once the last write has left the level pipeline, seven cycles
-after its accept. The level shift, 6,144 less the level, is registered in
-that cycle, and the window position starts again for the reads. The shift
-is 0 to 645,707 with any entry kept, which fits its 21 bits, and in the
-post unit the loss terms less the shift stay within the 28 bits of its
-subtractor (derived by reading the RTL). Where every entry is substituted
-the level stays at -1,048,576, the shift is 1,054,720, and every sample and
-bin is zero. Every write of a job comes before its first read, so the port
-never sees both in one cycle, and the bound checker asserts this.
+The input level is the largest windowed code of the job. Each entry that is
+not substituted has the windowed code c_k - a_k, its own code less its own
+window attenuation a_k, and the level is the largest of these. While the
+entries are written, the log window runs at the write positions and its
+value becomes the attenuation in 1/1024 dB,
+floor(floor(w_log / 2^4) x 6,165 / 2^16). The factor 6,165 lies 0.094 below
+20,480 / log2(10) = 6,165.094, so the attenuation is at most 2.80 codes
+under its exact value and 0.009 code over it. The largest attenuation is
+115,275 codes, at the edges of the Hann window with N = 2,048. These figures
+come from ``make test-dtf-prep-tables`` and hold for the committed table.
+The windowed code of the last entry is compared seven cycles after its
+accept, and the level is final in the next cycle. At the end of that cycle
+the level shift, 6,144 less the level, is registered and the window position
+starts again for the reads. The first read is issued in the next cycle, nine
+cycles after the last accept (derived by reading the RTL). The shift is 0 to
+645,707 with any entry kept, which fits its 21 bits, and in the post unit
+the loss terms less the shift stay within the 28 bits of its subtractor
+(derived by reading the RTL). Where every entry is substituted the level
+stays at -1,048,576, the shift is 1,054,720, and every sample and bin is
+zero. Every write of a job comes before its first read, so the port never
+sees both in one cycle, and the bound checker asserts this.
 
 From the next cycle the store is read back in order at one word per cycle,
 and every magnitude code is raised by the level shift. The raised code c of
 a kept entry lies between -524,288 and 121,419 (derived by reading the RTL).
-Its exponent
-c log2(10) / 20480 less w_log goes to the conversion, so the largest
-windowed sample of the job converts at most 2.80 codes below full scale
-(+6 dB), and the error floor of the transform follows P. The shift is held
-until the next start, and the post unit subtracts it from the output code
-(section 7.6).
+Its exponent c log2(10) / 20480 less w_log goes to the conversion, so the
+largest windowed sample of the job converts at most 2.80 codes below full
+scale (+6 dB), and the error floor of the transform follows P. The shift is
+held until the next start, and the post unit subtracts it from the output
+code (section 7.6).
+
+A substituted entry takes no part in the level, so its raised code can lie
+above that range, and the 21-bit sum then wraps (a code of 524,287 with a
+shift of 645,707 gives 1,169,994). The wrap is harmless, because the
+substitution bit follows the entry to the last stage and sets its sample to
+zero, and the bound checker's assertion on the exponent skips substituted
+entries (derived by reading the RTL).
 
 The store delays the first sample until all N entries have arrived and the
 level is known. In the throughput case of section 7.8 that delay stays
@@ -1242,12 +1258,24 @@ The products of the mantissa with the 18-bit cosine and sine have 1.0 at
 which leaves one bit below the LSB of the sample, and that bit is rounded
 half up, so the total shift is 12 - I and the sample carries 1.0 at 2^22.
 The result is saturated to +/-(2^23 - 1), which a product below 2^35 cannot
-reach. At a raised code of 6,144 with the rectangular window and phase 0
-the mantissa is 261,521 and the sample 8,368,608 (1.995 x 2^22). From a
-shift of 35 (I of -24 or less) the shifted product is 0 or -1 and rounds to
-a zero sample, so the hold at 63 changes no sample. The conversion keeps
-about 13 significant bits for a sample 66 dB below the largest windowed
-sample of its job (Tayberry-NEXT Design Review Results, section 5, DTF-2).
+reach. At a raised code of 6,144 with the rectangular window, phase 0 and
+the cosine at 2^17 - 1, the mantissa is 261,523 and the sample 8,368,672
+(1.995 x 2^22), derived from the RTL's arithmetic and the committed 2^f
+table. From a shift of 35 (I of -24 or less) the shifted product is 0 or -1
+and rounds to a zero sample, so the hold at 63 changes no sample. The
+conversion keeps about 13 significant bits for a sample 66 dB below the
+largest windowed sample of its job (Tayberry-NEXT Design Review Results,
+section 5, DTF-2).
+
+Every sample component is rounded to the 24-bit word with an error of up to
+half an LSB. Where many entries lie just below one LSB at the same phase,
+their errors add, and N of them reach N x 0.707 LSB, which at N = 2,048 is
+75.3 dB below a full-scale sample. Whatever the phases, this rounding alone
+stays within the error limit of 85 dB below P (Tayberry-NEXT Engine
+Interface Specification, section 14.4.3) where P is at least 3.1 times the
+largest windowed sample. A job with a few strong entries and many weak ones just below one
+LSB at a common phase can miss the limit (Tayberry-NEXT Design Review
+Results, section 6, IL-5).
 
 ``tnx_dtf_kernel`` follows b n^2 / 2 as B n^2 in 1/2^33 turn with four
 second-order accumulators, one for each direction of each word (the low
@@ -1375,9 +1403,10 @@ transform stage                          L/2 + 18
 post, bin accepted to entry offered      34
 ======================================== =================
 
-The two prep latencies were derived by reading the RTL. The level pipeline
-of section 7.5 takes six of the nine cycles between the last entry and the
-first read.
+The two prep latencies were derived by reading the RTL. Of the nine cycles
+between the last entry and the first read, seven carry the entry through
+the level pipeline of section 7.5, one makes the level final and registers
+the shift, and in the ninth the read is issued.
 
 The throughput case of the Interface Specification, section 14.9, has
 N = 1,601, M = 2,048 and L = 4,096, with reads answered after 64 cycles.
