@@ -322,13 +322,19 @@ worst complex errors over the M bins, referred to P.
 
 These cases held. N = 2 and N = 2,048 fit the store, because the specification
 allows at most 2,048 entries, and a 37-bit word holds the substitution bit,
-the phase code and the 20-bit magnitude code. At N = 2 the store adds five
-cycles to a load that ends within the kernel pass of L = 64. A job with every
-entry substituted keeps the level at -524,288 and gives zero results, and
-clipped entries set the level to 6,144 and the shift to 0. With the largest
-shift of 530,432 (every kept entry at the most negative code) and the loss
-terms at their limits, the sum before saturation stays within 69.2 million and
-fits the 28 bits of the post unit's subtractor. A read error or an abort while
+the phase code and the 20-bit magnitude code. At N = 2 the store holds the
+samples for the nine cycles from the last accept to the first read, and the
+load still ends within the kernel pass of L = 64. A job with every entry
+substituted keeps the level at -1,048,576, takes a shift of 1,054,720 and
+gives zero results. A clipped entry counts as 6,144 less its own window
+attenuation, so with the rectangular window clipped entries set the level to
+6,144 and the shift to 0. The largest shift with an entry kept is 645,707,
+where the only kept entries lie at the most negative code on the edges of the
+Hann window with N = 2,048. With the loss terms at their limits, the loss less
+the shift then stays within 68.3 million in magnitude, and within 68.7 million
+with the shift of a job whose entries are all substituted, so it fits the 28
+bits of the post unit's subtractor. These figures of the present RTL were
+derived by reading it. A read error or an abort while
 the store is written ends the job before the read-back starts, so nothing is
 converted or written, and the counts are those of the entries stored. An
 abort, a read error or a reset during the read-back is followed by a start,
@@ -386,7 +392,7 @@ IL-3  The plan budgets twelve 2,048 x 39      low      Accepted. The plan's twel
                                                        collide and stall the load
 IL-4  The conversion as written, with raised  low      Fixed in the text. It now gives the  ``test-dtf-level_20db``,
       code 6,144, the rectangular window and           right shift of 11 - I and the        ``test-dtf-input_level_floor``
-      phase 0. The mantissa is 261,521, its            rounding of the bit below the
+      phase 0. The mantissa is 261,523, its            rounding of the bit below the
       product with the cosine has 1.0 at               sample's LSB, for a total shift of
       2^34, and a right shift of 11 - I = 11           12 - I, the hold at 63 for I of -53
       gives 16.7 million, which saturates at           or less, and the zero sample from a
