@@ -350,9 +350,17 @@ about 10,400 cycles against a kernel pass of 11,462.
 ``make test-dtf-level_20db`` and ``make test-dtf-input_level_floor`` also
 passed on the changed RTL.
 
+The log-domain window and the windowed level that fix IL-1 and IL-2 were
+reviewed again in the same way. One reviewer who had no part in them was
+given the requirements, the plan of the block, section 14 of the
+specification, section 7 of the design description and this section, and
+worked cases with NumPy. IL-5 to IL-10 come from that review, and IL-5 and
+IL-6 concern limits that predate the change.
+
 The faults are listed in the following table. IL-1 and IL-2 are fixed in
-the prep unit, IL-3 is accepted and IL-4 is fixed in the text of the design
-description.
+the prep unit, and IL-3 is accepted. IL-4 and IL-7 to IL-9 are fixed in the
+text of the design description. IL-5 and IL-6 are known misses against the
+specification, and IL-10 is not a fault.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
@@ -400,6 +408,69 @@ IL-4  The conversion as written, with raised  low      Fixed in the text. It now
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated
+IL-5  N = M = 2,048, rectangular window,      medium   Not fixed, and listed as a known     The review's NumPy model of the
+      CHIRP_A, CHIRP_B and the phase words 0.          miss. The specification keeps its    block. The samples (+/-8,368,672
+      Entries 0 and 1 at code 0 with phases 0          limit, because the block's plan sets for entries 0 and 1, zero for
+      and 32,768 cancel, and entries 2 to              the floor at 85 dB below P for       the rest) were derived by
+      2,047 at code -145,039 and phase 8,192           24-bit components. A wider sample    reading the RTL. No case runs it
+      give sample components of 0.49 LSB,              word was not tried. The input        on the block
+      which round to zero. In the review's             rounding alone stays within the
+      model every bin is a zero result, where          limit wherever P is at least 3.1
+      the reference is 81.4 dB below P, 1.51           times the largest windowed sample
+      of the allowed error, and with                   (Tayberry-NEXT Engine Design
+      THRESHOLD at -150,000 the reference              Description, section 7.5)
+      flags every bin and the design none. At
+      0.35 LSB per component the error is
+      still 84.4 dB below P
+IL-6  The threshold rule of the Interface     low      Not fixed, and listed as a known     Read from the specification. No
+      Specification, section 14.4.3, asks for          miss. The rule is kept together with case runs it on the RTL
+      the reference's flag at every bin more           the limit of IL-5, and a bin near
+      than 51 codes from THRESHOLD and has no          the error floor can miss it, as the
+      floor condition, unlike the peak rule.           case of IL-5 does in every bin
+      A bin 100 dB below P may read 86 dB
+      below P within the error limit, so a
+      THRESHOLD between the two asks for a
+      flag that the limit does not guarantee
+IL-7  N + 1 a power of two (N = 3, 7 and so   low      Fixed in the text. The log window    ``test-dtf-prep-tables`` applies
+      on up to 2,047). The middle entry has            unit holds the position at 2^31 - 1, the same hold at every N and k,
+      j = (N + 1) / 2 and the position 2^31,           in the top octave, and the design    within 2^-17
+      s = 1, which lies above the eleven               description now says so
+      octaves from [1/2, 1) down, and a
+      31-bit position would wrap it to zero.
+      The design description did not say how
+      s = 1 is handled
+IL-8  The design description gave             low      Fixed in the text, here and in IL-4. ``test-dtf-prep-tables``
+      20,480 / log2(10) as 6,165.15, where it          The committed 2^f table gives        (4.97e-6 over the codes -524,288
+      is 6,165.094, so 6,165 lies 0.094 below          261,523 and the sample 8,368,672, so to 6,144). The mantissa at 6,144
+      it. It gave the mantissa at a raised             the figure was wrong and the table   was derived from the RTL's
+      code of 6,144 as 261,521, which lies             is right. The conclusion of IL-4 is  arithmetic and the committed
+      7.7e-6 from 2^17 x 10^0.3 = 261,523.02           unchanged                            table
+      and so beyond the worst dB-to-linear
+      error of 4.97e-6. IL-4 used the same
+      figure
+IL-9  Text of the change. The level was       low      Fixed in the text. The level is the  Derived by reading the RTL
+      described as the largest code less its           largest, over the kept entries, of
+      attenuation, which can be read as the            the code less its own attenuation,
+      largest code less that entry's                   the first read is issued nine cycles
+      attenuation. The first read was implied          after the last accept, and the text
+      eight cycles after the last accept,              above gives the figures of the
+      where the latency table gives nine. The          present RTL
+      text above this table gave figures from
+      before the log window: a level of
+      -524,288 with every entry substituted,
+      a largest shift of 530,432, a level of
+      6,144 set by clipped entries and five
+      cycles of store delay at N = 2
+IL-10 N = 2,048, Hann window, one kept entry  low      Not a fault. The substitution bit    Derived by reading the RTL.
+      at -524,288 on the edge and a                    travels with the entry and zeroes    ``test-dtf-prep-edge`` has two
+      substituted entry at 524,287. The shift          its sample in the last stage, and    jobs with every entry
+      is 645,707, so the substituted entry's           the assertion that I is 0 or below   substituted, whose codes wrap
+      raised code is 1,169,994 and wraps in            skips substituted entries. The       and whose samples are all zero.
+      21 bits, and with every entry                    design description now says so       No case has a wrapped code
+      substituted it reaches 1,579,007.                                                     beside a kept entry
+      Substituted entries are neither clipped
+      nor covered by the range of raised
+      codes
 ===== ======================================= ======== ==================================== ================================
 
 7 Sweep Start Change Review
