@@ -328,8 +328,10 @@ On the committed RTL `make synth`, `make gate-reset` and `make gate-case`
 passed outside CI, and every unit passed its layout (section Layout), each
 in its own run, so `make pnr` as one run of all eight units has not been
 made. No release is tagged. The distance-to-fault engine's top-level, unit,
-coverage, formal and mutant checks run in CI, and it has not been laid out
-or simulated at gate level, so it is not a release either.
+coverage, formal and mutant checks run in CI, and `make gate-reset-dtf` and
+`make gate-case-dtf` passed outside CI. Four of its six units passed their
+layout, and its preparation stage and transform have none, so it is not a
+release either.
 
 ## Known issues
 
@@ -373,9 +375,14 @@ as a known issue and does not fail the run.
   allows, and the mutants, which rebuild their bench for every row, took
   about 40 minutes of it (Tayberry-NEXT Signal-Path Verification Plan,
   section 15).
-- `make pnr` has not been run as a whole. Every unit passed `make
-  pnr-<unit>` on the committed RTL in its own build folder, and no single
-  report lists all eight (section Layout).
+- `make pnr` has not been run as a whole, and it now fails, because it
+  takes the distance-to-fault engine's units too and that engine's
+  preparation stage and transform have no layout (below). Every unit of the
+  measurement engine passed `make pnr-<unit>` on the committed RTL in its
+  own build folder, and no single report lists all eight (section Layout).
+  `make pnr` runs two units at a time in list order, each on half the
+  cores, without pairing them by memory, so the vector unit's route of
+  18.9 GB beside the dB unit's or the post-processor's can exhaust 24 GB.
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
@@ -555,9 +562,18 @@ as a known issue and does not fail the run.
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
-  built at full width. It has not been laid out (`make pnr`
-  does not take it yet), so the block cannot be part of a release, and above
-  40,000 cells it needs reduced sizes or a layout by units. It has thirteen
+  built at full width. It is laid out unit by unit, and its fetch,
+  register, write and post units pass (section Layout). Its preparation
+  stage and transform are above 40,000 cells and have neither a layout size
+  nor a split, so `make pnr-dtf` fails and the block cannot be part of a
+  release. Laying out the kernel generator (21,855 cells) and the butterfly
+  (37,794) as blocks of their parents, as the vector unit does with its
+  multiply-add, would leave parents of 31,944 and 12,006 cells, by the
+  flow's synthesis step run outside the make targets. The unit layouts time
+  the paths between the units only through the port budgets of the
+  constraint file, and each unit has paths from an input to an output with
+  no register between (for example `i_job_stop` to `m_axi_rready` in the
+  fetch unit), so no timing of the assembled block after placement exists. It has thirteen
   `fakeram7_2048x39` macros, because the entry store of the prep unit adds
   one to the twelve of the same section. Its worst setup slack before
   placement is +200.6 ps, on the product select into the twiddle
