@@ -640,6 +640,67 @@ def case_window_edge_levels():
     case.save()
 
 
+# =============================================================================
+# Known misses at the error floor
+# =============================================================================
+def rounding_entries(n, code):
+    """Entries 0 and 1 cancel at code 0, and the rest sit at code with phase
+    1/8 turn, so that their sample components round to zero."""
+    return [entry_word(0, 0x0000), entry_word(0, 0x8000)] + [entry_word(code, 0x2000)] * (n - 2)
+
+
+def rounding_jobs(case, jobs):
+    """Jobs of (rest code, THRESHOLD) at N = M = 2048, rectangular window and
+    zero chirp words."""
+    n = m = 2048
+    for index, (code, threshold) in enumerate(jobs):
+        values = fields(n, m, 0, a=0, b=0, g=(0, 0), in_addr=IN_BASE + index * 0x10000,
+                        out_addr=OUT_BASE + index * OUT_STEP, threshold=threshold)
+        case.entries(values, rounding_entries(n, code))
+        case.stage(values)
+        number = case.jobs
+        case.submit()
+        case.waitend(number, 3 * job_cycles(n, m))
+
+
+def flat_hann_codes(n, scale):
+    """Codes whose Hann-windowed values are all scale, to the nearest code.
+    The largest scale that keeps the edge entries at or below 6144 leaves
+    nothing clipped."""
+    attenuation = 20480.0 * np.log10(dm.window(n, 1))
+    codes = np.floor(scale - attenuation + 0.5).astype(int)
+    return np.clip(codes, CODE_LOWEST, CODE_LARGEST)
+
+
+def case_floor_misses():
+    n = m = 2048
+    limit = 3 * job_cycles(n, m)
+
+    # Rest samples under half an LSB, at two levels. THRESHOLD sits at the
+    # largest code, so that no bin is flagged.
+    case = Case("input_rounding", "Rest entries whose samples round to zero, two levels",
+                seed=2053, timeout=2 * limit + 20000)
+    rounding_jobs(case, [(-145039, CODE_LARGEST), (-147500, CODE_LARGEST)])
+    case.save()
+
+    # The same job with a threshold under the reference, then windowed
+    # codes held equal so that the even bins are nulls of the window
+    # response, filled only by the rounding of the codes.
+    case = Case("threshold_floor", "Threshold between the reference and the error floor",
+                seed=2054, timeout=limit + 4 * job_cycles(777, 64) + 20000)
+    rounding_jobs(case, [(-145039, -150000)])
+    n, m = 777, 64
+    scale = 6144 - int(math.ceil(-20480.0 * math.log10(dm.window(n, 1).min())))
+    values = fields(n, m, 1, a=0, b=bin_word(2 * n), g=(0, 0), in_addr=IN_BASE + 0x10000,
+                    out_addr=OUT_BASE + OUT_STEP, threshold=-204800)
+    case.entries(values, [entry_word(int(code), 0x0000) for code in flat_hann_codes(n, scale)])
+    case.stage(values)
+    number = case.jobs
+    case.submit()
+    case.waitend(number, 4 * job_cycles(n, m))
+    case.save()
+
+
 def case_input_layout():
     # Ring wrap across the ring end and a 4 KB page
     case = Case("ring_wrap", "Rings that wrap, cross 4 KB and start on an upper half", seed=9,
@@ -1582,6 +1643,7 @@ def main():
     case_half_turn_chirp()
     case_input_level_edges()
     case_window_edge_levels()
+    case_floor_misses()
     case_input_layout()
     case_queue()
     case_peak_below_band()
