@@ -3390,14 +3390,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 99 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 101 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 79 cases listed in the following table are written by
+The 81 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3485,6 +3485,19 @@ il_edge_codes           thirteen jobs of N 2,047 or 2,048 with two entries kept 
                         zero result, and alone with LOSS_START 524,287, which
                         lifts the bins to -172.8 dB (Hann) and -150.1 dB (Kaiser
                         beta 13)
+input_rounding          N 2,048, M 2,048, rectangular window, chirp and phase
+                        words 0. Entries 0 and 1 sit at code 0 with phases 0 and
+                        32,768 and cancel, and entries 2 to 2,047 sit at code
+                        -145,039 and phase 8,192, then at code -147,500.
+                        THRESHOLD is the largest code, so no bin is flagged
+                        (section 14.4.3)
+threshold_floor         the first job of input_rounding with THRESHOLD -150,000,
+                        then N 777, M 64, Hann window, CHIRP_B at the bin
+                        spacing of 2N, the other chirp and phase words 0, phases
+                        0 and THRESHOLD -204,800. Each code is -91,908 less the
+                        window's attenuation in codes, rounded, so every
+                        windowed code is equal and no entry is clipped
+                        (section 14.4.3)
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
@@ -3635,6 +3648,22 @@ reset_cut_access        resets that cut register accesses accepted and
                         later writes take neither its address nor its data
                         (sections 14.2 and 14.8)
 ======================= ==========================================================
+
+input_rounding and threshold_floor fail, and they stay in the suite as known
+misses of the specification (Tayberry-NEXT Design Review Results, section 6,
+IL-5 and IL-6). In input_rounding each component of entries 2 to 2,047 is
+below half an LSB of the 24-bit transform input, so these entries are lost in
+rounding (IL-5), while the reference lies 81.4 dB below P in the first job
+and 83.8 dB below P in the second. Every bin of both jobs misses the
+complex-error limit, the worst by 1.74 and 1.38 times the limit
+(``test-dtf-input_rounding``). The threshold
+rule has no floor condition, so the first job of threshold_floor misses it in
+every bin, and RESULT_FIRST reads none where the reference gives bin 0. In
+its second job the even bins are nulls of the window response, filled only
+by the rounding of the codes, 109 to 155 dB below P. Bin 16 is flagged with
+its reference code 4,548 codes under THRESHOLD, and bin 32 is not flagged
+with its reference code 1,980 codes above it, while their complex errors
+take at most 0.031 of the limit (``test-dtf-threshold_floor``).
 
 The 20 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,
