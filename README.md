@@ -578,6 +578,25 @@ as a known issue and does not fail the run.
   one to the twelve of the same section. Its worst setup slack before
   placement is +200.6 ps, on the product select into the twiddle
   multiplier's 15 x 18 partial product.
+- ``test-dtf-input_rounding`` fails (Tayberry-NEXT Design Review Results,
+  section 6, IL-5). Every sample component is rounded to the 24-bit sample
+  word, and where many entries lie just below one step at a common phase
+  their rounding errors add. With N = M = 2,048, the rectangular window and
+  the chirp and phase words 0, entries 0 and 1 at code 0 with phases 0 and
+  32,768 cancel, and entries 2 to 2,047 at code -145,039 and phase 8,192
+  round to almost nothing. Every bin misses the reference, which lies 81.4
+  dB below P, by up to 1.74 times the allowed error, and by 1.38 times at
+  code -147,500. The rounding alone stays within the limit wherever P is at
+  least 3.1 times the largest windowed sample, derived by reading the RTL.
+  The 85 dB floor comes from the plan and was kept.
+- ``test-dtf-threshold_floor`` fails (Tayberry-NEXT Design Review Results,
+  section 6, IL-6). The threshold rule of the Tayberry-NEXT Engine Interface
+  Specification, section 14.4.3, has no floor condition, so it asks for the
+  reference's flag at bins whose error the limit allows to exceed the
+  51-code margin. In the job above with THRESHOLD at -150,000 the reference
+  flags every bin and the block none, and in a Hann job of N = 777 with
+  every windowed code equal, bins 16 and 32, about 110 dB below P, carry the
+  wrong flag with complex errors of 0.031 and 0.015 of the limit.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P, and for concentrated kernel
   spectra. The transform unit's bench reaches error floors 88.9 dB below P
