@@ -286,7 +286,9 @@ module tnx_sched_select (
     // When the pick's claim rises, every context it passes over is marked as
     // skipped. At the issue every skipped context that still ranks before the
     // issued one counts one deferral. The mark is kept because the conflict
-    // may have cleared by the time the claim wins.
+    // may have cleared by the time the claim wins. A marked context counts
+    // even when a guard write has made it count in again, because otherwise
+    // repeated writes could keep it from ever turning urgent.
     reg [CN-1:0] ahead_of_issue;
     reg [CN-1:0] defer_event;
     reg [CN-1:0] new_urgent;
@@ -298,7 +300,7 @@ module tnx_sched_select (
 
         defer_event = {CN{1'b0}};
         if (i_issue) begin
-            defer_event = eligible_reg & skip_reg & ahead_of_issue & ~i_issue_ctx;
+            defer_event = skip_reg & ahead_of_issue & ~i_issue_ctx;
         end
         if (i_promote) begin
             defer_event = defer_event | i_promote_ctx;
