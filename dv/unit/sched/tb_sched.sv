@@ -459,6 +459,7 @@ module tb_sched;
             logic [CN-1:0] part_d2;
             logic [CN-1:0] part_d3;
             logic [CN-1:0] part_round;
+            logic [CN-1:0] backlog_prev;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -475,6 +476,7 @@ module tb_sched;
                     part_d2        = '0;
                     part_d3        = '0;
                     part_round     = '0;
+                    backlog_prev   = '0;
                     slot_ctx.delete();
                     slot_id.delete();
                     slot_bank.delete();
@@ -528,7 +530,7 @@ module tb_sched;
                     // contexts that its choice saw
                     if (claim_valid[I] && !claim_prev) begin
                         for (int c = 0; c < CN; c++) if (cycle - last_conflict[c] <= RECENT) round_conflict[c] = 1'b1;
-                        part_round = part_round | part_d3;
+                        part_round = part_round | (part_d3 & backlog_prev);
                     end
 
                     // Model choice without conflicts, among the contexts that
@@ -653,10 +655,10 @@ module tb_sched;
                         end
 
                         // Points passed over while ranked ahead and conflicting. Only a
-                        // context that took part in a choice of the round and still
-                        // takes part counts.
+                        // context that took part in a choice of the round and stayed
+                        // in the backlog counts, whether it still takes part or not.
                         for (int c = 0; c < CN; c++) begin
-                            if (c != r && part_round[c] && part_d1[c] && round_conflict[c] &&
+                            if (c != r && part_round[c] && round_conflict[c] &&
                                 (model_deficit[c] > model_deficit[r] || (model_deficit[c] == model_deficit[r] && c < r))) begin
                                 head_passes[c]++;
                                 passed_now[c] = 1'b1;
@@ -722,6 +724,7 @@ module tb_sched;
                     // A new head starts its own counts, and a context out of the
                     // backlog is no longer passed over
                     part_round = part_round & backlog;
+                    backlog_prev = backlog;
                     for (int c = 0; c < CN; c++) begin
                         if (!head_valid[I][c]) begin
                             round_conflict[c] = 1'b0;
@@ -1699,6 +1702,84 @@ module tb_sched;
     endtask
 
     // ------------------------------------------------------------------------
+    // Guard writes that end a passed-over context's run before the issue
+    // ------------------------------------------------------------------------
+    // Context 0 of instance 0 conflicts with a long neighbour point and has
+    // the larger deficit, so each claim of the free context 1 passes it over.
+    // Each head of context 1 enters just before the synthesizer is ready, so
+    // the promotion of context 0 waits for it, and its claim rises with no
+    // credit held. A guard write of the same value is accepted in that cycle,
+    // so context 0 counts in again before the issue. It must still count the
+    // deferral, turn urgent and play after at most three points of context 1.
+    task automatic test_guard_pass(input int rounds);
+        int writes = 0;
+        int run = 0;
+        int max_run = 0;
+        int served = 0;
+        clear_config();
+        head_gap_max = 0;
+        ret_lat_min  = 1;
+        ret_lat_max  = 2;
+        cfg_remaining[1][0] = -1;
+        cfg_dwell[1][0]     = 4096;
+        cfg_freq[1][0][0]   = 32'h3000_0000;
+        cfg_remaining[0][0] = -1;
+        cfg_freq[0][0][0]   = 32'h3000_0000;
+        cfg_freq[0][1][0]   = 32'h6000_0000;
+        enable[1] = 1'b1;
+        reset_all(3);
+        wait (start_count[1] == 1);
+        @(negedge clk);
+        enable[0] = 1'b1;
+
+        fork
+            // Write accepted in the cycle the claim of context 1 rises
+            forever begin
+                @(negedge clk);
+                guard_write[0] = 1'b0;
+                if (claim_valid[0] && !g_inst[0].claim_prev && g_inst[0].u_dut.claim_ctx_reg == 8'b0000_0010 &&
+                    !busy[0] && take[0] == 0) begin
+                    @(negedge clk);
+                    guard_write[0] = 1'b1;
+                    writes++;
+                end
+            end
+
+            // Head of context 1 two cycles before each ready
+            for (int r = 0; r < rounds; r++) begin
+                int     count = start_count[0];
+                longint ready_at;
+                wait (start_count[0] > count);
+                ready_at = g_inst[0].play_rd;
+                while (cycle + 3 < ready_at) @(negedge clk);
+                cfg_remaining[0][1] = 1;
+            end
+        join_any
+        disable fork;
+        @(negedge clk);
+        guard_write[0] = 1'b0;
+        wait_cycles(200);
+
+        foreach (start_ctx_log[0][k]) begin
+            if (start_ctx_log[0][k] == 0) begin
+                served++;
+                run = 0;
+            end else begin
+                run++;
+                if (run > max_run) max_run = run;
+            end
+        end
+        figures.push_back($sformatf("instance 0 order %s", int_list(start_ctx_log[0])));
+        figures.push_back($sformatf("guard writes at a claim of context 1 %0d, deferral pulses %0d", writes, defer_total));
+        figures.push_back($sformatf("points of context 0 %0d, longest run of context 1 %0d (limit %0d), worst passes %0d",
+                                    served, max_run, DEFER_LIMIT, worst_pass));
+        if (writes < rounds / 2) fail("too few guard writes met a claim of context 1");
+        if (served < 3) fail("context 0 made no progress");
+        if (max_run > DEFER_LIMIT) fail("context 0 was passed over by more than three points");
+        if (worst_pass > DEFER_LIMIT) fail("a point was passed over more than three times");
+    endtask
+
+    // ------------------------------------------------------------------------
     // Main
     // ------------------------------------------------------------------------
     initial begin
@@ -1730,6 +1811,7 @@ module tb_sched;
                     "settings":   test_settings(200000);
                     "guard_edge": test_guard_edge(300);
                     "newcomer":   test_newcomer();
+                    "guard_pass": test_guard_pass(24);
                     default:      fail({"unknown test ", test_name});
                 endcase
             end

@@ -22,8 +22,9 @@ SCHED_SOURCES  := -f rtl/tnx_sched.f dv/checkers/tnx_sched_checker.sv dv/unit/sc
 # ring-drop: ring room of an urgent context taken away while claims wait
 # settings: guard settings changed while heads wait and claims are up
 # newcomer: heads that enter the backlog just before the synthesizer is ready
+# guard-pass: guard writes while a passed-over context waits for the issue
 # sblat3: the deferral case with one extra sideband stage
-SCHED_CASES    := fairness sweep-end deferral dr6 same-freq lost-claim dr8a dr8b dr9 random staggered ring-drop settings guard-edge newcomer
+SCHED_CASES    := fairness sweep-end deferral dr6 same-freq lost-claim dr8a dr8b dr9 random staggered ring-drop settings guard-edge newcomer guard-pass
 SCHED_ALL      := $(SCHED_CASES) sblat3
 
 UNIT_TESTS += $(addprefix test-sched-,$(SCHED_ALL))
@@ -84,4 +85,5 @@ $(eval $(call SCHED_CASE,ring-drop,ring_drop,2))
 $(eval $(call SCHED_CASE,settings,settings,2))
 $(eval $(call SCHED_CASE,guard-edge,guard_edge,2))
 $(eval $(call SCHED_CASE,newcomer,newcomer,2))
+$(eval $(call SCHED_CASE,guard-pass,guard_pass,2))
 $(eval $(call SCHED_CASE,sblat3,deferral,3))
