@@ -98,11 +98,26 @@ S + D to S+D+R-1   ramp down
 
 A point always starts at lane 0 and occupies ceil((S + D + R) / 4) cycles.
 The next point starts no earlier than the cycle after the last ramp-down
-sample and no earlier than 64 cycles after the previous point's start. When
-a context takes part in the selection (section 6.3) from the sixth cycle
-before the previous point's last sample on and its claim wins at once, the
-next point starts within four cycles of that sample. Samples outside a point
-are zero.
+sample and no earlier than 64 cycles after the previous point's start.
+Samples outside a point are zero.
+
+All cycles below are counted on ``m_dac_data``, where L is the cycle of the
+previous point's last sample. A claim that wins in cycle w (section 6.2) has
+the first sample of its point in cycle w + 14, or later where one of the two
+rules above requires it. A claim that rises on ``m_tone_claim_valid`` in cycle
+t and wins at once therefore starts its point in cycle t + 14 + SB_LAT at the
+earliest. After a point that is not cut by an abort, the first claim for the
+next point can rise from cycle L - R / 4 - 8 on. At SB_LAT = 2 the next point
+starts no later than L + 4 when the following conditions hold:
+
+* a context takes part in the selection (section 6.3) from cycle L - 15 on,
+* a pipeline credit is free and no claim loses from that cycle on,
+* the claim for the next point wins at once,
+* the previous point plays to the end of its dwell and started no later
+  than L - 60.
+
+At R = 16 that start is exactly L + 4, and at R = 32 it lies from L + 1 to
+L + 4. At SB_LAT = 3 the same conditions give a start no later than L + 5.
 
 4.2 DAC Words
 -------------
@@ -358,16 +373,22 @@ point of a list sweep also waits for its first list entry (section 11).
 
 A context takes part in the selection from the 14th cycle of an unbroken run
 of cycles in which it is backlogged, so that the tone of its point has been
-compared with the sideband. A GUARD_MIN or GUARD_BINS write ends the run in
-the cycle in which it comes in force (section 6.1). A claim that rises on
-``m_tone_claim_valid`` in cycle t is chosen from the contexts that take part
-in cycle t - 3, and its context still takes part in cycle t - 1. A context
-that does not yet take part is not passed over by a choice and holds it back
-only where the choice would make a context urgent at once (below). A first
-point therefore takes part 13 cycles after it is ready when its ring has room,
-at most 73 cycles after the start of a sweep on an idle context, 20 to 23
+compared with the sideband. The cycle in which a GUARD_MIN or GUARD_BINS
+write comes in force (section 6.1) belongs to no run. A context that is
+backlogged throughout therefore takes part again from 14 cycles after that
+cycle, and writes that come in force 13 or fewer cycles apart keep every
+context out of the selection. A claim that rises on ``m_tone_claim_valid`` in
+cycle t is chosen from the contexts that take part in cycle t - 3, and its
+context still takes part in cycle t - 1. A context that does not yet take
+part is not passed over by a choice and holds it back only where the choice
+would make a context urgent at once (below).
+
+A first point takes part 13 cycles after it is ready, provided that its ring
+has room and no guard write comes in force in between. For a linear sweep
+this is at most 73 cycles after its start on an idle context, 20 to 23
 cycles after the start of a queued sweep that meets the J condition, and at
-most 1,071 cycles after the start of any other sweep.
+most 1,071 cycles after the start of any other linear sweep. A list sweep
+adds the wait for its first entry.
 
 Selection is a smooth deficit-weighted round robin with a cost of one per
 point. At each selection every backlogged context is credited its weight,
@@ -387,13 +408,15 @@ sum of the weights.
 If the candidate's tone conflicts with a tone on the sideband, or its claim
 loses, it is deferred and the next context that takes part and does not
 conflict is claimed instead. A deferral is counted for the candidate and for
-every other context that takes part and was passed over for a conflict while
-ranked ahead of the selected one (a larger deficit, or an equal one and a
-lower index). A context is passed over only by a claim chosen while it takes
-part, and only if it stays backlogged until that claim's point is handed to
-the synthesizer and still takes part in the cycle before. A context that
-returns to the backlog while a claim is up, urgent or not, is therefore not
-passed over by that claim. The point carries the deferred flag in its record.
+every other context that was passed over for a conflict while ranked ahead
+of the selected one (a larger deficit, or an equal one and a lower index).
+A context, the candidate included, is passed over only by a claim chosen
+while it takes part, and only if it is backlogged in every cycle from the one
+before that claim rises to the one before its point is handed to the
+synthesizer. It need not take part at the handover, so a guard write in
+between does not cancel the deferral. A context that returns to the backlog
+while a claim is up, urgent or not, is therefore not passed over by that
+claim. The point carries the deferred flag in its record.
 A context becomes urgent after its head point has been deferred three times,
 or at once when it is the candidate, conflicts, no other context that takes
 part can run, and every backlogged context takes part in the three cycles
@@ -406,9 +429,9 @@ backlog, points of other contexts may be selected without passing it over.
 The scheduler claims for the context with the largest deficit among the
 urgent contexts and the contexts whose tones are free and whose claims have
 not lost since the last selection, all of them taking part, and holds an
-urgent claim until it wins. Every context ranked ahead of the one claimed is
-therefore blocked and not yet urgent, so no point is passed over for its
-conflict by more than three other points.
+urgent claim until it wins. Every context that takes part and is ranked ahead
+of the one claimed is therefore blocked and not yet urgent, so no point is
+passed over for its conflict by more than three other points.
 
 7 Registers
 ===========
@@ -893,6 +916,13 @@ ring base or size write and a busy        SLVERR, no effect
 context
 abort and the end of a point's dwell      section 9
 list, calibration and limit reads         list reads first
+a context that starts to take part in     the order is free. A context that
+the selection near the choice of the      takes part in cycle t - 3 is ranked
+next claim (section 6.3)                  for the claim that rises in cycle t.
+                                          A context that starts to take part
+                                          later is ranked from the next choice
+                                          on, and the claim in cycle t may go
+                                          to a context of lower rank
 points of different contexts              written in the order played
 claims of two instances in one cycle      the lower instance index wins
 ========================================= =====================================
