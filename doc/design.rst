@@ -127,12 +127,32 @@ cycle, the latest in which the scan can have reached it. A cycle with
 formed and scanned again. A fixed count keeps the selection order
 independent of the scan position, so the scheduler bench can predict it.
 The bound assertion ``a_joined_scanned`` and the proof ``formal-sched-issue``
-check that a joined head is always ready and fresh. A choice is made from the
-contexts that had joined two cycles earlier and does not wait for a head that
-is still counting in. Only a promotion to an urgent claim waits until every
-backlogged head has joined in each of the last three cycles, because an
-urgent claim holds the DAC idle while a newcomer may be free. A backlogged
-context that has not yet joined is still credited its weight at an issue.
+check that a joined head is always ready and fresh. A choice is made in the
+cycle before the claim rises, from the contexts that had joined two cycles
+earlier, and does not wait for a head that is still counting in. Only a
+promotion to an urgent claim waits until every backlogged head has joined in
+each of the three cycles before the claim rises, because an urgent claim
+holds the DAC idle while a newcomer may be free. A backlogged context that
+has not yet joined is still credited its weight at an issue.
+
+The skip mark that a claim sets on a context it passes over is kept while
+the context stays in the backlog, and the deferral is counted at the issue
+whether the context has joined in that cycle or not. A guard write between
+the claim and its issue restarts the backlog count of every head, and the
+deferral of a passed-over context must not be lost to it, since repeated
+writes would otherwise keep that context from ever turning urgent. The
+scheduler bench case ``test-sched-guard-pass`` covers this.
+
+With a choice in cycle c at SB_LAT = 2, the claim rises in cycle c + 1 and
+the first sample of the point is on ``m_dac_data`` in cycle c + 17 when the
+claim wins at once and the previous point has ended. The synthesizer is
+ready from the last dwell cycle, R / 4 + 9 cycles before the previous
+point's last sample on ``m_dac_data`` (cycle L). A head that has joined by
+cycle L - 15 is therefore chosen in time for a start in cycle L + 4 at
+R = 16. These relations were traced at R = 16 and R = 32, and at SB_LAT = 3,
+in which the start comes one cycle later, on a copy of the top-level
+testbench with a probe on the scheduler that is not part of the repository
+and has no make target.
 
 ``i_busy`` is high while any pipeline credit is held. ``i_bank_busy[b]`` and
 ``i_line_busy[l]`` are high while a held credit belongs to a point bound to a
