@@ -98,7 +98,10 @@ SR-4  A bad list entry ends the sweep when    medium   The error travels with it
 =========================
 
 The cases found while the units were built are listed in the following
-table.
+table. IR-20 to IR-27 come from a review of the joining count of IR-19 by a
+reviewer who had no part in it and read the requirements, the plan, the
+changed sections of the specification and the design description, the
+change itself and IR-19.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
@@ -233,6 +236,65 @@ IR-19 In ``test-ctl_gap_sweep_start_even``    medium   A context joins the choic
       could hold the choice back by 15                 backlogged head
       cycles, and heads entering one after
       another by more
+IR-20 Interface Specification, section 4.1    medium   Specification text. Section 4.1      Traces at R = 16 and 32,
+      promised a start within four cycles of           counts on ``m_dac_data``. A claim    SB_LAT = 2 and 3, on a probe
+      the last sample (cycle L) when a                 that wins in cycle w starts in       copy of the top-level testbench
+      context takes part from L - 6. At                w + 14, the first claim can rise     outside make.
+      R = 16 and SB_LAT = 2 with nothing else          from L - R / 4 - 8, and a context    ``test-ctl_gap_sweep_start``,
+      backlogged, such a context starts in             that takes part from L - 15 starts   ``test-sched-newcomer``
+      L + 13, because the choice uses the              by L + 4 at SB_LAT = 2 (L + 5 at
+      contexts that took part two cycles               SB_LAT = 3), after a point that
+      before it and its claim reaches                  played its dwell and started by
+      ``m_dac_data`` 16 cycles after it                L - 60
+      rises. After a point cut in its ramp up
+      the 64-cycle spacing also gave a later
+      start
+IR-21 A guard write in force in cycle g could low      Specification text. Cycle g belongs  The scheduler bench models the
+      be read as the last cycle of the old             to no run, so a context takes part   count this way. No case checks
+      run, the first of the new one or                 again from g + 14 and a claim rises  the first claim after a write
+      neither, so the earliest claim could be          from g + 17, as the RTL does
+      g + 1, g + 16 or g + 17
+IR-22 A guard write between the claim of a    low      A marked context counts its deferral ``test-sched-guard-pass``, which
+      free context and its issue made the              at the issue while it stays in the   fails on the earlier RTL,
+      passed-over candidate count in again,            backlog, whether it takes part in    ``formal-sched-defer``,
+      so its deferral was lost. With such a            that cycle or not (Interface         ``formal-sched-pair``
+      write at every claim the candidate               Specification, section 6.3)
+      never turned urgent. The bench
+      reproduces this with record responses
+      one or two cycles after a point ends.
+      The engine's record path is longer, and
+      no top-level case was tried
+IR-23 Section 6.3 said that every context     low      Specification text. The statement    ``test-sched-ring-drop`` for the
+      ranked ahead of the one claimed is               covers the contexts that take part   unchanged behaviour
+      blocked and not yet urgent. An urgent
+      context whose ring room is taken and
+      given back counts in for 13 cycles, and
+      a free context with a smaller deficit
+      can be claimed meanwhile
+IR-24 The first-point bounds of section 6.3   low      Specification text. The bounds name  Derived by reading the RTL, no
+      (13, 73, 20 to 23 and 1,071 cycles)              both conditions and apply to linear  make target
+      hold only with ring room and no guard            sweeps, and a list sweep adds the
+      write in force meanwhile, and the 1,071          wait for its first entry
+      bound left out the wait for the first
+      entry of a list sweep
+IR-25 At R = 1,024 a context ready 280 cycles low      Specification text. Section 4.1      Derived by reading the RTL, and
+      before the last sample is claimed                gives the earliest claim after a     the traces of IR-20
+      before a context that has taken part             point, and section 12 lists the
+      for long, and one ready a cycle later            order as free with both outcomes
+      is not. The specification gave neither
+      the cycle of the choice nor a free
+      order
+IR-26 A context that is urgent after three    low      No change. The urgent claim is what  ``test-sched-dr8b``,
+      deferrals is claimed and holds the DAC           bounds every point to three          ``test-sched-deferral``
+      idle until the neighbour's point ends,           deferrals, and it waits only for
+      while a free context is still counting           older claims and active tones, which
+      in. Before IR-19 the choice waited for           end (section 6.2). Waiting for every
+      the free context, which was claimed              newcomer would bring back the gap of
+      first when its deficit was larger                IR-19
+IR-27 GUARD_MIN or GUARD_BINS writes that     low      No change. Such writes are refused   None
+      come in force 13 or fewer cycles apart           while points are in flight, so they
+      keep every context out of the selection          hold back only an idle instance.
+                                                       Section 6.3 states it
 ===== ======================================= ======== ==================================== ================================
 
 5 Distance-to-Fault Engine Plan Review
