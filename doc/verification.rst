@@ -361,7 +361,7 @@ cut ramp down          a cut at full gain follows the ramp-down profile of
                        later than the end of the dwell
 next start             on one instance, the next point starts within four
                        cycles of the end of the previous one when a point
-                       surely takes part in the selection from the sixth
+                       surely takes part in the selection from the 15th
                        cycle before that end on
 ====================== =======================================================
 
@@ -375,7 +375,7 @@ make the quiet-sample rule stricter.
 A context takes part in the selection from the 14th cycle of an unbroken run
 of cycles in which it is backlogged (Interface Specification, section 6.3).
 Its claim always wins at once on one instance. The checker counts a point as
-taking part from the sixth cycle before the end of the previous point when
+taking part from the 15th cycle before the end of the previous point when
 the tail of its ring was never written, its records up to that point fit in
 size - 1 slots, and one of the following holds:
 

@@ -13,7 +13,7 @@ import tnx_model as tm
 DAC_TOLERANCE    = 2.0
 MIN_START_GAP    = 64
 NEXT_START_LIMIT = 4
-NEXT_START_LEAD  = 6
+NEXT_START_LEAD  = 15
 JOIN_DELAY       = 13
 QUEUED_JOIN      = 23
 UNPREPARED_JOIN  = 1071
@@ -224,7 +224,7 @@ def queued_join(checker, later, prior, index):
 
 def waiting_context(checker, placed, position, end, index):
     """A record of another point, played after the gap, whose context
-    surely takes part in the selection from the sixth cycle before the end
+    surely takes part in the selection from the 15th cycle before the end
     of the point ahead of the gap. A point within a linear sweep is taken
     as ready from the first sample of the point before it, and takes part
     13 cycles later. The first point of a surely queued sweep follows the
