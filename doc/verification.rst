@@ -3016,6 +3016,19 @@ test-ctl_regs_access     PASS   one instance, GUARD_MIN and GUARD_BINS
 test-sig_rl_sweep        PASS   one instance
 ======================== ====== ==============================================
 
+Two bench cases check the selection by taking part (Interface
+Specification, section 6.3). ``test-sched-newcomer`` lets a context enter
+the backlog at every offset around the end of a point and requires the next
+point within the bench's start bound when another context takes part, and
+fails on the RTL that waited for every head's scan (a 14-cycle gap).
+``test-sched-guard-pass`` accepts a guard write in every cycle in which a
+free context's claim rises while a conflicting context ranks ahead of it,
+and requires the passed-over context to count its deferrals across the write
+and become urgent after three. On the RTL that dropped the pass-over at the
+write it failed with the context passed over by 24 points in a row, and it
+passes with runs of three. The bench counts a pass-over without testing that
+the context still takes part at the issue, as the specification now says.
+
 The other scheduler bench cases (``test-sched-fairness`` to
 ``test-sched-ring-drop`` and ``test-sched-sblat3``) pass with both
 assertions compiled in, and so do ``formal-sched-pair`` (bounded, depth 40
