@@ -132,7 +132,7 @@ seeds, except where a row says it was derived by reading the RTL. The shared mac
 | The same with every context running short sweeps and four more queued, topped up every 50 cycles (1,218 windows) | 2 points | 1.18 points | `test-fair_queued_topup` |
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
-| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 in every gap the record checker judges, also for the first point of a queued sweep and where other contexts enter the backlog shortly before the end of a point by their sweep starts, their next points or after aborts. A context that enters too late to take part in the choice waits for the next one (see known issues). At SB_LAT = 3 the figure is 5 cycles at R = 16, derived by reading the RTL. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_prepared_r16`, `test-ctl_gap_prepared_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_random_r16_a` to `_e`, `test-ctl_gap_random_r32`, `test-ctl_gap_random_r64`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness`, `test-sched-newcomer` |
+| Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 in every gap the record checker judges, also for the first point of a queued sweep and where other contexts enter the backlog shortly before the end of a point by their sweep starts, their next points or after aborts. A context that enters too late to take part in the choice waits for the next one (see known issues). At SB_LAT = 3 the figure is 5 cycles at R = 16, derived by reading the RTL. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_prepared_r16`, `test-ctl_gap_prepared_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_random_r16_a` to `_e`, `test-ctl_gap_random_r32`, `test-ctl_gap_random_r64`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness`, `test-sched-newcomer`, `test-sched-guard-pass` |
 | RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (736) and 100.00 % of branches (1,021), with 22 of 22 cover points, over its 140 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.68 % of lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover points, over its 96 top-level cases, with its generated tables excluded. | `make coverage` |
 | Formal proofs | pass | 28 of 28 passed. Of the 28, 23 are proofs and 5 covers. Twenty-two proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 83 rows, 78 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 30 rows, 27 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants` |
@@ -464,8 +464,13 @@ as a known issue and does not fail the run.
   the next point waits until it takes part, up to 7 cycles longer than the
   scan itself needs (derived by reading the RTL). A first point therefore
   takes part up to 13 cycles after the bounds of section 6.3 make it ready.
-  The record checker owes the four cycles of section 4.1 only where another
-  context surely takes part in time. It takes a point within a sweep as
+  Section 4.1 counts the next start on `m_dac_data`, and a context that
+  takes part from 15 cycles before the previous point's last sample starts
+  within four cycles of it at SB_LAT = 2, as traced on a copy of the bench
+  outside the make targets. A context that starts taking part J cycles
+  later than that starts 19 cycles after J at R = 16. The record checker
+  owes the four cycles only where another context surely takes part in
+  time. It takes a point within a sweep as
   ready from the first sample of the point before it, because the
   specification gives no time for it, judges a queued first point only where
   the logs show its descriptor next for J cycles, and never judges the first
@@ -474,7 +479,15 @@ as a known issue and does not fail the run.
   GUARD_MIN or GUARD_BINS write may come in force, and checks the gap on one
   instance only. The deferral replay of the four-instance cases still ranks
   backlogged contexts that do not yet take part, so it could count a
-  pass-over that the specification does not, and all of them pass.
+  pass-over that the specification does not, and all of them pass. A
+  pass-over now counts across a guard write that makes the context count in
+  again (`test-sched-guard-pass`), and the starvation that the scheduler
+  bench shows without it was not shown at the engine's ports. No case checks
+  at the ports that a claim rises no earlier than 17 cycles after a guard
+  write comes in force. An urgent context can still hold the DAC idle while
+  a free context counts in, for at most the neighbour's point, and guard
+  writes 13 or fewer cycles apart keep every context out of the selection
+  (Tayberry-NEXT Design Review Results, section 4, IR-26 and IR-27).
 - At SB_LAT = 3 four cycles cannot be met without announcing a point that
   may still be cut. There the next point starts five cycles after the last
   sample at R = 16 and one cycle from R = 32. No make target builds the whole
