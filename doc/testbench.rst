@@ -678,24 +678,26 @@ Interrupt           ``irq``
 =================== ========================================================
 
 The results on the netlist from ``make synth-dtf`` on the committed RTL
-(171,663 cells, of which 17,048 are flip-flops and 13 are
+(182,455 cells, of which 17,370 are flip-flops and 13 are
 ``fakeram7_2048x39`` macros) are listed in the following table. Times are
 wall-clock times on a shared machine.
 
 ======================= ============================ ======= ==================
 Target                  Result                       Cycles  Time
 ======================= ============================ ======= ==================
-``make gate-reset-dtf`` pass, no unknown control     286     build 21 s,
-                        output, all low in reset             simulation 12 s
-``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 17 s,
-                        pass, trace identical to the         build 270 s,
+``make gate-reset-dtf`` pass, no unknown control     286     simulation 11 s
+                        output, all low in reset
+``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 16 s,
+                        pass, trace identical to the         build 236 s,
                         RTL run (6,746 lines)                simulation 2 s
 ======================= ============================ ======= ==================
 
-The converted netlist holds 17,048 ``always @(posedge clk)`` blocks, one per
-flip-flop, counted on this netlist. Each Yosys run of the conversion peaked
-at 0.56 GB. The Verilator build with two C++ jobs peaked at about 4.4 GB,
-summed over its processes and sampled every three seconds.
+The converted netlist holds 17,370 ``always @(posedge clk)`` blocks, one per
+flip-flop, counted on this netlist. On the netlist before the log-domain
+window of the prep unit (171,663 cells) each Yosys run of the conversion
+peaked at 0.56 GB, and the Verilator build with two C++ jobs peaked at about
+4.4 GB, summed over its processes and sampled every three seconds. These
+were not measured again.
 
 The comparison with the RTL run was tried once outside the make targets on
 a deliberate test fault, applied to a copy of the netlist: the flip-flop of

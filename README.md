@@ -264,6 +264,18 @@ to those of `make test-sig_rl_sweep` on the RTL of the same commit, compared
 by hand (Tayberry-NEXT Testbench, section 8). The case's build took 11
 minutes and needs about 7 GB.
 
+`make gate-reset-dtf` and `make gate-case-dtf` do the same for the
+distance-to-fault engine's netlist from `make synth-dtf`, with the same cell
+models, conversion and reset bench. `make gate-case-dtf` runs the case
+`subst_clip` on the netlist, judges it with the block's trace checker, runs
+it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
+traces are identical, cycles included. On the netlist of the committed RTL
+(182,455 cells, 17,370 flip-flops and 13 `fakeram7_2048x39` macros), `make
+gate-reset-dtf` passed with no unknown control output in 286 cycles, and
+`make gate-case-dtf` passed in 15,668 cycles with a trace identical to that
+of the RTL run (Tayberry-NEXT Testbench, section 8.1). Its build took under
+five minutes.
+
 ## Distance-to-fault engine
 
 `tnx_dtf` reads N complex reflection coefficients, taken at uniformly spaced
