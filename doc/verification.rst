@@ -1887,15 +1887,15 @@ Lines                                   Exclusion                               
                                         0 to 2 used
 ``tnx_demod_ctrl.v`` 338-339            default of the capture state, codes 0 to  ``formal-demod-states``
                                         5 used
-``tnx_sched.v`` 381-382                 default of the scheduler state, codes 0   ``formal-sched-issue``
+``tnx_sched.v`` 411-412                 default of the scheduler state, codes 0   ``formal-sched-issue``
                                         to 4 used
 ``tnx_dds_lane.v`` 85-86                clip of the DAC word, which the gain,     ``formal-dds-lane``
                                         cosine and dither stay within
 ``tnx_db_limit.v`` 238, else            limit load request held for a read        ``formal-db-limit``
                                         splitter that is not ready
-``tnx_sched.v`` 360, else               issue state held by a withdraw or a low   ``formal-sched-issue`` and
+``tnx_sched.v`` 390, else               issue state held by a withdraw or a low   ``formal-sched-issue`` and
                                         synthesizer ready                         ``formal-dds-ctrl``
-``tnx_sched_select.v`` 335, else        deferral counted for a context whose      ``formal-sched-defer``,
+``tnx_sched_select.v`` 337, else        deferral counted for a context whose      ``formal-sched-defer``,
                                         count is already three                    two contexts only
 ======================================= ========================================= ==========================
 
