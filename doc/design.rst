@@ -816,7 +816,7 @@ minutes.
 ============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
 Unit         Layout size                                  Cells  Area     WC setup WC hold BC setup BC hold DRC Unrouted Minutes
 ============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
-sched        full                                         33,699 4,784.7  +309.9   +56.6   +613.6   +26.2   0   0        28.6
+sched        full                                         33,770 4,806.1  +263.7   +48.5   +611.4   +20.0   0   0        32.9
 dds          ``LANES=2``                                  26,447 3,213.8  +668.5   +65.1   +1,215.9 +30.7   0   0        27.6
 dma          full                                         37,417 5,600.1  +401.7   +87.1   +671.0   +42.5   0   0        37.2
 db           full                                         40,911 9,081.6  +466.8   +44.9   +693.2   +18.9   0   0        38.9

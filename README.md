@@ -186,7 +186,7 @@ The units whose layout passed on the committed RTL, configuration and SDC
 are listed in the following table, with the figures printed by
 `syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Every row comes
 from a run that recorded its sources, and `syn/pnr_report.py` accepts each
-against the committed tree. The scheduler ran from commit d6411dc, the
+against the committed tree. The scheduler ran from commit 62a683d, the
 synthesizer and record writer from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
 context unit from commit 23f1409, the block from commit adb5cdb and the
 vector unit from commit 304d4ac. Each ran in one piece, the vector unit with
@@ -197,7 +197,7 @@ each other, which is why their times are shorter than those of earlier runs.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_sched | full | 34,226 | 4,855.2 | +284.8 | +57.5 | +617.9 | +24.5 | 0 | 0 | 41.4 |
+| tnx_sched | full | 33,770 | 4,806.1 | +263.7 | +48.5 | +611.4 | +20.0 | 0 | 0 | 32.9 |
 | tnx_dds | `LANES=2` | 26,447 | 3,213.8 | +668.5 | +65.1 | +1,215.9 | +30.7 | 0 | 0 | 27.6 |
 | tnx_dma | full | 37,417 | 5,600.1 | +401.7 | +87.1 | +671.0 | +42.5 | 0 | 0 | 37.2 |
 | tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 38.9 |
