@@ -578,27 +578,27 @@ whatever the window.
 ======
 
 ``make synth`` keeps the unit hierarchy and reports cells and area per unit
-and per instance one level below it. The instance comes to 498,715 cells,
-of which 55,161 are flip-flops. The following table gives the units of the
+and per instance one level below it. The instance comes to 499,579 cells,
+of which 55,197 are flip-flops. The following table gives the units of the
 run on the committed RTL, with the largest parts from an earlier run.
 
 ========== ======== ========== ================================================
 Unit       Cells    Area um2   Largest parts
 ========== ======== ========== ================================================
-tnx_demod  180,766  22,625     five channels of eight 12 x 18 multipliers and
+tnx_demod  180,507  22,605     five channels of eight 12 x 18 multipliers and
                                two 56-bit accumulators (14,500 each), four LO
                                lanes (16,200 each), result FIFO (16,000), start
                                queue (12,400)
-tnx_vec    70,576   33,201     seven calibration macros (23,500 um2), complex
+tnx_vec    70,033   33,161     seven calibration macros (23,500 um2), complex
                                multiply-accumulate (20,400), grid position
-tnx_ctx    71,601   11,426     registers and staging (22,800), sweep state,
+tnx_ctx    72,501   11,576     registers and staging (22,800), sweep state,
                                list buffers, descriptor queue macro
-tnx_dds    53,968   6,508      four lanes (12,100 each): sine generator, ramp
+tnx_dds    53,931   6,502      four lanes (12,100 each): sine generator, ramp
                                table, amplitude multiply and dither
-tnx_db     45,576   9,659      CORDIC (19,100), output FIFOs, limit macro
-tnx_dma    41,231   5,784      record writer (32,200) with its buffer of
+tnx_db     46,210   9,718      CORDIC (19,100), output FIFOs, limit macro
+tnx_dma    41,063   5,767      record writer (32,200) with its buffer of
                                32 x 128 bits in flip-flops, credits
-tnx_sched  34,781   4,891      per-context deficits and head information,
+tnx_sched  35,118   4,926      per-context deficits and head information,
                                tone comparators
 ========== ======== ========== ================================================
 
@@ -869,10 +869,10 @@ before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
 submodule.
 
-The run on the committed RTL gave 498,715 cells, of which 55,161 are
+The run on the committed RTL gave 499,579 cells, of which 55,197 are
 flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
-area is 94,125 um2, of which 28,320 um2 are macros. No path fails. The worst
-setup slack before placement is +545.4 ps, from the demodulator's result
+area is 94,288 um2, of which 28,320 um2 are macros. No path fails. The worst
+setup slack before placement is +601.0 ps, from the demodulator's result
 FIFO into the vector unit's grid position. The hierarchy keeps logic behind
 an unused output of a kept module, such as the synthesizer's cosine path, so
 the unit figures are somewhat above those of a flat synthesis (section 5).
@@ -883,13 +883,13 @@ slack of each unit before placement is listed in the following table.
 =========== ================================
 Unit        Worst setup slack (ps)
 =========== ================================
-tnx_demod   617.0
-tnx_vec     545.4
-tnx_ctx     786.5
+tnx_demod   673.6
+tnx_vec     601.0
+tnx_ctx     694.5
 tnx_dds     986.7
-tnx_db      1,067.5
-tnx_dma     866.9
-tnx_sched   964.7
+tnx_db      1,057.7
+tnx_dma     881.4
+tnx_sched   978.5
 ports       1,224.4
 =========== ================================
 

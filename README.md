@@ -148,9 +148,9 @@ same stream alone moves the result by more than the target.
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
 at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
-498,715 cells, of which 55,161 are flip-flops, with eight `fakeram7_2048x39`
-and one `fakeram7_64x256`, and 94,125 um2 of area, of which 28,320 um2 are
-macros. The worst setup slack before placement is +545.4 ps, and no path
+499,579 cells, of which 55,197 are flip-flops, with eight `fakeram7_2048x39`
+and one `fakeram7_64x256`, and 94,288 um2 of area, of which 28,320 um2 are
+macros. The worst setup slack before placement is +601.0 ps, and no path
 fails. The figures of each unit and of the largest submodules are given in
 the Tayberry-NEXT Engine Design Description, sections 5 and 6.4.
 
