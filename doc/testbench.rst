@@ -595,18 +595,18 @@ Interrupt           ``irq``
 =================== ========================================================
 
 The results on the netlist of the full instance from ``make synth`` on the
-committed RTL (498,715 standard cells, of which 55,161 are flip-flops, and
+committed RTL (499,579 standard cells, of which 55,197 are flip-flops, and
 nine SRAM macros) are listed in the following table. Times are wall-clock
 times on a shared machine.
 
 =================== ============================ ======= ======================
 Target              Result                       Cycles  Time
 =================== ============================ ======= ======================
-``make gate-reset`` pass, no unknown control     297     simulation 39 s
+``make gate-reset`` pass, no unknown control     297     simulation 40 s
                     output, all low in reset
-``make gate-case``  ``sig_rl_sweep`` pass, 67    61,014  conversion 37 s,
-                    records, checker pass                build 665 s,
-                                                         simulation 23 s
+``make gate-case``  ``sig_rl_sweep`` pass, 67    61,015  conversion 43 s,
+                    records, checker pass                build 701 s,
+                                                         simulation 24 s
 =================== ============================ ======= ======================
 
 The records and register reads of the case, with their cycle numbers, were

@@ -259,7 +259,7 @@ functions taken from the ASAP7 Liberty files, and judges it with the same
 record checker as the RTL. On the netlist of section Synthesis, from the
 committed RTL, `make gate-reset` passed and saw no unknown control output in
 297 cycles, and `make gate-case` passed with 67 records written without
-error in 61,014 cycles. Its records and register reads were byte-identical
+error in 61,015 cycles. Its records and register reads were byte-identical
 to those of `make test-sig_rl_sweep` on the RTL of the same commit, compared
 by hand (Tayberry-NEXT Testbench, section 8). The case's build took 11
 minutes and needs about 7 GB.
