@@ -1939,22 +1939,22 @@ cov_defer_saturate  a context with three deferrals that returns to the
 =================== ==========================================================
 
 cov_deficit_clamp and cov_defer_saturate run on the four-instance build, and
-the other coverage cases on one instance. Of the engine's 140 top-level
-cases, 20 run on the four-instance build: ctl_four_inst, ctl_err_four_inst,
-the two coverage cases above, the three fair_defer cases of section 12 and
-the 13 quad cases of section 4.
+the other coverage cases on one instance. Of the engine's 150 top-level
+cases, 21 run on the four-instance build: ctl_four_inst, ctl_err_four_inst,
+ctl_clear_deferrals_meet, the two coverage cases above, the three fair_defer
+cases of section 12 and the 13 quad cases of section 4.
 
 9.4 Results
 -----------
 
-``make coverage`` merges the 140 top-level cases of ``dv/tests/cases``. Its
+``make coverage`` merges the 150 top-level cases of ``dv/tests/cases``. Its
 figures on the committed RTL are given in the following table.
 
 ============ ======== ===========================
 Measure      Target   Result
 ============ ======== ===========================
-line         90 %     100.00 % (736 of 736)
-branch       90 %     100.00 % (1021 of 1021)
+line         90 %     100.00 % (741 of 741)
+branch       90 %     100.00 % (1023 of 1023)
 cover points all      22 of 22
 ============ ======== ===========================
 
@@ -3841,17 +3841,19 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). In the two-core CI run of section 15 the 96 cases measured 99.68 % of
-lines (314 of 315) and 99.76 % of branches (415 of 416), with 27 of 27 cover
-points.
+15.1). In the two-core CI run of section 15 the 101 cases measured 99.69 %
+of lines (326 of 327) and 100.00 % of branches (428 of 428), with 27 of 27
+cover points.
 
 16.5 Mutants
 ------------
 
 Rows m67 to m96 were drawn on the block's units with seed tnx-dtf, 15 in
 control logic and 15 in the datapath, in proportion to the units' candidate
-lines, and committed before any run. Twenty-seven are killed by the test in
-their row. Twelve rows were first run against top-level cases and then moved
+lines, and committed before any run. Row m79 left the table when the window
+multiply of its line was replaced by the log-domain window, and row m126, a
+datapath row in the transform's sequencer, was drawn in its place with seed
+tnx-dtf-2. Twenty-seven rows are killed by the test in their row. Twelve rows were first run against top-level cases and then moved
 to the unit bench of their unit, where each was run again and killed within
 about ten seconds. m91 and m93 are proved equivalent
 (``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment that the submit
