@@ -3207,24 +3207,22 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 after another, and each spreads its own jobs over the cores.
 
 ``.ci/run`` was run on a clean clone of main with an empty HOME, restricted
-to two cores (``taskset -c 0,1``), while synthesis and the gate-level tests
-ran on other cores. It took 1,956 s and ended with exit 0. It printed 315
-passed and 6 failed in ``make test``, all six listed as known issues, passed
-both coverage reports and 28 of 28 proofs, and killed every mutant row or
-proved it equivalent, with m76 waived. A run of the same tree on eight cores
-beside a layout took 986 s with the same results. An earlier two-core run
+to two cores (``taskset -c 0,1``), while a layout, synthesis and the
+gate-level tests ran on other cores. It took 2,429 s and ended with exit 0.
+It printed 338 passed and 2 failed in ``make test``, both listed as known
+issues, passed both coverage reports and 32 of 32 proofs, and killed every
+mutant row or proved it equivalent, with m76 waived (112 killed, 7 proved
+equivalent). An earlier two-core run
 on a loaded machine took 4,646 s without its last five mutant rows, with
 about 31 minutes for lint, elab, test and coverage, 5 for formal and 42 for
 mutants, so the time depends strongly on the load.
 
-``make test`` holds 322 tests: 86 unit-bench targets (60 of the engine, the
-model self-test included, and 26 of the distance-to-fault engine) and 236
-top-level cases (140 of the engine, of which 20 run on the four-instance
-build, and 96 of the distance-to-fault engine). ``make formal`` holds 32
-entries, and ``dv/mutants/mutants.tsv`` holds 117 rows, 87 of the engine and
-30 of the distance-to-fault engine. The CI runs above were made before the
-context bench case ``grant``, the four grant proofs and rows m119 to m122
-were added.
+``make test`` holds 340 tests: 89 unit-bench targets (62 of the engine, the
+model self-test included, and 27 of the distance-to-fault engine) and 251
+top-level cases (150 of the engine, of which 21 run on the four-instance
+build, and 101 of the distance-to-fault engine). ``make formal`` holds 32
+entries, and ``dv/mutants/mutants.tsv`` holds 120 rows, 90 of the engine and
+30 of the distance-to-fault engine.
 
 15.1 Shared Runs and Builds
 ---------------------------
