@@ -55,6 +55,7 @@ UNIT_FILES_dtf_wr             = rtl/tnx_dtf_wr.v
 UNIT_FILES_dtf_post           = rtl/tnx_dtf_post.v rtl/tnx_db_cordic.v rtl/tnx_db_atan_rom.v \
                                 rtl/tnx_db_log.v rtl/tnx_db_log2_rom.v
 UNIT_FILES_dtf_prep           = rtl/tnx_dtf_prep.v rtl/tnx_dtf_window.v rtl/tnx_dtf_window_rom.v \
+                                rtl/tnx_dtf_window_log.v rtl/tnx_dtf_window_log_rom.v \
                                 rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_kernel.v rtl/tnx_sincos.v \
                                 rtl/tnx_sincos_rom.v
 UNIT_FILES_dtf_fft            = rtl/tnx_dtf_fft.v rtl/tnx_dtf_bfly.v rtl/tnx_dtf_cmul.v \
