@@ -1588,12 +1588,15 @@ from the flow's synthesis step called directly with ``UNIT`` and its file
 list, or with ``SYNTH_BLACKBOXES``, set on the command line, and no make
 target of the repository runs them. The cell counts and areas include the
 SRAM macros, of 3,350 um2 each. A black box counts as one cell of no area.
-All were made from the RTL of commit 7008c25.
+All were made from the RTL of commit 7008c25, before the log-domain window
+of the prep unit, except the row of ``tnx_dtf_prep`` with that window, made
+by ``make pnr-synth-dtf_prep`` on the committed RTL.
 
 ==================================== ====== ======== =======================
 Netlist                              Cells  Area um2 SRAM macros
 ==================================== ====== ======== =======================
 ``tnx_dtf_prep``                     53,555 9,884.3  one fakeram7_2048x39
+``tnx_dtf_prep``, log-domain window  64,490 11,112.5 one fakeram7_2048x39
 ``tnx_dtf_kernel`` alone             21,855 2,712.0  none
 ``tnx_dtf_prep``, kernel black box   31,944 7,193.7  one fakeram7_2048x39
 ``tnx_dtf_fft``                      49,751 46,628.9 twelve fakeram7_2048x39

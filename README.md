@@ -216,8 +216,8 @@ others, so no single report lists all eight.
 The distance-to-fault engine is laid out unit by unit from the same
 `syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
 whole at its default parameters, and `make pnr-dtf` runs its six units. Its
-preparation stage (53,555 cells before the log-domain window, which added
-about 11,400) and its transform (49,751 cells, both by `make
+preparation stage (64,490 cells with its log-domain window) and its
+transform (49,751 cells, both by `make
 pnr-synth-dtf_<unit>`) have no layout size or split yet, so `make
 pnr-dtf_prep` and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf`
 fails (Tayberry-NEXT Engine Design Description, section 7.12). The other four
