@@ -421,8 +421,8 @@ IL-6 concern limits that predate the change.
 
 The faults are listed in the following table. IL-1 and IL-2 are fixed in
 the prep unit, and IL-3 is accepted. IL-4 and IL-7 to IL-9 are fixed in the
-text of the design description. IL-5 and IL-6 are known misses against the
-specification, and IL-10 is not a fault.
+text of the design description, and IL-6 in the specification. IL-5 is a
+known miss against the specification, and IL-10 is not a fault.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
@@ -484,13 +484,13 @@ IL-5  N = M = 2,048, rectangular window,      medium   Not fixed, and listed as 
       flags every bin and the design none. At
       0.35 LSB per component the error is
       still 84.4 dB below P
-IL-6  The threshold rule of the Interface     low      Not fixed, and listed as a known     Read from the specification. No
-      Specification, section 14.4.3, asks for          miss. The rule is kept together with case runs it on the RTL
-      the reference's flag at every bin more           the limit of IL-5, and a bin near
-      than 51 codes from THRESHOLD and has no          the error floor can miss it, as the
-      floor condition, unlike the peak rule.           case of IL-5 does in every bin
-      A bin 100 dB below P may read 86 dB
-      below P within the error limit, so a
+IL-6  The threshold rule of the Interface     low      Fixed in the specification. A bin's  ``test-dtf-threshold_floor``:
+      Specification, section 14.4.3, asks for          flag is demanded only where its code its flags and first bins pass,
+      the reference's flag at every bin more           stays on one side of THRESHOLD for   and its first job still misses
+      than 51 codes from THRESHOLD and has no          every value within its complex       the limit of IL-5
+      floor condition, unlike the peak rule.           error limit, and the first bin only
+      A bin 100 dB below P may read 86 dB              where every bin up to the lower of
+      below P within the error limit, so a             the two first bins is so decided
       THRESHOLD between the two asks for a
       flag that the limit does not guarantee
 IL-7  N + 1 a power of two (N = 3, 7 and so   low      Fixed in the text. The log window    ``test-dtf-prep-tables`` applies

@@ -1108,9 +1108,19 @@ abs(X_m) can take.
   reference code.
   Below that band the bins are bounded only by the error floor above, and
   the peak may be any bin whose code is the largest.
-- A bin whose reference code is more than 51 codes from THRESHOLD has the
-  threshold flag of the reference, and so does the first bin. A bin whose
-  reference code saturates is checked against the saturated code.
+- A bin is decided when its reference code, taken before rounding and
+  saturated to [-524287, 524287], is more than 51 codes from THRESHOLD, and
+  every value v within its complex error limit (abs(v - X_m) at most
+  10^(-85/20) P + 1.05e-4 abs(X_m)) gets the same threshold flag. The flag of
+  a value is that of section 14.4.2 with abs(v) in place of abs(X_m), after
+  the rounding, loss compensation and saturation of mag_m, and a value of
+  zero is a zero result and never has the flag. The code rises with abs(v),
+  so the values of the smallest and the largest magnitude within the limit
+  decide. A bin whose limit reaches zero, as that of every bin more than 85
+  dB below P does, is therefore decided only when no value within the limit
+  has the flag. A decided bin has the threshold flag of the reference. The
+  reported first bin is the first bin of the reference when every bin up to
+  the lower of the two is decided, with a first bin of none counted as M.
 
 14.5 Registers
 --------------

@@ -840,11 +840,16 @@ saturated codes          a code of +524,287 or -524,287 must be reachable by a
 peak                     RESULT_PEAK is the lowest largest written code, and
                          the reference value there (loss and saturation
                          included) is within 0.05 dB of the reference maximum
-threshold                the flag of every bin whose reference code is more
-                         than 51 codes from THRESHOLD equals the reference flag,
-                         and every flag equals (code >= THRESHOLD) of its own
-                         code
-first bin                RESULT_FIRST is the lowest flagged written bin
+threshold                the flag of every decided bin equals the reference
+                         flag, and every flag equals (code >= THRESHOLD) of its
+                         own code. A bin is decided when its reference code is
+                         more than 51 codes from THRESHOLD and the flags at
+                         \|X_m\| - e and \|X_m\| + e agree, where e is the
+                         complex error limit and a magnitude at or below zero
+                         is a zero result without the flag
+first bin                RESULT_FIRST is the lowest flagged written bin, and it
+                         is the reference's first bin when every bin up to the
+                         lower of the two is decided
 zero result              exactly where every entry is substituted
 entry fields             bits [55:36] and flags [63:58] zero
 ======================== ======================================================
@@ -1035,8 +1040,10 @@ write    write bursts with every W beat sent and no response yet
 The checker prints one ``figure`` line per job with the worst band errors,
 the worst complex error relative to P (over all bins and outside the band),
 the largest share of the complex error limit used, the peak error, the
-number of threshold flags left unchecked in the ambiguity band, the
-disagreement of the two model evaluations and RESULT_CYCLES. It also prints
+number of threshold flags left undecided (``flags_undecided``), the number
+of decided flags in bins more than 40 dB below P
+(``flags_decided_outside_band``), the disagreement of the two model
+evaluations and RESULT_CYCLES. It also prints
 one line per reset with the traffic of the table above, the number of
 register reads and writes accepted in one cycle where a case has any, and
 the number of transfers that carried a WSTRB other than 0xF, a nonzero

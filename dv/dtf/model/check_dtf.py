@@ -822,7 +822,8 @@ class Checker:
             f"{accuracy.worst_phase_bin} error {floor_db:.1f}dBP outside_band "
             f"{accuracy.worst_floor_db:.1f}dBP floor_use "
             f"{accuracy.worst_floor_ratio:.3f}@{accuracy.worst_floor_bin} peak "
-            f"{accuracy.peak_error_db:.4f}dB flags_in_band {accuracy.band_flags} czt "
+            f"{accuracy.peak_error_db:.4f}dB flags_undecided {accuracy.band_flags} "
+            f"flags_decided_outside_band {accuracy.floor_flags} czt "
             f"{ref.czt_error:.1e} cycles {cycles}")
 
         if self.expect.throughput and code == dm.END_DONE:

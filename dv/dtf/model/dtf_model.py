@@ -439,6 +439,7 @@ class Accuracy:
     worst_floor_db: float = -math.inf
     peak_error_db: float = 0.0
     band_flags: int = 0
+    floor_flags: int = 0
     failures: list = field(default_factory=list)
 
 
@@ -450,11 +451,47 @@ def level_code(value, window_sum, loss):
     return 20480.0 * math.log10(value / window_sum) + loss
 
 
+def value_flags(values, window_sum, loss, threshold):
+    """Threshold flags of section 14.4.2 for values of the given magnitudes,
+    with rounding, loss and saturation. A value of zero is a zero result and
+    never flagged."""
+    values = np.asarray(values, dtype=float)
+    positive = values > 0.0
+    ratio = np.where(positive, values, window_sum) / window_sum
+    codes = np.floor(20480.0 * np.log10(ratio) + 0.5) + loss
+    return positive & (np.clip(codes, -MAG_MAX, MAG_MAX) >= threshold)
+
+
+def flags_decided(magnitude, limit, wanted, window_sum, loss, threshold):
+    """Bins whose flag section 14.4.3 demands: more than 51 codes from
+    THRESHOLD, and one flag for every value within the complex error limit.
+    The code rises with the magnitude, so the two ends of the range decide,
+    and a lower end at or below zero stands for a zero result."""
+    magnitude = np.asarray(magnitude, dtype=float)
+    limit = np.asarray(limit, dtype=float)
+    far = np.abs(np.asarray(wanted, dtype=float) - threshold) > BAND_MAG_CODE
+    lowest = value_flags(magnitude - limit, window_sum, loss, threshold)
+    highest = value_flags(magnitude + limit, window_sum, loss, threshold)
+    return far & (lowest == highest)
+
+
+def decided_bins(ref):
+    """flags_decided for every bin of a job. A reference that is exactly
+    zero is always decided."""
+    job = ref.job
+    magnitude = np.abs(ref.x)
+    limit = 10.0 ** (FLOOR_DB / 20.0) * ref.level + ROUNDING_TERM * magnitude
+    loss = np.array([job.loss(m) for m in range(job.m)], dtype=float)
+    wanted = np.clip(np.where(ref.zero, 0.0, ref.mag_code), -MAG_MAX, MAG_MAX)
+    return ref.zero | flags_decided(magnitude, limit, wanted, ref.window_sum, loss, job.threshold)
+
+
 def check_entries(ref, entries, accuracy=None):
     """Checks written entries {bin: 64-bit word} against section 14.4."""
     job = ref.job
     acc = accuracy if accuracy is not None else Accuracy()
     floor = 10.0 ** (FLOOR_DB / 20.0) * ref.level
+    decided = decided_bins(ref)
 
     def fail(text):
         acc.failures.append(f"job {job.number} {text}")
@@ -539,14 +576,17 @@ def check_entries(ref, entries, accuracy=None):
                 if abs(phase_error) > BAND_PHASE:
                     fail(f"bin {m}: phase {entry.phase} off by {phase_error:+.3f} degree")
 
-        # Threshold flag outside the ambiguity band
+        # Threshold flag where the error limit decides it
         if ref.zero[m]:
             if not entry.zero:
                 fail(f"bin {m}: reference is exactly zero, engine reads {word:016x}")
-        elif abs(wanted - job.threshold) > BAND_MAG_CODE:
+        elif decided[m]:
+            if magnitude < BAND_RATIO * ref.level:
+                acc.floor_flags += 1
             if entry.above != bool(ref.above[m]):
                 fail(f"bin {m}: threshold flag {int(entry.above)}, reference code "
-                     f"{wanted:.1f} against threshold {job.threshold}")
+                     f"{wanted:.1f} against threshold {job.threshold}, limit "
+                     f"{limit:.3e} at |X| {magnitude:.4g}")
         else:
             acc.band_flags += 1
     return acc
@@ -587,11 +627,11 @@ def check_results(ref, entries, peak, peak_mag, first_word, acc):
     expected_word = (1 << 31) if own_first < 0 else own_first
     if first_word != expected_word:
         fail(f"RESULT_FIRST {first_word:08x}, written flags give {expected_word:08x}")
-    if ref.first >= 0 and own_first != ref.first:
-        clear = all(abs(min(max(ref.mag_code[m], -MAG_MAX), MAG_MAX) - job.threshold) > BAND_MAG_CODE
-                    for m in range(0, min(ref.first, own_first if own_first >= 0 else job.m) + 1)
-                    if not ref.zero[m])
-        if clear:
+
+    # A first bin of none counts as M
+    if own_first != ref.first:
+        lower = min(first if first >= 0 else job.m for first in (own_first, ref.first))
+        if decided_bins(ref)[:lower + 1].all():
             fail(f"first bin {own_first}, reference {ref.first}")
     return acc
 
@@ -614,3 +654,51 @@ if __name__ == "__main__":
         memory[entry_address(job, k)] = (code & 0xFFFFF) | (phase << 20)
     ref = evaluate(job, lambda address: memory.get(address, 0))
     print(f"L {job.length} W {ref.window_sum:.3f} P {ref.level:.3f} czt agreement {ref.czt_error:.2e}")
+
+    # Threshold predicate on known bins: (|X|, limit, loss, THRESHOLD, decided)
+    known = [
+        (0.5,    0.01,   0,       0,            True),
+        (0.995,  0.001,  0,       0,            False),
+        (0.9,    0.2,    0,       0,            False),
+        (1e-6,   1e-5,   0,       -300000,      False),
+        (1e-6,   1e-5,   0,       -50000,       True),
+        (1.0,    0.1,    600000,  MAG_MAX,      False),
+        (1.0,    0.1,    600000,  MAG_MAX - 100, True),
+        (1e-3,   1e-4,   -400000, -524288,      True),
+        (1e-3,   2e-3,   -400000, -524288,      False),
+    ]
+    for magnitude, limit, loss, threshold, wanted_answer in known:
+        code = min(max(level_code(magnitude, 1.0, loss), -MAG_MAX), MAG_MAX)
+        answer = bool(flags_decided(magnitude, limit, code, 1.0, loss, threshold))
+        assert answer == wanted_answer, (magnitude, limit, loss, threshold, answer)
+
+    # Against flags of sampled values on and inside the limit circle
+    def sampled_flag(value, window_sum, loss, threshold):
+        if value == 0:
+            return False
+        code = int(round_half_up(1024.0 * 20.0 * math.log10(abs(value) / window_sum))) + loss
+        return min(max(code, -MAG_MAX), MAG_MAX) >= threshold
+
+    rng = np.random.default_rng(7)
+    disagreements = 0
+    trials = 1000
+    for _ in range(trials):
+        window_sum = float(rng.uniform(1.0, 2000.0))
+        loss = int(rng.integers(-3000, 3000))
+        center = window_sum * 10.0 ** rng.uniform(-8.0, 0.3) * np.exp(2j * np.pi * rng.uniform())
+        limit = abs(center) * 10.0 ** rng.uniform(-4.0, 0.5)
+        code = level_code(abs(center), window_sum, loss)
+        threshold = int(round(code + rng.uniform(-3000.0, 3000.0)))
+        angles = np.exp(2j * np.pi * rng.uniform(size=400))
+        radii = np.concatenate([np.ones(200), rng.uniform(size=200)])
+        points = list(center + limit * radii * angles)
+        points += [center * (1 + limit / abs(center)), center * (1 - limit / abs(center))]
+        if limit >= abs(center):
+            points.append(0.0)
+        seen = {sampled_flag(point, window_sum, loss, threshold) for point in points}
+        far = abs(min(max(code, -MAG_MAX), MAG_MAX) - threshold) > BAND_MAG_CODE
+        answer = bool(flags_decided(abs(center), limit, min(max(code, -MAG_MAX), MAG_MAX),
+                                    window_sum, loss, threshold))
+        disagreements += answer != (far and len(seen) == 1)
+    assert disagreements == 0, f"{disagreements} of {trials} sampled bins disagree"
+    print(f"threshold predicate {len(known)} known bins and {trials} sampled bins agree")

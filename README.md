@@ -615,14 +615,9 @@ as a known issue and does not fail the run.
   code -147,500. The rounding alone stays within the limit wherever P is at
   least 3.1 times the largest windowed sample, derived by reading the RTL.
   The 85 dB floor comes from the plan and was kept.
-- ``test-dtf-threshold_floor`` fails (Tayberry-NEXT Design Review Results,
-  section 6, IL-6). The threshold rule of the Tayberry-NEXT Engine Interface
-  Specification, section 14.4.3, has no floor condition, so it asks for the
-  reference's flag at bins whose error the limit allows to exceed the
-  51-code margin. In the job above with THRESHOLD at -150,000 the reference
-  flags every bin and the block none, and in a Hann job of N = 777 with
-  every windowed code equal, bins 16 and 32, about 110 dB below P, carry the
-  wrong flag with complex errors of 0.031 and 0.015 of the limit.
+  ``test-dtf-threshold_floor`` fails in its first job, which is the first
+  job of ``test-dtf-input_rounding``, by 1.74 times the allowed error, while
+  its threshold flags and first bins pass.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P, and for concentrated kernel
   spectra. The transform unit's bench reaches error floors 88.9 dB below P
