@@ -487,9 +487,9 @@ IL-5  N = M = 2,048, rectangular window,      medium   Not fixed, and listed as 
 IL-6  The threshold rule of the Interface     low      Fixed in the specification. A bin's  ``test-dtf-threshold_floor``:
       Specification, section 14.4.3, asks for          flag is demanded only where its code its flags and first bins pass,
       the reference's flag at every bin more           stays on one side of THRESHOLD for   and its first job still misses
-      than 51 codes from THRESHOLD and has no          every value within its complex       the limit of IL-5
-      floor condition, unlike the peak rule.           error limit, and the first bin only
-      A bin 100 dB below P may read 86 dB              where every bin up to the lower of
+      than 51 codes from THRESHOLD and has no          every value within its complex       the limit of IL-5.
+      floor condition, unlike the peak rule.           error limit, and the first bin only  ``test-dtf-threshold_deep``
+      A bin 100 dB below P may read 86 dB              where every bin up to the lower of   passes
       below P within the error limit, so a             the two first bins is so decided
       THRESHOLD between the two asks for a
       flag that the limit does not guarantee

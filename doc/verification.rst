@@ -3383,6 +3383,10 @@ bins, printed as ``error``, also takes the bins of the band.
 | reference maximum, each      |                |                          | ``test-dtf-half_bin_window3``  |
 | window                       |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
+| Threshold flags of decided   | reference flag | 199, 70 and 76 bins, all | ``test-dtf-threshold_deep``    |
+| bins more than 40 dB below   | of every       | with the reference flag  |                                |
+| P, at three thresholds       | decided bin    |                          |                                |
++------------------------------+----------------+--------------------------+--------------------------------+
 | Transform unit against       |                | 110.2 dB random, 88.9    | ``test-dtf-fft-random``,       |
 | NumPy, worst floor below P   |                | tones, 98.0 growth, 90.9 | ``test-dtf-fft-tones``,        |
 | of each unit case            |                | extremes, 107.0 stall,   | ``test-dtf-fft-growth``,       |
@@ -3401,14 +3405,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 101 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 102 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 81 cases listed in the following table are written by
+The 82 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3509,6 +3513,12 @@ threshold_floor         the first job of input_rounding with THRESHOLD -150,000,
                         window's attenuation in codes, rounded, so every
                         windowed code is equal and no entry is clipped
                         (section 14.4.3)
+threshold_deep          N 662, M 201, Kaiser beta 6, random chirp and phase
+                        words, reflections at -5 and -40 dB over a -140 dB
+                        floor, so that 20 bins lie more than 100 dB below P.
+                        THRESHOLD at the largest code, then 640 codes above the
+                        reference code of bin 21, 110.2 dB below P, then at the
+                        most negative code (section 14.4.3)
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
@@ -3678,6 +3688,14 @@ the even bins from bin 2 on are nulls of the window response, filled only by
 the rounding of the codes, 109 to 155 dB below P. The limits of these 31 bins
 reach zero, so none of them is decided, and bin 0 and the 32 odd bins are
 decided and carry the reference flag (``test-dtf-threshold_floor``).
+
+threshold_deep passes. Its three jobs decide 201, 72 and 78 of the 201 bins.
+With THRESHOLD at the largest code every bin is decided without the flag,
+among them the 20 bins more than 100 dB below P. With THRESHOLD 640 codes
+above bin 21 and at the most negative code, 70 and 76 bins outside the band
+are decided and carry the flag. They all lie within 85 dB of P, because the
+limit of a deeper bin reaches a zero result, which has no flag
+(``test-dtf-threshold_deep``).
 
 The 20 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,

@@ -1633,6 +1633,44 @@ def case_reset_cut_access():
     case.save()
 
 
+# =============================================================================
+# Threshold flags at the error floor
+# =============================================================================
+def case_threshold_deep():
+    """Two reflections over a -140 dB floor, so that many bins lie more than
+    100 dB below P. THRESHOLD at the largest code, then 640 codes above a bin
+    more than 110 dB below P, then at the most negative code."""
+    n, m = 662, 201
+    case = Case("threshold_deep", "Threshold flags of bins far below P, Kaiser beta 6",
+                seed=2055, timeout=12 * job_cycles(n, m) + 20000)
+    rng = case.rng
+    a, b = int(rng.integers(0, 1 << 32)), int(rng.integers(0, 1 << 32))
+    g = (int(rng.integers(0, 1 << 32)), int(rng.integers(0, 1 << 32)))
+    items = [(10.0 ** (-5.0 / 20.0), rng.uniform(0, m)), (10.0 ** (-40.0 / 20.0), rng.uniform(0, m))]
+    floor = 10.0 ** (-140.0 / 20.0) * np.exp(2j * np.pi * rng.uniform(size=n))
+    words = [pack_entry(gain) for gain in reflections(n, a, b, items) + floor]
+
+    # Deep bin from the reference
+    values = fields(n, m, 2, a=a, b=b, g=g)
+    job = dm.Job.from_staging(values, 0)
+    table = {dm.entry_address(job, k): word for k, word in enumerate(words)}
+    ref = dm.evaluate(job, lambda address: table.get(address, 0))
+    depth = 20.0 * np.log10(np.abs(ref.x) / ref.level)
+    deep = int(np.argmax(np.where(depth < -110.0, depth, -np.inf)))
+    case.add(f"# bin {deep} lies {-depth[deep]:.1f} dB below P")
+
+    for index, threshold in enumerate([CODE_LARGEST, int(ref.code[deep]) + 640, CODE_LOWEST]):
+        values = fields(n, m, 2, a=a, b=b, g=g, out_addr=OUT_BASE + index * OUT_STEP,
+                        threshold=threshold)
+        if index == 0:
+            case.entries(values, words)
+        case.stage(values)
+        number = case.jobs
+        case.submit()
+        case.waitend(number, 4 * job_cycles(n, m))
+    case.save()
+
+
 def main():
     case_registers()
     case_submit_errors()
@@ -1658,6 +1696,7 @@ def main():
     case_same_cycle()
     case_reset_traffic()
     case_reset_cut_access()
+    case_threshold_deep()
 
 
 if __name__ == "__main__":
