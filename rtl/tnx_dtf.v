@@ -117,7 +117,7 @@ module tnx_dtf #(
     // Samples and kernel
     wire                            sample_valid;
     wire                            sample_ready;
-    wire [  `TNX_DTF_COMPLEX_W-1:0] sample_data;
+    wire [   `TNX_DTF_SAMPLE_W-1:0] sample_data;
     wire                            kernel_valid;
     wire                            kernel_ready;
     wire [2*`TNX_DTF_COMPLEX_W-1:0] kernel_data;

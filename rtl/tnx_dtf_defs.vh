@@ -70,6 +70,10 @@
 `define TNX_DTF_BUF_COMP_W   28
 `define TNX_DTF_BUF_WORD_W   56
 `define TNX_DTF_BUF_EXTRA_W  4
+// A sample component is a buffer component, 1.0 at 2^26, and the load pass
+// writes the sample word whole
+`define TNX_DTF_SAMPLE_COMP_W `TNX_DTF_BUF_COMP_W
+`define TNX_DTF_SAMPLE_W     `TNX_DTF_BUF_WORD_W
 // Window values are unsigned with 1.0 at 2^17
 `define TNX_DTF_WIN_W        18
 `define TNX_DTF_WSUM_W       29

@@ -23,9 +23,9 @@ module tnx_dtf_fft (
     input  wire [2*`TNX_DTF_COMPLEX_W-1:0] s_kernel_data,
 
     // Samples from prep
-    input  wire                          s_sample_valid,
-    output wire                          s_sample_ready,
-    input  wire [`TNX_DTF_COMPLEX_W-1:0] s_sample_data,
+    input  wire                         s_sample_valid,
+    output wire                         s_sample_ready,
+    input  wire [`TNX_DTF_SAMPLE_W-1:0] s_sample_data,
 
     // Read and write sides
     input wire i_fetch_error,
@@ -71,47 +71,47 @@ module tnx_dtf_fft (
     // ------------------------------------------------------------------------
     // Sequencer
     // ------------------------------------------------------------------------
-    wire                forward;
-    wire                product;
-    wire                stream;
-    wire [  NORM_W-1:0] norm;
-    wire [  NORM_W-1:0] norm_coef;
-    wire [ SHIFT_W-1:0] shift;
-    wire [  BANK_W-1:0] span;
-    wire                max_clear;
-    wire [   MAG_W-1:0] stage_max;
-    wire                bfly_busy;
+    wire               forward;
+    wire               product;
+    wire               stream;
+    wire [ NORM_W-1:0] norm;
+    wire [ NORM_W-1:0] norm_coef;
+    wire [SHIFT_W-1:0] shift;
+    wire [ BANK_W-1:0] span;
+    wire               max_clear;
+    wire [  MAG_W-1:0] stage_max;
+    wire               bfly_busy;
 
-    wire [  ADDR_W-2:0] twiddle_index;
-    wire [  ADDR_W-2:0] twiddle_mask;
-    wire [         4:0] twiddle_shift;
+    wire [ ADDR_W-2:0] twiddle_index;
+    wire [ ADDR_W-2:0] twiddle_mask;
+    wire [        4:0] twiddle_shift;
 
-    wire                read_valid;
-    wire [  BANK_W-1:0] read_addr0;
-    wire [  BANK_W-1:0] read_addr1;
-    wire [    ID_W-1:0] src_id;
-    wire [    ID_W-1:0] coef_id;
-    wire [    ID_W-1:0] dst_id;
+    wire               read_valid;
+    wire [ BANK_W-1:0] read_addr0;
+    wire [ BANK_W-1:0] read_addr1;
+    wire [   ID_W-1:0] src_id;
+    wire [   ID_W-1:0] coef_id;
+    wire [   ID_W-1:0] dst_id;
 
-    wire                data_valid;
-    wire                data_parity;
-    wire [  BANK_W-1:0] data_addr;
-    wire                data_zero0;
-    wire                data_zero1;
+    wire               data_valid;
+    wire               data_parity;
+    wire [ BANK_W-1:0] data_addr;
+    wire               data_zero0;
+    wire               data_zero1;
 
-    wire                load_valid;
-    wire                load_bank;
-    wire [  BANK_W-1:0] load_addr;
-    wire [STREAM_W-1:0] load_data;
+    wire               load_valid;
+    wire               load_bank;
+    wire [ BANK_W-1:0] load_addr;
+    wire [ WORD_W-1:0] load_data;
 
-    wire                out_read_valid;
-    wire                out_read_bank;
-    wire [  BANK_W-1:0] out_read_addr;
-    wire [    ID_W-1:0] out_id;
-    wire                out_data_valid;
-    wire                out_data_bank;
-    wire [   EXP_W-1:0] out_exp;
-    wire [  FILL_W-1:0] out_fill;
+    wire               out_read_valid;
+    wire               out_read_bank;
+    wire [ BANK_W-1:0] out_read_addr;
+    wire [   ID_W-1:0] out_id;
+    wire               out_data_valid;
+    wire               out_data_bank;
+    wire [  EXP_W-1:0] out_exp;
+    wire [ FILL_W-1:0] out_fill;
 
     tnx_dtf_seq #(
         .FILL_W(FILL_W),
@@ -192,7 +192,7 @@ module tnx_dtf_fft (
     );
 
     // ------------------------------------------------------------------------
-    // Stream words to buffer words
+    // Kernel words to buffer words
     // ------------------------------------------------------------------------
     function [WORD_W-1:0] widen;
         input [STREAM_W-1:0] word;
@@ -255,8 +255,8 @@ module tnx_dtf_fft (
                 .i_write_bank (buffer_write[buffer]),
                 .i_write_addr0(bfly_write ? write_addr0 : load_addr),
                 .i_write_addr1(bfly_write ? write_addr1 : load_addr),
-                .i_write_data0(bfly_write ? write_data0 : widen(load_data)),
-                .i_write_data1(bfly_write ? write_data1 : widen(load_data)),
+                .i_write_data0(bfly_write ? write_data0 : load_data),
+                .i_write_data1(bfly_write ? write_data1 : load_data),
                 .o_read_data0 (bank_data0[buffer]),
                 .o_read_data1 (bank_data1[buffer])
             );

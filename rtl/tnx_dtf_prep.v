@@ -29,9 +29,9 @@ module tnx_dtf_prep (
     // verilator lint_on UNUSEDSIGNAL
 
     // Samples of the load pass
-    output wire                          m_sample_valid,
-    input  wire                          m_sample_ready,
-    output wire [`TNX_DTF_COMPLEX_W-1:0] m_sample_data,
+    output wire                         m_sample_valid,
+    input  wire                         m_sample_ready,
+    output wire [`TNX_DTF_SAMPLE_W-1:0] m_sample_data,
 
     // Kernel pairs of the kernel pass
     output wire                            m_kernel_valid,
@@ -61,8 +61,8 @@ module tnx_dtf_prep (
     localparam POS_W      = `TNX_DTF_WSTEP_W;
     localparam WIN_W      = `TNX_DTF_WIN_W;
     localparam WSUM_W     = `TNX_DTF_WSUM_W;
-    localparam COMP_W     = `TNX_DTF_COMP_W;
-    localparam WORD_W     = `TNX_DTF_COMPLEX_W;
+    localparam COMP_W     = `TNX_DTF_SAMPLE_COMP_W;
+    localparam WORD_W     = `TNX_DTF_SAMPLE_W;
     localparam SC_PHASE_W = `TNX_SC_PHASE_W;
     localparam SC_AMP_W   = `TNX_SC_AMP_W;
     localparam DROP_W     = ACC_W - SC_PHASE_W;
@@ -115,10 +115,10 @@ module tnx_dtf_prep (
     // Rotation of the mantissa, 1.0 at 2^17
     localparam ROT_W      = MANT_W + 1 + SC_AMP_W;
 
-    // The rotated product carries 1.0 at 2^34 and the word at 2^22, so it
-    // shifts right by 12 - I. One bit is kept for rounding.
+    // The rotated product carries 1.0 at 2^34 and the sample at 2^26, so it
+    // shifts right by 8 - I. One bit is kept for rounding.
     localparam SHIFT_W    = 6;
-    localparam SHIFT_BASE = 11;
+    localparam SHIFT_BASE = 7;
     localparam NARROW_W   = COMP_W + 2;
     localparam ROUND_W    = NARROW_W - 1;
 
@@ -520,7 +520,7 @@ module tnx_dtf_prep (
     wire signed [     INT_W-1:0] exp_int = exponent_total_reg[EXP_W-1:EXP_FRAC_W];
     wire        [EXP_FRAC_W-1:0] exp_frac = exponent_total_reg[EXP_FRAC_W-1:0];
 
-    // 11 - I for I of 0 or below, limited to the 6-bit shift
+    // 7 - I for I of 0 or below, limited to the 6-bit shift
     wire signed [     INT_W+1:0] shift_full = SHIFT_BASE - {{2{exp_int[INT_W-1]}}, exp_int};
     wire        [   SHIFT_W-1:0] shift_clamped = (shift_full > 63) ? {SHIFT_W{1'b1}} : shift_full[SHIFT_W-1:0];
 

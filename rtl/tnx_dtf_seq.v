@@ -8,7 +8,7 @@
 module tnx_dtf_seq #(
     parameter ADDR_W  = `TNX_DTF_ADDR_W,
     parameter BANK_W  = `TNX_DTF_BANK_ADDR_W,
-    parameter WORD_W  = `TNX_DTF_COMPLEX_W,
+    parameter WORD_W  = `TNX_DTF_SAMPLE_W,
     parameter COUNT_W = `TNX_DTF_COUNT_W,
     parameter LOG2_W  = `TNX_DTF_LOG2_LEN_W,
     parameter EXP_W   = `TNX_DTF_EXP_W,
@@ -160,12 +160,16 @@ module tnx_dtf_seq #(
         end
     endfunction
 
+    // Ones' complement magnitude of the top 24 bits of a sample component,
+    // as the butterfly measures its outputs
+    /* verilator lint_off UNUSEDSIGNAL */
     function [MAG_W-1:0] magnitude;
         input [WORD_W/2-1:0] value;
         begin
-            magnitude = value[MAG_W-1:0] ^ {MAG_W{value[WORD_W/2-1]}};
+            magnitude = value[WORD_W/2-2-:MAG_W] ^ {MAG_W{value[WORD_W/2-1]}};
         end
     endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
 
     function [MAG_W-1:0] larger;
         input [MAG_W-1:0] first;

@@ -22,7 +22,7 @@ module tnx_dtf_prep_checker #(
     input wire [    `TNX_DTF_ENTRY_W-1:0] s_entry_data,
     input wire                            m_sample_valid,
     input wire                            m_sample_ready,
-    input wire [  `TNX_DTF_COMPLEX_W-1:0] m_sample_data,
+    input wire [   `TNX_DTF_SAMPLE_W-1:0] m_sample_data,
     input wire                            m_kernel_valid,
     input wire                            m_kernel_ready,
     input wire [2*`TNX_DTF_COMPLEX_W-1:0] m_kernel_data,
@@ -45,7 +45,8 @@ module tnx_dtf_prep_checker #(
     input wire [            CREDIT_W-1:0] fifo_count
 );
 
-    localparam COMP_MIN = -(1 << (`TNX_DTF_COMP_W - 1));
+    localparam SAMPLE_COMP_W = `TNX_DTF_SAMPLE_COMP_W;
+    localparam COMP_MIN = -(1 << (SAMPLE_COMP_W - 1));
     localparam LEVEL_MAX = `TNX_DTF_MAG_CLIP + (1 << (`TNX_DTF_LEVEL_W - 1));
     localparam EXP_ONE = 1 << 24;
 
@@ -138,9 +139,9 @@ module tnx_dtf_prep_checker #(
     // symmetrically
     a_sample_symmetric :
     assert property (m_sample_valid |-> $signed(
-        m_sample_data[23:0]
+        m_sample_data[SAMPLE_COMP_W-1:0]
     ) != COMP_MIN && $signed(
-        m_sample_data[47:24]
+        m_sample_data[2*SAMPLE_COMP_W-1:SAMPLE_COMP_W]
     ) != COMP_MIN);
 
 endmodule

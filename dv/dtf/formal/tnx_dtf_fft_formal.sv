@@ -21,7 +21,7 @@ module tnx_dtf_fft_formal (
     input wire                            kernel_valid_in,
     input wire [2*`TNX_DTF_COMPLEX_W-1:0] kernel_data_in,
     input wire                            sample_valid_in,
-    input wire [  `TNX_DTF_COMPLEX_W-1:0] sample_data_in,
+    input wire [   `TNX_DTF_SAMPLE_W-1:0] sample_data_in,
     input wire                            fetch_error_in,
     input wire                            fetch_idle_in,
     input wire                            wr_error_in,

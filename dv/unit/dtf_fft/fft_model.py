@@ -20,9 +20,12 @@ ONE = 1 << 22
 FULL = (1 << 23) - 1
 
 # The buffers hold each component with four more bits below the stream LSB,
-# and their exponents count the top 24 bits
+# and their exponents count the top 24 bits. Samples arrive in the buffer
+# format, so they can carry fractions of a stream LSB in steps of 1/16.
 BUFFER_COMP_W = 28
 BUFFER_EXTRA = BUFFER_COMP_W - COMP_W
+SAMPLE_STEPS = 1 << BUFFER_EXTRA
+SAMPLE_FULL = (1 << (BUFFER_COMP_W - 1)) - 1
 
 # Accuracy limits of the specification (section 14.4.3), applied to the bins
 FLOOR_DB = -85.0
@@ -57,10 +60,24 @@ def quantize(z):
     return clip(z.real) + 1j * clip(z.imag)
 
 
+def quantize_fine(z):
+    """Samples rounded to 1/16 of a stream LSB, in stream LSB units."""
+    def fine(values):
+        return np.clip(np.round(values * SAMPLE_STEPS), -SAMPLE_FULL - 1, SAMPLE_FULL) / SAMPLE_STEPS
+    return fine(z.real) + 1j * fine(z.imag)
+
+
 def pack(word):
     re = int(word.real) & 0xFFFFFF
     im = int(word.imag) & 0xFFFFFF
     return (im << 24) | re
+
+
+def pack_sample(word):
+    mask = (1 << BUFFER_COMP_W) - 1
+    re = int(round(word.real * SAMPLE_STEPS)) & mask
+    im = int(round(word.imag * SAMPLE_STEPS)) & mask
+    return (im << BUFFER_COMP_W) | re
 
 
 def unpack(value, bits=COMP_W):
@@ -110,7 +127,7 @@ class Job:
         for i in range(half):
             handle.write(f"{pack(self.kernel[i + half]):012x}{pack(self.kernel[i]):012x}\n")
         for k in range(self.n):
-            handle.write(f"{pack(self.samples[k]):012x}\n")
+            handle.write(f"{pack_sample(self.samples[k]):014x}\n")
 
 
 def chirp_kernel(log2_len, n, m, b):
@@ -381,6 +398,13 @@ def case_jobs(case, rng):
         tones = (0.5 * np.exp(2j * math.pi * 0.1 * k) + 0.001 * np.exp(2j * math.pi * 0.3 * k)) * window * ONE
         jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, 1.0 / 4096), quantize(tones),
                         note="two tones 54 dB apart, Hann"))
+        # Two full-scale samples cancel, and the rest lie below one stream
+        # LSB at a common phase, so their fractions decide every bin
+        log2_len, n, m = 12, 2048, 2048
+        rest = np.full(n, complex(7, 7) / SAMPLE_STEPS)
+        rest[0], rest[1] = FULL, -FULL
+        jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, 0.0), quantize_fine(rest),
+                        note="fractions of an LSB beside two cancelling samples"))
     elif case == "growth":
         # The input of every stage is put just below and just above each
         # block shift limit it can reach, with the largest growth at that
@@ -502,7 +526,8 @@ def read_jobs(path):
             index += 1
             kernel[i] = unpack(value & ((1 << 48) - 1))
             kernel[i + half] = unpack(value >> 48)
-        samples = np.array([unpack(int(lines[index + k], 16)) for k in range(n)], dtype=complex)
+        samples = np.array([unpack(int(lines[index + k], 16), BUFFER_COMP_W) / SAMPLE_STEPS for k in range(n)],
+                           dtype=complex)
         index += n
         jobs.append({"log2_len": log2_len, "n": n, "m": m, "kernel": kernel, "samples": samples,
                      "event": event})

@@ -15,6 +15,7 @@ module tb_dtf_fft;
     // ------------------------------------------------------------------------
     // verilog_format: off
     localparam WORD_W       = `TNX_DTF_COMPLEX_W;
+    localparam SAMPLE_W     = `TNX_DTF_SAMPLE_W;
     localparam BUF_WORD_W   = `TNX_DTF_BUF_WORD_W;
     localparam MAX_HALF     = 2048;
     localparam MAX_SAMPLES  = 2048;
@@ -47,7 +48,7 @@ module tb_dtf_fft;
     logic [             2*WORD_W-1:0] kernel_data;
     logic                              sample_valid;
     logic                              sample_ready;
-    logic [               WORD_W-1:0] sample_data;
+    logic [             SAMPLE_W-1:0] sample_data;
     logic                              fetch_error;
     logic                              fetch_idle;
     logic                              wr_error;
@@ -93,7 +94,7 @@ module tb_dtf_fft;
     // Job under test
     // ------------------------------------------------------------------------
     logic [2*WORD_W-1:0] kernel_mem [0:MAX_HALF-1];
-    logic [  WORD_W-1:0] sample_mem [0:MAX_SAMPLES-1];
+    logic [SAMPLE_W-1:0] sample_mem [0:MAX_SAMPLES-1];
 
     int     kernel_count;
     int     kernel_gap;
@@ -162,7 +163,7 @@ module tb_dtf_fft;
                     sample_data  <= sample_mem[next];
                 end else begin
                     sample_valid <= 1'b0;
-                    sample_data  <= {WORD_W{1'bx}};
+                    sample_data  <= {SAMPLE_W{1'bx}};
                 end
             end
         end

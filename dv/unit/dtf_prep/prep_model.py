@@ -15,17 +15,23 @@ import sys
 import numpy as np
 
 ONE = 1 << 22
+SAMPLE_ONE = 1 << 26
 WIN_ONE = 1 << 17
 MAG_CLIP = 6144
 MAG_MIN = -(1 << 19)
 MAG_MAX = (1 << 19) - 1
 
 # Sample error budget relative to |w_k G_k| (window, mantissa, sine
-# generator and its gain), plus the rounding of the output word
+# generator and its gain), plus the rounding of the output word. Samples
+# carry 1.0 at 2^26 and kernel words 1.0 at 2^22, each rounded to its LSB.
 SAMPLE_BUDGET = 2.0 ** -14.5
 KERNEL_BUDGET = 2.0 ** -15
 WORD_LSB = 1.0
 WINDOW_BUDGET = 2.0 ** -17
+
+# Samples below 2^-16, where the rounding of the word outweighs the relative
+# error, and whose errors can add in a bin where many share one phase
+SMALL_SAMPLE = 2.0 ** -16 * SAMPLE_ONE
 
 # The level puts the largest windowed sample of a job at full scale, from
 # at most LEVEL_BELOW codes under it to LEVEL_ABOVE codes over it. With no
@@ -91,7 +97,7 @@ def reference(job):
         else:
             continue
         kernel[p] = np.exp(-2j * np.pi * ((bs * nn * nn) % (1 << 33)) / float(1 << 33))
-    return samples * ONE, gains, w, kernel * ONE, w.sum(), subst, clip
+    return samples * SAMPLE_ONE, gains, w, kernel * ONE, w.sum(), subst, clip
 
 
 def level_error(job, window, shift):
@@ -211,6 +217,14 @@ def generate(mode, seed):
         job = edge_job(rng, 2048, 2048, 1, (0,))
         job["entries"][0] = (job["entries"][0] & ~0xFFFFF) | (MAG_MIN & 0xFFFFF)
         jobs.append(job)
+        # Two entries at full scale cancel, and the others give samples
+        # just below one 2^-22 step at a common phase
+        for low in (-145039, -147500):
+            job = edge_job(rng, 2048, 2048, 0, (0, 1))
+            job["a"], job["b"] = 0, 0
+            job["entries"] = [(1 << 35) if k == 1 else 0 if k == 0 else (8192 << 20) | (low & 0xFFFFF)
+                              for k in range(2048)]
+            jobs.append(job)
     elif mode == "chain":
         jobs.append(cable_job(rng, 1601, 2048, 3, 1.0 / 3202, ((0.01, 300), (1e-4, 900))))
         jobs.append(cable_job(rng, 1601, 2048, 1, 1.0 / 3202, ((1e-3, 500.5),)))
@@ -287,6 +301,7 @@ def check(jobs, out_path, mode):
     worst_db = 0.0
     worst_deg = 0.0
     worst_level = 0.0
+    worst_sum = 0.0
     samples_checked = 0
     for index, job in enumerate(jobs):
         block = blocks.get(index)
@@ -314,17 +329,23 @@ def check(jobs, out_path, mode):
             continue
         rtl = got[:, 1] + 1j * got[:, 2]
         error = np.abs(rtl - samples)
+        small = (gains != 0.0) & (np.abs(samples) < SMALL_SAMPLE)
+        small_sum = abs(np.sum((rtl - samples)[small]))
+        worst_sum = max(worst_sum, small_sum * ONE / SAMPLE_ONE)
+        if small_sum > np.count_nonzero(small) * WORD_LSB:
+            errors.append(f"job {index}: errors of {np.count_nonzero(small)} samples below 2^-16 add to "
+                          f"{small_sum:.1f} LSB")
         for k in range(n):
             if gains[k] == 0.0:
                 if rtl[k] != 0:
                     errors.append(f"job {index} sample {k}: substituted entry gives {rtl[k]}")
                 continue
-            scale = window[k] * gains[k] * ONE
+            scale = window[k] * gains[k] * SAMPLE_ONE
             relative = max(error[k] - 0.71, 0.0) / scale
             worst_sample = max(worst_sample, relative)
             if error[k] > scale * SAMPLE_BUDGET + WORD_LSB:
                 errors.append(f"job {index} sample {k}: error {error[k]:.2f} LSB, |y| {abs(samples[k]):.1f}")
-            if window[k] >= 0.25 and abs(samples[k]) >= 2 ** 12:
+            if window[k] >= 0.25 and abs(samples[k]) >= 2 ** 16:
                 worst_db = max(worst_db, abs(20 * math.log10(abs(rtl[k]) / abs(samples[k]))))
                 worst_deg = max(worst_deg, abs(math.degrees(np.angle(rtl[k] / samples[k]))))
             samples_checked += 1
@@ -356,8 +377,9 @@ def check(jobs, out_path, mode):
                               f"kernel span {spans[1]} (expected {half - 1})")
 
     figures = (f"figures: sample error {worst_sample:.2e} of |w G| (2^{math.log2(max(worst_sample, 1e-30)):.1f}), "
-               f"{worst_db:.2e} dB, {worst_deg:.2e} deg where w >= 0.25 and |y| >= 2^12 LSB; kernel error {worst_kernel:.2e}; "
-               f"window sum error per entry {worst_window:.2e}; largest windowed sample at most "
+               f"{worst_db:.2e} dB, {worst_deg:.2e} deg where w >= 0.25 and |y| >= 2^16 LSB; kernel error {worst_kernel:.2e}; "
+               f"window sum error per entry {worst_window:.2e}; errors of a job's samples below 2^-16 add to at most "
+               f"{worst_sum:.2f} x 2^-22; largest windowed sample at most "
                f"{worst_level:.2f} codes below full scale; {samples_checked} samples")
     return errors, figures
 

@@ -10,6 +10,8 @@ module tb_dtf_prep;
 
     localparam WATCHDOG  = 4000000;
     localparam MAX_N     = 2048;
+    localparam SAMPLE_W  = `TNX_DTF_SAMPLE_COMP_W;
+    localparam KERNEL_W  = `TNX_DTF_COMP_W;
 
     // ------------------------------------------------------------------------
     // Clock, reset and design
@@ -34,7 +36,7 @@ module tb_dtf_prep;
     reg  [`TNX_DTF_ENTRY_W-1:0]      s_entry_data;
     wire                             m_sample_valid;
     reg                              m_sample_ready;
-    wire [`TNX_DTF_COMPLEX_W-1:0]    m_sample_data;
+    wire [`TNX_DTF_SAMPLE_W-1:0]     m_sample_data;
     wire                             m_kernel_valid;
     reg                              m_kernel_ready;
     wire [2*`TNX_DTF_COMPLEX_W-1:0]  m_kernel_data;
@@ -134,9 +136,15 @@ module tb_dtf_prep;
     end
 
     // Components as integers, one line per transfer
-    function integer component(input [23:0] value);
+    function integer sample_component(input [SAMPLE_W-1:0] value);
         begin
-            component = {{8{value[23]}}, value};
+            sample_component = {{(32 - SAMPLE_W) {value[SAMPLE_W-1]}}, value};
+        end
+    endfunction
+
+    function integer kernel_component(input [KERNEL_W-1:0] value);
+        begin
+            kernel_component = {{(32 - KERNEL_W) {value[KERNEL_W-1]}}, value};
         end
     endfunction
 
@@ -148,12 +156,12 @@ module tb_dtf_prep;
     integer high_im;
 
     always @(*) begin
-        sample_re = component(m_sample_data[23:0]);
-        sample_im = component(m_sample_data[47:24]);
-        low_re    = component(m_kernel_data[23:0]);
-        low_im    = component(m_kernel_data[47:24]);
-        high_re   = component(m_kernel_data[71:48]);
-        high_im   = component(m_kernel_data[95:72]);
+        sample_re = sample_component(m_sample_data[0+:SAMPLE_W]);
+        sample_im = sample_component(m_sample_data[SAMPLE_W+:SAMPLE_W]);
+        low_re    = kernel_component(m_kernel_data[0+:KERNEL_W]);
+        low_im    = kernel_component(m_kernel_data[KERNEL_W+:KERNEL_W]);
+        high_re   = kernel_component(m_kernel_data[2*KERNEL_W+:KERNEL_W]);
+        high_im   = kernel_component(m_kernel_data[3*KERNEL_W+:KERNEL_W]);
     end
 
     integer job_index;
