@@ -136,14 +136,16 @@ module tnx_dtf_seq #(
 
     localparam [SHIFT_W-1:0] SHIFT_SAFE = 2'd2;
     localparam [NORM_W-1:0]  NORM_NONE  = 5'd0;
-    localparam [NORM_W-1:0]  NORM_TOP   = 5'd23;
+    localparam [NORM_W-1:0]  NORM_TOP   = 5'd22;
     localparam [1:0]         SETUP_LAST = 2'd2;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Helpers
     // ------------------------------------------------------------------------
-    // Left shift that keeps a component with this magnitude in range
+    // Left shift that keeps a component with this magnitude in range. A
+    // zero magnitude still allows up to 16 in the bits below the top 24, so
+    // it takes the shift of a magnitude of 1.
     function [NORM_W-1:0] headroom;
         input [MAG_W-1:0] value;
         integer j;
@@ -153,7 +155,7 @@ module tnx_dtf_seq #(
             found    = 1'b0;
             for (j = MAG_W - 1; j >= 0; j = j - 1) begin
                 if (!found && value[j]) begin
-                    headroom = NORM_TOP - 1'b1 - j[NORM_W-1:0];
+                    headroom = NORM_TOP - j[NORM_W-1:0];
                     found    = 1'b1;
                 end
             end
@@ -618,8 +620,11 @@ module tnx_dtf_seq #(
                 end
             end
 
+            // The bits below the top 24 rise into the measured bits, so the
+            // shifted measure is filled with ones below the old LSB to stay
+            // an upper bound.
             if (setup_norm) begin
-                measure_reg <= measure_reg << norm_reg;
+                measure_reg <= (measure_reg << norm_reg) | ~({MAG_W{1'b1}} << norm_reg);
             end
 
             if (setup_shift) begin

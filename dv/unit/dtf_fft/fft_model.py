@@ -220,7 +220,19 @@ def block_shift(measure, limits):
 
 
 def headroom(measure):
-    return 23 - int(measure).bit_length()
+    """A zero magnitude takes the shift of a magnitude of 1, because the
+    bits below the top 24 can still hold up to 16."""
+    return 23 - max(int(measure).bit_length(), 1)
+
+
+def sample_measure(samples):
+    """Input magnitude of the first input stage as the sequencer forms it:
+    the ones' complement magnitude of the top 24 bits of the samples,
+    shifted by their headroom with ones filled in below."""
+    parts = np.floor(np.concatenate([samples.real, samples.imag]))
+    top = int(np.max(np.where(parts < 0, -parts - 1, parts)))
+    shift = headroom(top)
+    return shift, (top << shift) | ((1 << shift) - 1)
 
 
 def emulate(kernel, samples, log2_len, last):
@@ -237,9 +249,10 @@ def emulate(kernel, samples, log2_len, last):
     spectrum_h = data
     data = np.zeros(length, dtype=complex)
     data[:len(samples)] = samples
-    data *= 2 ** headroom(ones_magnitude(data))
+    shift, measure = sample_measure(data)
+    data *= 2 ** shift
     for stage in range(1, log2_len + 1):
-        measures.append(ones_magnitude(data))
+        measures.append(measure if stage == 1 else ones_magnitude(data))
         if len(measures) > last:
             return measures
         data = dif_stage(data, stage, log2_len) / 2 ** block_shift(measures[-1], FORWARD_LIMITS)
@@ -447,6 +460,11 @@ def case_jobs(case, rng):
         jobs.append(Job(6, 2, 1, chirp_kernel(6, 2, 1, 0.2), random_samples(rng, 2, FULL), note="N=2, M=1"))
         jobs.append(Job(12, 2048, 2048, chirp_kernel(12, 2048, 2048, -0.3), random_samples(rng, 2048, FULL),
                         note="N=M=2048"))
+        # Samples below one step of the top 24 bits take the largest headroom
+        jobs.append(Job(log2_len, n, m, kernel, quantize(np.full(n, complex(-1, -1))), note="every sample -1"))
+        fractions = rng.integers(-15, 16, size=(2, n))
+        jobs.append(Job(log2_len, n, m, kernel, quantize_fine((fractions[0] + 1j * fractions[1]) / SAMPLE_STEPS),
+                        note="smallest, fractions of one step"))
     elif case == "stall":
         for log2_len in (6, 9, 11):
             n, m = random_shape(rng, log2_len)
