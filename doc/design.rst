@@ -979,7 +979,7 @@ in the following table.
 Stream     From, to     Bits Content, in order
 ========== ============ ==== ==================================================
 entry      fetch, prep  64   input entries, k = 0 to N - 1
-sample     prep, fft    48   y_k as {im, re}, 1.0 at 2^22, k = 0 to N - 1
+sample     prep, fft    56   y_k as {im, re}, 1.0 at 2^26, k = 0 to N - 1
 kernel     prep, fft    96   h at position i (low word) and i + L/2 (high
                              word), i = 0 to L/2 - 1
 bin        fft, post    56   V_m in block floating point, m = 0 to M - 1
@@ -1093,10 +1093,11 @@ both banks of its source and writes both banks of its destination in the
 same cycle. The sample load and the output pass use one bank per cycle.
 
 Each bank holds its real and imaginary parts in two ``tnx_ram_sp`` of
-2,048 x 28 bits, in which a write takes the port. A component holds the
-24-bit stream value in its top bits and four bits below it. Stream words are
-written with those four bits zero, and the bins carry the top 24 bits, with
-the bits below floored away. With ``TNX_SYNTH_MACROS`` the wrapper maps each
+2,048 x 28 bits, in which a write takes the port. A component holds a 24-bit
+kernel value in its top bits and four bits below it. Kernel words are
+written with those four bits zero, and sample words, which have the same
+format, are written whole. The bins carry the top 24 bits, with the bits
+below floored away. With ``TNX_SYNTH_MACROS`` the wrapper maps each
 RAM to one ``fakeram7_2048x39``, of which 28 bits are used. Three buffers of
 two banks and two components give twelve macros. The
 prep unit's entry store (section 7.5) is a ``tnx_ram_sp`` of 2,048 x 37
@@ -1152,13 +1153,25 @@ kernel stage reads the stream, whose largest value is not known ahead, and
 the product stage reads Y and H after each has been shifted left by the
 headroom of the last stage of its pass. The first input stage shifts the
 samples left by the headroom of the largest sample component, measured
-during the load.
+during the load on the top 24 bits of each component, as every stage
+measures its outputs.
+
+The headroom of a magnitude is the left shift that brings its leading one
+to bit 22, the top one of the 23 magnitude bits. A zero magnitude takes a
+headroom of 22, like a magnitude of 1, because the four bits below the top
+24 can still hold up to 16, and a shift of 23 would overflow the component.
+The first input stage shifts the load's magnitude by its headroom and fills
+the vacated bits with ones, so the measure stays an upper bound once the
+bits below the top 24 rise into it. Samples with a kept entry always have a
+component of 2^22 or more in the top 24 bits (section 7.5), so their
+headroom is 0.
 
 The sequencer carries the exponent. The kernel pass starts at -22, because
-both streams carry 1.0 at 2^22, and the input pass at -22 less the sample
-headroom. Every stage adds its shift. The product stage sums the kernel and
-input exponents less their headrooms and adds 23, because in units of the
-top 24 bits of a component it divides Y x H by 2^23. Exponents and headrooms
+kernel and sample words carry 1.0 at 2^22 in the top 24 bits of a
+component, and the input pass at -22 less the sample headroom. Every stage
+adds its shift. The product stage sums the kernel and input exponents less
+their headrooms and adds 23, because in units of the top 24 bits of a
+component it divides Y x H by 2^23. Exponents and headrooms
 count the top 24 bits throughout. The bin exponent is the final exponent
 less log2 L, which applies the 1/L of the inverse transform.
 
@@ -1167,7 +1180,7 @@ The bin stream carries the engine's block floating point word
 [47:24] and the signed exponent in [55:48]. Unlike the sample stream it
 counts 1.0 as 1, so
 
-V_m = (re + j im) x 2^exp = sum over k of (y_k / 2^22) exp(-j 2 pi b
+V_m = (re + j im) x 2^exp = sum over k of (y_k / 2^26) exp(-j 2 pi b
 (m - k)^2 / 2).
 
 The exponent lies within about -100 to +50 and fits in eight bits. A bin
@@ -1261,7 +1274,7 @@ interpolate. The result is the 18-bit mantissa with 1.0 at 2^17, held at
 all ones where the top segment rounds up to 2^18. The integer part I is 0
 or below, because no windowed sample of a kept entry lies above the
 largest, and the bound checker asserts this. It sets a right shift of
-11 - I in a 6-bit field, which is held at 63 for I of -53 or less. I
+7 - I in a 6-bit field, which is held at 63 for I of -57 or less. I
 reaches -104 at a raised code of -524,288 with the largest attenuation
 (derived by reading the RTL).
 
@@ -1274,27 +1287,29 @@ slope, interpolated with 16 fraction bits to an 18-bit value with 1.0 at
 adds every window value, substituted entries included.
 
 The products of the mantissa with the 18-bit cosine and sine have 1.0 at
-2^34 and stay below 2^35 in magnitude. They are shifted right by 11 - I,
+2^34 and stay below 2^35 in magnitude. They are shifted right by 7 - I,
 which leaves one bit below the LSB of the sample, and that bit is rounded
-half up, so the total shift is 12 - I and the sample carries 1.0 at 2^22.
-The result is saturated to +/-(2^23 - 1), which a product below 2^35 cannot
-reach. At a raised code of 6,144 with the rectangular window, phase 0 and
-the cosine at 2^17 - 1, the mantissa is 261,523 and the sample 8,368,672
-(1.995 x 2^22), derived from the RTL's arithmetic and the committed 2^f
-table. From a shift of 35 (I of -24 or less) the shifted product is 0 or -1
-and rounds to a zero sample, so the hold at 63 changes no sample. The
-conversion keeps about 13 significant bits for a sample 66 dB below the
-largest windowed sample of its job (Tayberry-NEXT Design Review Results,
-section 5, DTF-2).
+half up, so the total shift is 8 - I. The sample has 28 bits per component
+with 1.0 at 2^26, the format of a buffer component, so its top 24 bits
+carry 1.0 at 2^22. The result is saturated to +/-(2^27 - 1), which a
+product below 2^35 cannot reach. At a raised code of 6,144 with the
+rectangular window, phase 0 and the cosine at 2^17 - 1, the mantissa is
+261,523 and the sample 133,898,754 (1.995 x 2^26), which ``make
+test-dtf-prep-random`` produces. From a shift of 35 (I of -28 or less) the
+shifted product is 0 or -1 and rounds to a zero sample, so the hold at 63
+changes no sample. The conversion keeps about 17 significant bits for a
+sample 66 dB below the largest windowed sample of its job (Tayberry-NEXT
+Design Review Results, section 5, DTF-2).
 
-Every sample component is rounded to the 24-bit word with an error of up to
-half an LSB. Where many entries lie just below one LSB at the same phase,
-their errors add, and N of them reach N x 0.707 LSB, which at N = 2,048 is
-75.3 dB below a full-scale sample. Whatever the phases, this rounding alone
-stays within the error limit of 85 dB below P (Tayberry-NEXT Engine
-Interface Specification, section 14.4.3) where P is at least 3.1 times the
-largest windowed sample. A job with a few strong entries and many weak ones just below one
-LSB at a common phase can miss the limit (Tayberry-NEXT Design Review
+Every sample component is rounded to the 28-bit word with an error of up to
+half an LSB, 2^-4 of a step of the top 24 bits. Where many entries lie just
+below one such step at the same phase, their errors add, and N of them
+reach N x 0.707 LSB, which at N = 2,048 is 99.3 dB below a full-scale
+sample. P is never below the largest windowed sample, which converts at
+most 2.80 codes below full scale, so this rounding alone stays about 14 dB
+within the error limit of 85 dB below P (Tayberry-NEXT Engine Interface
+Specification, section 14.4.3) for every job. ``make
+test-dtf-input_rounding`` runs such a job (Tayberry-NEXT Design Review
 Results, section 6, IL-5).
 
 ``tnx_dtf_kernel`` follows b n^2 / 2 as B n^2 in 1/2^33 turn with four
@@ -1469,7 +1484,10 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. The run on the committed RTL gave 182,455 cells and 67,181.4 um2
+pins only. The run was made on the RTL before the sample word grew to 28
+bits per component, which widens the prep unit's 15-entry sample FIFO by 8
+bits a word and its last two stages by 4 bits a component, and has not been
+repeated since. It gave 182,455 cells and 67,181.4 um2
 with thirteen ``fakeram7_2048x39`` macros, the twelve buffer macros and the
 entry store of the prep unit (section 7.5), one above the twelve of
 Distance-to-Fault Engine Architecture, section 6. The worst setup slack
@@ -1525,6 +1543,18 @@ The following limits are known and were left in the design.
   the bins outside the band within 40 dB of P stay at -110.6 dB in each. The limit is 85 dB below P (Interface Specification, section
   14.4.3). Random coefficients reach -110.2 dB in ``make
   test-dtf-fft-random``.
+- Rounding of the first input stage. The largest sample component of a
+  job lies near full scale, so the first input stage nearly always takes a
+  block shift of 2. Its outputs are rounded half up, as in every butterfly
+  stage, so a tie rounds the same way in every sample. Where many samples
+  share one small value whose 28-bit components are 2 modulo 4, these
+  errors add like the sample rounding of section 7.5. In ``make
+  test-dtf-input_rounding`` the second job, whose 2,046 weak samples have
+  components of 6, takes 0.440 of the allowed error, and the first, with
+  components of 8, takes 0.283. ``make test-dtf-prep-window`` gives these
+  sample values for the same entries. Where two cancelling full-scale
+  samples set P, the ties of 2,046 samples and their own rounding add at
+  most 0.48 of the limit (derived by reading the RTL).
 - Window margin. The Kaiser beta 13 table of the window sum meets its limit
   of 2^-17 by 0.3 % (``make test-dtf-prep-tables``), so any change to it or
   to its interpolation must be measured again.

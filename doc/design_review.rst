@@ -420,9 +420,10 @@ worked cases with NumPy. IL-5 to IL-10 come from that review, and IL-5 and
 IL-6 concern limits that predate the change.
 
 The faults are listed in the following table. IL-1 and IL-2 are fixed in
-the prep unit, and IL-3 is accepted. IL-4 and IL-7 to IL-9 are fixed in the
-text of the design description, and IL-6 in the specification. IL-5 is a
-known miss against the specification, and IL-10 is not a fault.
+the prep unit, IL-5 in the prep unit and the load path of the transform
+unit, and IL-3 is accepted. IL-4 and IL-7 to IL-9 are fixed in the text of
+the design description, and IL-6 in the specification. IL-10 is not a
+fault.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
@@ -470,26 +471,26 @@ IL-4  The conversion as written, with raised  low      Fixed in the text. It now
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated
-IL-5  N = M = 2,048, rectangular window,      medium   Not fixed, and listed as a known     The review's NumPy model of the
-      CHIRP_A, CHIRP_B and the phase words 0.          miss. The specification keeps its    block. The samples (+/-8,368,672
-      Entries 0 and 1 at code 0 with phases 0          limit, because the block's plan sets for entries 0 and 1, zero for
-      and 32,768 cancel, and entries 2 to              the floor at 85 dB below P for       the rest) were derived by
-      2,047 at code -145,039 and phase 8,192           24-bit components. A wider sample    reading the RTL. No case runs it
-      give sample components of 0.49 LSB,              word was not tried. The input        on the block
-      which round to zero. In the review's             rounding alone stays within the
-      model every bin is a zero result, where          limit wherever P is at least 3.1
-      the reference is 81.4 dB below P, 1.51           times the largest windowed sample
-      of the allowed error, and with                   (Tayberry-NEXT Engine Design
-      THRESHOLD at -150,000 the reference              Description, section 7.5)
+IL-5  N = M = 2,048, rectangular window,      medium   Fixed. The sample word carries 28    ``test-dtf-input_rounding``
+      CHIRP_A, CHIRP_B and the phase words 0.          bits per component with 1.0 at 2^26, passes at 0.283 and 0.440 of the
+      Entries 0 and 1 at code 0 with phases 0          and the load pass writes it to       allowed error.
+      and 32,768 cancel, and entries 2 to              buffer C whole. The summed rounding  ``test-dtf-prep-window`` runs
+      2,047 at code -145,039 and phase 8,192           of N samples is then at most N x     the same entries and checks the
+      give sample components of 0.49 LSB,              0.707 x 2^-4 of a step of the top 24 summed error of their weak
+      which round to zero. In the review's             bits, 99.3 dB below a full-scale     samples
+      model every bin is a zero result, where          sample at N = 2,048 (Tayberry-NEXT
+      the reference is 81.4 dB below P, 1.51           Engine Design Description, section
+      of the allowed error, and with                   7.5)
+      THRESHOLD at -150,000 the reference
       flags every bin and the design none. At
       0.35 LSB per component the error is
       still 84.4 dB below P
-IL-6  The threshold rule of the Interface     low      Fixed in the specification. A bin's  ``test-dtf-threshold_floor``:
-      Specification, section 14.4.3, asks for          flag is demanded only where its code its flags and first bins pass,
-      the reference's flag at every bin more           stays on one side of THRESHOLD for   and its first job still misses
-      than 51 codes from THRESHOLD and has no          every value within its complex       the limit of IL-5.
-      floor condition, unlike the peak rule.           error limit, and the first bin only  ``test-dtf-threshold_deep``
-      A bin 100 dB below P may read 86 dB              where every bin up to the lower of   passes
+IL-6  The threshold rule of the Interface     low      Fixed in the specification. A bin's  ``test-dtf-threshold_floor``,
+      Specification, section 14.4.3, asks for          flag is demanded only where its code ``test-dtf-threshold_deep``
+      the reference's flag at every bin more           stays on one side of THRESHOLD for
+      than 51 codes from THRESHOLD and has no          every value within its complex
+      floor condition, unlike the peak rule.           error limit, and the first bin only
+      A bin 100 dB below P may read 86 dB              where every bin up to the lower of
       below P within the error limit, so a             the two first bins is so decided
       THRESHOLD between the two asks for a
       flag that the limit does not guarantee

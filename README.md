@@ -322,6 +322,7 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
 | Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.437 (Kaiser beta 13) of the allowed error, every bin within 0.0006 dB of P | `test-dtf-il_edge_alone` |
 | Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 107.3 dB at -80 dB and 105.4 dB at -90 dB, bins within 40 dB of P within 0.0008 dB and 0.0049 degree | `test-dtf-il_edge_high` |
+| Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.440 of the limit, and 0.283 in the first of its two jobs | `test-dtf-input_rounding` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
@@ -604,20 +605,6 @@ as a known issue and does not fail the run.
   one to the twelve of the same section. Its worst setup slack before
   placement is +200.6 ps, on the product select into the twiddle
   multiplier's 15 x 18 partial product.
-- ``test-dtf-input_rounding`` fails (Tayberry-NEXT Design Review Results,
-  section 6, IL-5). Every sample component is rounded to the 24-bit sample
-  word, and where many entries lie just below one step at a common phase
-  their rounding errors add. With N = M = 2,048, the rectangular window and
-  the chirp and phase words 0, entries 0 and 1 at code 0 with phases 0 and
-  32,768 cancel, and entries 2 to 2,047 at code -145,039 and phase 8,192
-  round to almost nothing. Every bin misses the reference, which lies 81.4
-  dB below P, by up to 1.74 times the allowed error, and by 1.38 times at
-  code -147,500. The rounding alone stays within the limit wherever P is at
-  least 3.1 times the largest windowed sample, derived by reading the RTL.
-  The 85 dB floor comes from the plan and was kept.
-  ``test-dtf-threshold_floor`` fails in its first job, which is the first
-  job of ``test-dtf-input_rounding``, by 1.74 times the allowed error, while
-  its threshold flags and first bins pass.
 - The distance-to-fault engine's accuracy margin is thinnest for
   impulse-like inputs, where every bin equals P, and for concentrated kernel
   spectra. The transform unit's bench reaches error floors 88.9 dB below P
