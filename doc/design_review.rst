@@ -462,12 +462,12 @@ IL-3  The plan budgets twelve 2,048 x 39      low      Accepted. The plan's twel
                                                        read from them, so the two would
                                                        collide and stall the load
 IL-4  The conversion as written, with raised  low      Fixed in the text. It now gives the  ``test-dtf-level_20db``,
-      code 6,144, the rectangular window and           right shift of 11 - I and the        ``test-dtf-input_level_floor``
-      phase 0. The mantissa is 261,523, its            rounding of the bit below the
-      product with the cosine has 1.0 at               sample's LSB, for a total shift of
-      2^34, and a right shift of 11 - I = 11           12 - I, the hold at 63 for I of -53
-      gives 16.7 million, which saturates at           or less, and the zero sample from a
-      2^23 - 1, while the sample stream needs          shift of 35 up
+      code 6,144, the rectangular window and           shift, the rounding of the bit below ``test-dtf-input_level_floor``
+      phase 0. The mantissa is 261,523, its            the sample's LSB, the hold at 63 and
+      product with the cosine has 1.0 at               the zero sample as the RTL forms
+      2^34, and a right shift of 11 - I = 11           them (Tayberry-NEXT Engine Design
+      gives 16.7 million, which saturates at           Description, section 7.5)
+      2^23 - 1, while the sample stream needs
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated

@@ -3670,22 +3670,17 @@ reset_cut_access        resets that cut register accesses accepted and
                         (sections 14.2 and 14.8)
 ======================= ==========================================================
 
-input_rounding fails, and threshold_floor fails in its first job, which is
-that of input_rounding. Both stay in the suite as known misses of the
-specification (Tayberry-NEXT Design Review Results, section 6, IL-5). In
-input_rounding each component of entries 2 to 2,047 is below half an LSB of
-the 24-bit transform input, so these entries are lost in rounding (IL-5),
-while the reference lies 81.4 dB below P in the first job and 83.8 dB below P
-in the second. Every bin of both jobs misses the complex-error limit, the
-worst by 1.74 and 1.38 times the limit (``test-dtf-input_rounding``). The
-first job of threshold_floor misses the complex-error limit in the same way in
-every bin, by up to 1.74 times the limit. Its threshold flags and first bin
-pass, because no bin of that job is decided (Interface Specification, section
-14.4.3). The reference code of every bin lies 4.8 dB above THRESHOLD, and the
-smallest magnitude within the limit lies 9.5 dB below the reference, so
-RESULT_FIRST may read none where the reference gives bin 0. In its second job
-the even bins from bin 2 on are nulls of the window response, filled only by
-the rounding of the codes, 109 to 155 dB below P. The limits of these 31 bins
+input_rounding passes. Each component of entries 2 to 2,047 lies below half
+a step of the top 24 bits of a sample, so a transform input of 24 bits would
+lose these entries together, while the reference lies 81.4 dB below P in the
+first job and 83.8 dB below P in the second. The worst complex errors are
+0.283 and 0.440 of the limit (``test-dtf-input_rounding``). threshold_floor
+passes. Its first job is that of input_rounding, and none of its bins is
+decided (Interface Specification, section 14.4.3), because the reference
+code of every bin lies 4.8 dB above THRESHOLD and the smallest magnitude
+within the limit lies 9.5 dB below the reference. In its second job the even
+bins from bin 2 on are nulls of the window response, filled only by the
+rounding of the codes, 109 to 155 dB below P. The limits of these 31 bins
 reach zero, so none of them is decided, and bin 0 and the 32 odd bins are
 decided and carry the reference flag (``test-dtf-threshold_floor``).
 
