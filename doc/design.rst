@@ -1638,3 +1638,102 @@ Both units would fit a split like that of the vector unit (section 6.1).
 The kernel generator and the butterfly are each below 40,000 cells at full
 size and could be laid out first as blocks, then placed as hard blocks in
 their parents. Neither has been tried.
+
+7.13 Error Budget
+-----------------
+
+The Interface Specification, section 14.4.3, allows every bin a complex
+error of 10^(-85/20) P = 5.62e-5 P plus 1.05e-4 abs(X_m), and the second
+term is the rounding of the output codes. The fixed-point steps from entry
+to output code are listed in the following table with the largest error each
+can add to one bin over every legal job, relative to P. A step adds
+coherently where the errors of many samples, words or stages can be made to
+point one way at one bin, either because they repeat (a table value, the
+bias of a rounding) or because the entries choose them. The figures are
+those of the 28-bit sample word with 1.0 at 2^26 (section 7.5). Figures
+marked derived come from the RTL's arithmetic, taken over every value the
+step can take or over a search of jobs, in a NumPy model of the datapath
+that is not part of the repository. Where such a row names a budget case,
+its figure is the part of that case's error which the step carries, split
+off in the model by making the step exact. The model gives the samples of
+the prep unit's bench and the bins of the transform unit's bench bit for
+bit, and the error figures of the four budget cases to three digits.
+
+====================== ====================== ====================== ================================
+Step                   Worst error against P  Adds coherently        Source
+====================== ====================== ====================== ================================
+dB to linear           4.97e-6                yes, chosen by the     ``make test-dtf-prep-tables``
+                                              entry codes
+log window             5.25e-6 (Kaiser beta   yes, fixed by N and k  ``make test-dtf-prep-tables``
+                       13)
+window sum             5.74e-6 abs(X_m), a    yes, one gain a job    derived, every N and window,
+                       gain                                          with the post unit's rounding of
+                                                                     sums from 2^23
+input chirp phase      1.9e-7                 yes, chosen by a and b derived, 24-bit phase
+sample sine and cosine 1.41e-5, of which      yes, chosen by the     derived, every 24-bit phase,
+                       7.2e-6 is a gain       entry phases           5.4e-6 in ``make
+                                                                     test-dtf-budget_twiddle``
+sample rounding        5.4e-6 at N = 2,048    yes, chosen by the     derived
+                                              entries
+kernel values          7.2e-6 where entries   yes, through the lags  derived, 4.9e-6 in ``make
+                       cancel                 of the entries         test-dtf-budget_twiddle``
+twiddles               4.7e-5 where entries   yes, linear in the     derived over 131 chirp words and
+                       cancel, 6.9e-5 for     entries and fixed by   lengths, 4.5e-5 in ``make
+                       one entry alone        b, N and M             test-dtf-budget_twiddle``
+first input stage      1.6e-5 for weak        yes, chosen by the     derived, 1.2e-5 in ``make
+                       entries, 2.7e-5 for    entries                test-dtf-budget_stage_loss`` and
+                       equal ones at b = 0                           2.5e-5 in ``make
+                                                                     test-dtf-budget_stage_bias``
+later stages           not bounded under the  the biases repeat, the derived, 6.8e-7 in ``make
+                       limit                  rest follows the data  test-dtf-budget_twiddle``
+product, inverse pass  not bounded under the  the biases repeat, the ``make
+                       limit                  rest follows the data  test-dtf-budget_product_scale``
+                                                                     reaches 2.5e-5 at b = 0
+H to 18 bits           1.08e-5 of each word,  fixed by b, N and M,   derived
+                       5.3e-6 reached where   not steered per bin
+                       entries cancel
+Y to 24 bits           3.4e-7 from its bias   its bias only          derived
+final floor            2.7e-6                 no, one floor a bin    derived
+CORDIC, log and codes  inside 1.05e-4         no                     ``make test-dtf-post-random``
+                       abs(X_m)
+====================== ====================== ====================== ================================
+
+The first input stage row holds two cases of the same rounding. The largest
+windowed sample lies at full scale, so that stage shifts by 2 unless the
+sample's phase lies within about 0.2 degree of an odd multiple of 45
+degrees, and samples whose components lie below 1.5 steps of the 28-bit word
+vanish there, up to 2.12 steps each. At b = 0 every bin takes the sum of the
+samples, and equal samples of 1.55 (1 + j) steps, which the sample rounding
+raises to 2 and the stage rounds half up to 4, all err by 2.45 steps in each
+component. Both are set against two full-scale entries that cancel, so P is
+at least twice the largest sample. The rows for the later stages and for the
+inverse pass give only reached figures. Their biases add over a block of
+equal elements, and the inverse pass keeps the exponent fixed by the product
+stage, so where Y x H lies far below full scale (b = 0 with the entries
+cancelling in the sum) its roundings, floors and twiddle products work at a
+step about 2^-16 of full scale.
+
+At a bin where strong entries cancel, the gains drop out, and the other rows
+sum to 1.38e-4 P, 2.5 times the limit, so the budget does not close. Not
+every row can be reached in one job, but three can together. ``make
+test-dtf-budget_stage_loss`` takes the two entries of the first job of
+``make test-dtf-budget_twiddle``, whose codes and phases are chosen so that
+the errors of the sample sine and cosine follow the twiddle error, and adds
+2,046 entries near -158 dB that vanish in the first input stage. The error
+at bin 1,098 is 6.50e-5 P, 1.155 of the allowed error (Tayberry-NEXT Design
+Review Results, section 8, IL-12). The twiddles carry 4.5e-5 P of it. In the
+model, twiddles of 22 bits bring that case to 0.35 of the allowed error, and
+with buffer components of 32 bits, which the 2,048 x 39 macros hold, to
+0.21.
+
+``make test-dtf-post-random`` measures the post unit's error beyond the
+rounding of the codes at 0.074 code in magnitude and 0.080 code in phase.
+With the rounding, a rebuilt value then lies at most 8.5e-5 abs(X_m) from
+the unrounded one, inside the 1.05e-4 abs(X_m) term, so the output stage
+takes nothing from the floor.
+
+The budget leaves these points open. The rounding of the butterfly stages
+after the first input stage is not bounded below the limit, and only the
+figures reached by built jobs are given. The search for the twiddle error
+covered 131 chirp words and lengths with the rectangular window. No job
+combines every row.

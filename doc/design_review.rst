@@ -600,3 +600,70 @@ ST-6  The specification gave no outcome for a low      Specification text. The s
       counted the start of a sweep on each of          8.3 counts one preparation of each
       the seven other contexts                         context and the single pass
 ===== ======================================= ======== ==================================== ================================
+
+8 Error Budget Review
+=====================
+
+The datapath of the distance-to-fault engine was checked step by step
+against the complex error limit of the Tayberry-NEXT Engine Interface
+Specification, section 14.4.3, with the 28-bit sample word of the
+Tayberry-NEXT Engine Design Description, section 7.5. Each fixed-point step
+was bounded from the RTL's arithmetic, and where the errors of many elements
+can add at one bin, jobs were built that make them add. The jobs were worked
+through a NumPy model of the datapath, not part of the repository, which
+gives the samples of the prep unit's bench and the bins of the transform
+unit's bench bit for bit, and they were then run on the block, where the
+model gives the same error figures to three digits. The budget is in section
+7.13 of the same description. At a bin where strong entries cancel, its rows
+sum to 1.38e-4 P, 2.5 times the limit of 5.62e-5 P, so the limit is not
+shown for every job, and IL-12 misses it.
+
+The findings are listed in the following table. None is fixed. IL-12 is a
+known miss, and IL-11, IL-13 and IL-14 stay within the limit.
+
+===== ======================================= ======== ==================================== ================================
+Id    Failing case                            Severity Fix                                  Test or run
+===== ======================================= ======== ==================================== ================================
+IL-11 N = 2,048, M = 1,993, rectangular       medium   Not fixed. The twiddles of the three ``test-dtf-budget_twiddle``
+      window, CHIRP_B 0xE55C9B2E, the other            passes carry 4.5e-5 P of the error.  passes with 0.929, and with
+      words 0. Entries 977 and 1,573 at full           Twiddles of 22 bits bring the case   0.907 in a second job (N = M =
+      scale cancel at bin 1,098, and every             to 0.22 in the model                 2,048, CHIRP_B 0x005CCCCC, bin
+      other entry is substituted. The errors                                                1,109)
+      that the 18-bit twiddles give the two
+      entries there differ by 9e-5 of their
+      size, so they add while the signals
+      cancel, and the sample sine and cosine
+      add to them. The error is 5.23e-5 P,
+      0.929 of the allowed error
+IL-12 The job of IL-11 with the other 2,046   high     Not fixed, and listed as a known     ``test-dtf-budget_stage_loss``
+      entries kept near -158 dB, each with             miss. Buffer components of 32 bits,  fails with 1.155
+      both sample components below 1.5 steps           which the 2,048 x 39 macros hold,
+      of the 28-bit word and a phase that              and twiddles of 22 bits bring the
+      adds at bin 1,098. The largest sample            case to 0.21 in the model. Either
+      lies at full scale, so the first input           alone gives 0.99 or 0.35
+      stage shifts by 2 and rounds all of
+      them to zero. The error is 6.50e-5 P,
+      1.155 of the allowed error
+IL-13 N = M = 2,048, rectangular window,      low      Not fixed. The limit holds.          ``test-dtf-budget_stage_bias``
+      chirp words 0. Entries 0 and 1 at full           Components of 32 bits bring the case passes with 0.521
+      scale cancel, and entries 2 to 2,047             to 0.10 in the model
+      have equal samples of 1.55 (1 + j)
+      steps of the 28-bit word, which the
+      sample rounding raises to 2 and the
+      first input stage (shift 2) rounds half
+      up to 4. Every one errs the same way at
+      every bin, 0.521 of the allowed error
+IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Not fixed. The limit holds.          ``test-dtf-budget_product_scale``
+      Entries 0 and 4 at codes -4 and -9               Components of 32 bits bring the case passes with 0.443
+      nearly cancel in the sum, and the                to 0.12 in the model, and a headroom
+      others are substituted. H holds one bin          shift of the product outputs before
+      of 4,095 and the rest at 1, so Y x H             the second inverse stage to 0.34
+      lies about 2^-16 below the full scale
+      that the fixed exponent of the product
+      stage gives it, and the inverse pass
+      rounds at that coarse step. The error
+      at bin 3 is 2.5e-5 P, 0.443 of the
+      allowed error, the largest of 600 such
+      jobs searched in the model
+===== ======================================= ======== ==================================== ================================
+
