@@ -1542,19 +1542,20 @@ The following limits are known and were left in the design.
   relative to P in each, at the bins next to the single reflection, while
   the bins outside the band within 40 dB of P stay at -110.6 dB in each. The limit is 85 dB below P (Interface Specification, section
   14.4.3). Random coefficients reach -110.2 dB in ``make
-  test-dtf-fft-random``.
+  test-dtf-fft-random``. Where two full-scale entries cancel at a bin, the
+  twiddle errors of the two add there and take 0.929 of the allowed error in
+  ``make test-dtf-budget_twiddle`` (section 7.13).
 - Rounding of the first input stage. The largest sample component of a
   job lies near full scale, so the first input stage nearly always takes a
   block shift of 2. Its outputs are rounded half up, as in every butterfly
-  stage, so a tie rounds the same way in every sample. Where many samples
-  share one small value whose 28-bit components are 2 modulo 4, these
-  errors add like the sample rounding of section 7.5. In ``make
+  stage, so a tie rounds the same way in every sample, and samples below
+  1.5 steps of the 28-bit word vanish together. In ``make
   test-dtf-input_rounding`` the second job, whose 2,046 weak samples have
   components of 6, takes 0.440 of the allowed error, and the first, with
   components of 8, takes 0.283. ``make test-dtf-prep-window`` gives these
-  sample values for the same entries. Where two cancelling full-scale
-  samples set P, the ties of 2,046 samples and their own rounding add at
-  most 0.48 of the limit (derived by reading the RTL).
+  sample values for the same entries. Section 7.13 gives the worst cases
+  found, 0.521 of the limit for equal samples that tie and a miss of the
+  limit where vanishing samples meet the twiddle error.
 - Window margin. The Kaiser beta 13 table of the window sum meets its limit
   of 2^-17 by 0.3 % (``make test-dtf-prep-tables``), so any change to it or
   to its interpolation must be measured again.

@@ -605,16 +605,28 @@ as a known issue and does not fail the run.
   one to the twelve of the same section. Its worst setup slack before
   placement is +200.6 ps, on the product select into the twiddle
   multiplier's 15 x 18 partial product.
-- The distance-to-fault engine's accuracy margin is thinnest for
+- ``test-dtf-budget_stage_loss`` fails (Tayberry-NEXT Design Review
+  Results, section 8, IL-12). Two full-scale entries cancel at one bin,
+  where the errors of their 18-bit twiddles add instead, and 2,046 entries
+  near -158 dB add at that bin but vanish in the rounding of the first input
+  stage, which shifts by two bits because the largest sample sits at full
+  scale. The bin misses the complex error limit by 1.155 times. The error
+  budget of the datapath (Tayberry-NEXT Engine Design Description, section
+  7.13) sums to 2.5 times the limit at a bin where strong entries cancel, so
+  the limit is not shown for every legal job. The twiddles alone take 0.929
+  of the limit in `test-dtf-budget_twiddle` (IL-11), equal weak samples
+  that tie in the first input stage 0.521 in `test-dtf-budget_stage_bias`
+  (IL-13), and the fixed exponent of the inverse pass 0.443 in
+  `test-dtf-budget_product_scale` (IL-14). Modelled in NumPy, twiddles of 22
+  bits and buffer components of 32 bits, which the 2,048 x 39 macros hold,
+  bring the failing case to 0.21 of the limit. They are not built.
+- The distance-to-fault engine's accuracy margin is also thin for
   impulse-like inputs, where every bin equals P, and for concentrated kernel
   spectra. The transform unit's bench reaches error floors 88.9 dB below P
   (`test-dtf-fft-tones`) and 91.7 dB (`test-dtf-fft-concentrated`, chirp
   words b = -1/2, 1/4, 0 and 2^-32) against the 85 dB of the specification,
-  from the 18-bit twiddles and kernel values. The limit for every chirp word
-  rests on those cases, the three top-level half-turn cases and a NumPy
-  model of the fixed-point path over 756 chirp and input combinations
-  (worst 88.8 dB), not on a proof.
-  The Kaiser beta 13 table of the window sum meets its 2^-17 error limit with 0.3 % to spare
+  from the 18-bit twiddles and kernel values. The Kaiser beta 13 table of
+  the window sum meets its 2^-17 error limit with 0.3 % to spare
   (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
   bits because it cannot measure its stream ahead, so H loses about one bit
   there.
