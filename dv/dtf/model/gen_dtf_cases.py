@@ -1671,6 +1671,186 @@ def case_threshold_deep():
     case.save()
 
 
+# =============================================================================
+# Error floor under coherent input rounding
+# =============================================================================
+def case_floor_rounding():
+    full_scale = 10.0 ** (dm.MAG_CLIP / 20480.0) * 2 ** 22
+    shallow = (-150000, -138000)
+    deep = (-175000, -162000)
+
+    def coherent_words(values, m0, code, strong):
+        """Every entry at code except the strong ones {k: (code, turns)}. Each
+        phase turns its term at bin m0 to 1/8 turn plus its own turns."""
+        a, b = values[dm.REG_CHIRP_A], dm.signed(values[dm.REG_CHIRP_B], 32)
+        words = []
+        for k in range(values[dm.REG_IN_COUNT]):
+            level, turns = strong.get(k, (code, 0.0))
+            word = (a * k + b * k * m0) & 0xFFFFFFFF
+            phase = int(math.floor(65536.0 * (0.125 + turns - word / 2.0 ** 32) + 0.5))
+            words.append(entry_word(level, phase))
+        return words
+
+    def windowed(values, words):
+        job = dm.Job.from_staging(values, 0)
+        table = {dm.entry_address(job, k): word for k, word in enumerate(words)}
+        inp = dm.decode(job, table.get)
+        return job, inp.w * inp.g
+
+    def rounding_share(job, x, m0, bits):
+        """Share of the limit at bin m0 taken by the rounding of the chirped
+        samples alone, in a word of the given width whose largest windowed
+        sample sits at the +6 dB full scale."""
+        k = np.arange(job.n, dtype=np.int64)
+        turns = ((job.a * k) & 0xFFFFFFFF) / 2.0 ** 32 \
+            + ((dm.signed(job.b, 32) * k * k) % (1 << 33)) / 2.0 ** 33
+        chirp = np.exp(2j * np.pi * turns)
+        scale = full_scale * 2.0 ** (bits - 24) / np.max(np.abs(x))
+        sample = x * chirp * scale
+        error = (np.floor(sample.real + 0.5) + 1j * np.floor(sample.imag + 0.5) - sample) \
+            / (chirp * scale)
+        term = np.exp(2j * np.pi * (((job.a * k + job.b * k * m0) & 0xFFFFFFFF) / 2.0 ** 32))
+        limit = 10.0 ** (dm.FLOOR_DB / 20.0) * np.sum(np.abs(x)) \
+            + dm.ROUNDING_TERM * abs(np.sum(x * term))
+        return float(abs(np.sum(error * term)) / limit)
+
+    def worst_code(values, m0, strong, bits, span):
+        """Rest code of the largest share, searched in steps of 25 codes."""
+        job, x = windowed(values, coherent_words(values, m0, 0, strong))
+        rest = np.ones(job.n, dtype=bool)
+        rest[list(strong)] = False
+        grid = list(range(span[0], span[1] + 1, 25))
+        shares = [rounding_share(job, np.where(rest, x * 10.0 ** (code / 20480.0), x), m0, bits)
+                  for code in grid]
+        return grid[int(np.argmax(shares))]
+
+    def half_step_code(bits):
+        """Rest code at 1/8 turn whose components are half an LSB."""
+        return 20480.0 * math.log10(0.5 / (full_scale * 2.0 ** (bits - 24) * math.sqrt(0.5)))
+
+    def write_case(name, title, seed, jobs):
+        """Jobs of (staged fields, entry words, coherent bin), one after the other."""
+        cycles = [3 * job_cycles(v[dm.REG_IN_COUNT], v[dm.REG_OUT_COUNT]) for v, _, _ in jobs]
+        case = Case(name, title, seed=seed, timeout=sum(cycles) + 20000)
+        for index, (values, words, m0) in enumerate(jobs):
+            values[dm.REG_IN_ADDR_LO] = IN_BASE + index * 0x10000
+            values[dm.REG_OUT_ADDR_LO] = OUT_BASE + index * OUT_STEP
+            job, x = windowed(values, words)
+            shares = " ".join(f"{rounding_share(job, x, m0, bits):.3f}" for bits in range(24, 29))
+            case.comment(f"Job {index}, bin {m0}: rounding the samples alone to words of 24 to 28 "
+                         f"bits takes {shares} of the limit")
+            case.entries(values, words)
+            case.stage(values)
+            number = case.jobs
+            case.submit()
+            case.waitend(number, cycles[index])
+        case.save()
+
+    def chirp_fields(n, m, window, rng, b=None):
+        a, b_word, g0, g1 = (int(rng.integers(0, 1 << 32)) for _ in range(4))
+        return fields(n, m, window, a=a, b=b_word if b is None else b, g=(g0, g1),
+                      threshold=CODE_LARGEST)
+
+    # Code sweeps
+    # The rest entries sit at one code and 1/8 turn behind a pair at code 0
+    # that cancels, with every chirp word 0, so every bin holds their sum.
+    # The outer sweeps put two codes 12 codes either side of half an LSB of
+    # a 24-bit or a 28-bit word and spread the others over the span. The
+    # middle sweep does the same for 25 to 27 bits.
+    n = m = 2048
+    zero = fields(n, m, 0, a=0, b=0, g=(0, 0), threshold=CODE_LARGEST)
+    sweeps = [
+        ("floor_sweep_shallow", shallow, [24], 2101),
+        ("floor_sweep_middle", (shallow[0], deep[1]), [25, 26, 27], 2102),
+        ("floor_sweep_deep", deep, [28], 2103),
+    ]
+    for name, span, widths, seed in sweeps:
+        codes = []
+        for bits in widths:
+            half = half_step_code(bits)
+            codes += [int(math.floor(half)) - 12, int(math.ceil(half)) + 12]
+        if len(codes) < 6:
+            codes += [int(round(code)) for code in np.linspace(span[0], span[1], 6 - len(codes))]
+        jobs = [(dict(zero), rounding_entries(n, code), 0) for code in sorted(codes)]
+        write_case(name, f"Rest entries that round together, codes {min(codes)} to "
+                   f"{max(codes)}", seed, jobs)
+
+    # Chirped sweeps
+    # Random chirp words, with every phase chosen so that the rest entries add
+    # up at one bin and a pair cancels there. Job 3 puts a full-scale entry
+    # against two at half its level, and the deep case ends with b of minus
+    # one half. Each rest code is the worst of its span.
+    for name, span, bits, seed in (("floor_chirp_shallow", shallow, 24, 2104),
+                                   ("floor_chirp_deep", deep, 28, 2105)):
+        rng = np.random.default_rng(seed)
+        jobs = []
+        for index in range(5):
+            half_turn = name == "floor_chirp_deep" and index == 4
+            values = chirp_fields(n, m, 0, rng, b=0x80000000 if half_turn else None)
+            m0 = int(rng.integers(0, m))
+            first = int(rng.integers(0, n - 2))
+            strong = {first: (0, 0.0), first + 1: (0, 0.5)}
+            if index == 3:
+                strong = {first: (0, 0.0), first + 1: (-6165, 0.5), n - 1: (-6165, 0.5)}
+            code = worst_code(values, m0, strong, bits, span)
+            jobs.append((values, coherent_words(values, m0, code, strong), m0))
+        write_case(name, f"Rest entries adding up at one chirped bin, codes {span[0]} to "
+                   f"{span[1]}", seed, jobs)
+
+    # Windows at M = 1
+    # Windows 1 to 3 scale the rest entries across the span, so their samples
+    # differ. An even N puts a cancelling pair at the two middle entries,
+    # whose window values are equal, an odd N one strong entry in the middle
+    # and N = 2 a strong entry beside a weak one. Bin 0 is the coherent bin.
+    sizes = [
+        # N     window  word
+        (2048,  1,      28),
+        (2048,  2,      28),
+        (2048,  3,      28),
+        (2048,  1,      24),
+        (2048,  2,      24),
+        (2048,  3,      24),
+        (2,     1,      28),
+        (3,     2,      28),
+        (8,     3,      28),
+        (17,    1,      28),
+        (33,    2,      28),
+        (64,    3,      28),
+    ]
+    rng = np.random.default_rng(2106)
+    jobs = []
+    for size, window, bits in sizes:
+        values = chirp_fields(size, 1, window, rng)
+        if size == 2:
+            strong = {0: (0, 0.0)}
+        elif size % 2:
+            strong = {size // 2: (0, 0.0)}
+        else:
+            strong = {size // 2 - 1: (0, 0.0), size // 2: (0, 0.5)}
+        span = (shallow[0] - 15000, shallow[1] + 15000) if bits == 24 else \
+            (deep[0] - 15000, deep[1] + 15000)
+        code = worst_code(values, 0, strong, bits, span)
+        jobs.append((values, coherent_words(values, 0, code, strong), 0))
+    write_case("floor_window_m1", "Windowed rest entries adding up at bin 0, M = 1", 2106, jobs)
+
+    # One strong entry
+    # P lies close to the largest windowed sample: one entry at code 0 in the
+    # middle, clipped from code 9,000 in the last job, and every other entry
+    # adding up behind it at one bin.
+    rng = np.random.default_rng(2107)
+    jobs = []
+    for window, level, bits in ((0, 0, 28), (1, 0, 28), (2, 0, 28), (3, 0, 28), (0, 9000, 24)):
+        values = chirp_fields(n, m, window, rng)
+        m0 = int(rng.integers(0, m))
+        strong = {n // 2: (level, 0.0)}
+        span = (shallow[0] - 10000, shallow[1] + 10000) if bits == 24 else \
+            (deep[0] - 10000, deep[1] + 10000)
+        code = worst_code(values, m0, strong, bits, span)
+        jobs.append((values, coherent_words(values, m0, code, strong), m0))
+    write_case("floor_one_strong", "One strong entry with the rest adding up behind it", 2107,
+               jobs)
+
+
 def main():
     case_registers()
     case_submit_errors()
@@ -1697,6 +1877,7 @@ def main():
     case_reset_traffic()
     case_reset_cut_access()
     case_threshold_deep()
+    case_floor_rounding()
 
 
 if __name__ == "__main__":
