@@ -3405,14 +3405,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 102 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 109 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 82 cases listed in the following table are written by
+The 89 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3519,6 +3519,45 @@ threshold_deep          N 662, M 201, Kaiser beta 6, random chirp and phase
                         THRESHOLD at the largest code, then 640 codes above the
                         reference code of bin 21, 110.2 dB below P, then at the
                         most negative code (section 14.4.3)
+floor_sweep_shallow     the fields and entries of input_rounding in six jobs
+                        whose entries 2 to 2,047 sit at -150,000, -146,000,
+                        -144,871, -144,846, -142,000 and -138,000. The third
+                        and fourth lie 12 codes either side of half a step of
+                        the top 24 bits of a sample, so the rounding errors of
+                        entries 2 to 2,047 add up in every bin (section
+                        14.4.3)
+floor_sweep_middle      the same with codes 12 either side of half a step of
+                        the top 27, 26 and 25 bits, -163,366, -163,341,
+                        -157,201, -157,176, -151,036 and -151,011
+floor_sweep_deep        the same with codes -175,000, -170,667, -169,531,
+                        -169,506, -166,333 and -162,000, the third and fourth
+                        either side of half a step of a 28-bit sample
+floor_chirp_shallow     N 2,048, M 2,048, rectangular window, five jobs with
+                        random chirp and phase words and a random bin m0.
+                        Every entry is phased so that its term at m0 has the
+                        same phase, except a pair at code 0 that cancels
+                        there, or in the fourth job an entry at code 0 and two
+                        at -6,165. The other entries sit at -147,950, where
+                        rounding the chirped samples to the top 24 bits loses
+                        most at m0 in the model (section 14.4.3)
+floor_chirp_deep        the same with the other entries at -172,625, chosen
+                        for 28 bits, and CHIRP_B 0x80000000 in the last job,
+                        where they sit at -169,525
+floor_window_m1         M 1 with windows 1 to 3 and random chirp and phase
+                        words. Every entry is phased to add up at bin 0, except
+                        a pair in the middle that cancels (for odd N one entry
+                        at code 0 in the middle, for N 2 entry 0 beside one
+                        weak entry). Six jobs of N 2,048 have the other entries
+                        near -172,600 or -147,950, chosen for 28 and 24 bits,
+                        and six have N of 2, 3, 8, 17, 33 and 64 (section
+                        14.4.3)
+floor_one_strong        N 2,048, M 2,048, random chirp and phase words, one
+                        entry at code 0 in the middle and the others phased to
+                        add up behind it at a random bin, so that P lies close
+                        to the largest windowed sample. The others sit at
+                        -172,600 or -172,625 with each window, then at -141,800
+                        with the rectangular window and the strong entry
+                        clipped from code 9,000 (section 14.4.3)
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
@@ -3691,6 +3730,23 @@ above bin 21 and at the most negative code, 70 and 76 bins outside the band
 are decided and carry the flag. They all lie within 85 dB of P, because the
 limit of a deeper bin reaches a zero result, which has no flag
 (``test-dtf-threshold_deep``).
+
+The seven floor cases pass. Their worst shares of the complex error limit,
+each measured by ``make test-dtf-<case>``, are listed in the following table
+with the worst share at the coherent bin, where the weak entries add up (bin
+0 in the sweeps, whose bins all hold the same sum, and at M 1).
+
+======================= ========== ============================ ===============
+Case                    Worst      Where                        Coherent bin
+======================= ========== ============================ ===============
+floor_sweep_shallow     0.514      bin 0, code -138,000         0.514
+floor_sweep_middle      0.462      bin 0, code -163,366         0.462
+floor_sweep_deep        0.490      bin 0, code -162,000         0.490
+floor_chirp_shallow     0.563      a bin within 40 dB of P      0.342
+floor_chirp_deep        0.560      a bin within 40 dB of P      0.183
+floor_window_m1         0.252      N 3, Kaiser beta 6           0.252
+floor_one_strong        0.604      a bin within 40 dB of P      0.397
+======================= ========== ============================ ===============
 
 The 20 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,
