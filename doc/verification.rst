@@ -3405,7 +3405,7 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 109 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 113 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
@@ -3748,11 +3748,14 @@ floor_window_m1         0.252      N 3, Kaiser beta 6           0.252
 floor_one_strong        0.604      a bin within 40 dB of P      0.397
 ======================= ========== ============================ ===============
 
-The 20 cases listed in the following table are written by hand for the
+The 24 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,
 the submit codes, error responses beside a request that is ready to leave,
 aborts after an error, stalls on every channel, the count, offset and loss
-limits and low input levels.
+limits, low input levels and the error budget of the datapath
+(Tayberry-NEXT Engine Design Description, section 7.13). The entries of
+the four budget cases were chosen by working the datapath's arithmetic in
+NumPy.
 
 ==================== ==========================================================
 Case                 Checks
@@ -3859,6 +3862,19 @@ offset_carry         start indices of 65,530, 65,535 and 65,000 without a ring,
                      burst), 4,096 (offsets up to 276 MB) and 24 with the input
                      wrapping at 2^40, and an output that wraps at 2^40 after
                      its first burst. Memory is dumped after each job
+budget_twiddle       two full-scale entries that cancel at one bin, where the
+                     errors of their twiddles add, every other entry
+                     substituted, in two jobs (section 14.4.3)
+budget_stage_loss    the first job of budget_twiddle with 2,046 entries near
+                     -158 dB that add at the same bin, each below 1.5 steps of
+                     the transform input after its first block shift
+                     (section 14.4.3)
+budget_stage_bias    two full-scale entries that cancel and 2,046 equal weak
+                     entries whose samples tie in the rounding of the first
+                     input stage, chirp words 0 (section 14.4.3)
+budget_product_scale two entries that nearly cancel in the sum, chirp words 0,
+                     so that Y x H lies far below full scale in the inverse
+                     pass (section 14.4.3)
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
