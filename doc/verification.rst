@@ -3221,8 +3221,8 @@ mutants, so the time depends strongly on the load.
 model self-test included, and 27 of the distance-to-fault engine) and 251
 top-level cases (150 of the engine, of which 21 run on the four-instance
 build, and 101 of the distance-to-fault engine). ``make formal`` holds 32
-entries, and ``dv/mutants/mutants.tsv`` holds 120 rows, 90 of the engine and
-30 of the distance-to-fault engine.
+entries, and ``dv/mutants/mutants.tsv`` holds 121 rows, 90 of the engine and
+31 of the distance-to-fault engine.
 
 15.1 Shared Runs and Builds
 ---------------------------
@@ -3917,7 +3917,8 @@ and check no data values. The progress bound counts only the sequencer's
 own cycles, so waits on the kernel stream, the samples, the bin room and
 the read and write sides are left out, and the kernel rate of the
 preparation unit is not proved. The two proofs each assume the start and
-end behaviour that the other proves.
+end behaviour that the other proves. A run of ``make formal-dtf`` on the
+committed RTL passed all five entries.
 
 16.4 Coverage
 -------------
@@ -3927,9 +3928,10 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). In the two-core CI run of section 15 the 101 cases measured 99.69 %
-of lines (326 of 327) and 100.00 % of branches (428 of 428), with 27 of 27
-cover points.
+15.1). A run of ``make coverage-dtf`` merged all 102 cases and measured
+99.69 % of lines (326 of 327) and 100.00 % of branches (428 of 428), with 27
+of 27 cover points. The line not reached is the empty default of the staging
+register write decode in ``tnx_dtf_regs.v``.
 
 16.5 Mutants
 ------------
@@ -3939,17 +3941,25 @@ control logic and 15 in the datapath, in proportion to the units' candidate
 lines, and committed before any run. Row m79 left the table when the window
 multiply of its line was replaced by the log-domain window, and row m126, a
 datapath row in the transform's sequencer, was drawn in its place with seed
-tnx-dtf-2. Twenty-seven rows are killed by the test in their row. Twelve rows were first run against top-level cases and then moved
-to the unit bench of their unit, where each was run again and killed within
-about ten seconds. m91 and m93 are proved equivalent
-(``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment that the submit
-checks keep, and ``dv/dtf/formal/m93.eqy``). One of the 27, m75, drops a term
-of the twiddle gain, which keeps every top-level case inside the
-specification's limits, and is killed by the transform unit's tone case (floor
-84.1 dB against 85 dB). m76 is waived: it resets the preparation unit's active
-flag to one, which changes that unit's idle ready, and its stored flag where
-the N field reads 0, with no store read issued. The read side offers no
-entry before the first job starts.
+tnx-dtf-2. Row m127 was picked by hand on the preparation unit's sample
+register. It clears the four bits of each component below the former 24-bit
+sample word, and ``test-dtf-input_rounding`` kills it, because every bin of
+both jobs then exceeds the error limit, by up to 1.74 times.
+
+Twenty-eight rows are killed by the test in their row. Twelve rows were first
+run against top-level cases and then moved to the unit bench of their unit,
+where each was run again and killed within about ten seconds. m91 and m93 are
+proved equivalent (``dv/dtf/formal/m91.sby``, which assumes the 8-byte
+alignment that the submit checks keep, and ``dv/dtf/formal/m93.eqy``). One of
+the 28, m75, drops a term of the twiddle gain, which keeps every top-level
+case inside the specification's limits, and is killed by the transform unit's
+tone case (``test-dtf-fft-tones``, floor 84.5 dB against 85 dB). m76 is
+waived: it resets the preparation unit's active flag to one, which changes
+that unit's idle ready, and its stored flag where the N field reads 0, with no
+store read issued. The read side offers no entry before the first job starts.
+These outcomes come from a run of ``make mutants MUTANT_UNITS=dtf
+MUTANT_JOBS=2`` on the committed RTL, which ended with 28 killed, 2 proved
+equivalent, 1 waived and 0 survived.
 
 16.6 Gate-Level Simulation
 --------------------------
