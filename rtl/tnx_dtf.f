@@ -21,6 +21,7 @@ rtl/tnx_dtf_regs.v
 rtl/tnx_dtf_fetch.v
 rtl/tnx_dtf_wr.v
 rtl/tnx_dtf_buffer.v
+rtl/tnx_dtf_twiddle_rom.v
 rtl/tnx_dtf_twiddle.v
 rtl/tnx_dtf_cmul.v
 rtl/tnx_dtf_bfly.v

@@ -39,8 +39,8 @@ module tnx_dtf_bfly #(
     input wire [2*WORD_W-1:0] i_stream_data,
 
     // Twiddle, three cycles after the read words
-    input wire signed [`TNX_SC_AMP_W-1:0] i_cos,
-    input wire signed [`TNX_SC_AMP_W-1:0] i_sin,
+    input wire signed [`TNX_DTF_TWIDDLE_W-1:0] i_cos,
+    input wire signed [`TNX_DTF_TWIDDLE_W-1:0] i_sin,
 
     // Written words in bank order
     output wire              o_write_valid,
@@ -63,18 +63,22 @@ module tnx_dtf_bfly #(
     localparam COMP_W    = `TNX_DTF_BUF_COMP_W;
     localparam EXTRA_W   = `TNX_DTF_BUF_EXTRA_W;
     localparam SUM_W     = COMP_W + 1;
-    localparam TW_W      = `TNX_SC_AMP_W;
+    localparam TW_W      = `TNX_DTF_TWIDDLE_W;
+    localparam H_W       = 18;
     localparam T_W       = 33;
     localparam V_W       = 34;
     localparam R_W       = V_W + 1;
     localparam FRAC      = 2;
     localparam LOW_W     = 14;
-    localparam CORRECT   = 17;
     localparam TAG_W     = ADDR_W;
     localparam DELAY     = 10;
 
-    localparam COEF_W    = TW_W + 1;
-    localparam COEF_DROP = COMP_W - TW_W;
+    // Twiddles hold 1.0 at 2^20 and coefficients at 2^17, so the twiddle
+    // multiplier drops ALIGN more bits and takes coefficients ALIGN bits up
+    localparam ALIGN     = 3;
+
+    localparam COEF_W    = H_W + 1;
+    localparam COEF_DROP = COMP_W - H_W;
     localparam SCALE_W   = 4;
 
     // At a scale of 10 the coefficient holds every bit of its word
@@ -130,16 +134,16 @@ module tnx_dtf_bfly #(
 
     // Coefficient rounded half up to 18 bits, clipped to the symmetric range
     /* verilator lint_off UNUSEDSIGNAL */
-    function signed [TW_W-1:0] coef_round;
+    function signed [H_W-1:0] coef_round;
         input signed [COMP_W-1:0] value;
         reg signed [  COEF_W:0] halves;
         reg signed [COEF_W-1:0] rounded;
         begin
             halves  = {value[COMP_W-1], value[COMP_W-1:COEF_DROP-1]} + {{COEF_W{1'b0}}, 1'b1};
             rounded = halves[COEF_W:1];
-            if (rounded > COEF_MAX) coef_round = COEF_MAX[TW_W-1:0];
-            else if (rounded < COEF_MIN) coef_round = COEF_MIN[TW_W-1:0];
-            else coef_round = rounded[TW_W-1:0];
+            if (rounded > COEF_MAX) coef_round = COEF_MAX[H_W-1:0];
+            else if (rounded < COEF_MIN) coef_round = COEF_MIN[H_W-1:0];
+            else coef_round = rounded[H_W-1:0];
         end
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
@@ -288,10 +292,10 @@ module tnx_dtf_bfly #(
     reg signed [  SUM_W-1:0] mul_x_im_reg;
     reg signed [  SUM_W-1:0] mul_a_re_reg;
     reg signed [  SUM_W-1:0] mul_a_im_reg;
-    reg signed [   TW_W-1:0] mul_h0_re_reg;
-    reg signed [   TW_W-1:0] mul_h0_im_reg;
-    reg signed [   TW_W-1:0] mul_h1_re_reg;
-    reg signed [   TW_W-1:0] mul_h1_im_reg;
+    reg signed [    H_W-1:0] mul_h0_re_reg;
+    reg signed [    H_W-1:0] mul_h0_im_reg;
+    reg signed [    H_W-1:0] mul_h1_re_reg;
+    reg signed [    H_W-1:0] mul_h1_im_reg;
     reg        [SCALE_W-1:0] mul_scale0_reg;
     reg        [SCALE_W-1:0] mul_scale1_reg;
 
@@ -320,17 +324,25 @@ module tnx_dtf_bfly #(
     wire signed [T_W-1:0] coef_re;
     wire signed [T_W-1:0] coef_im;
 
+    wire signed [TW_W-1:0] mul_h1_re_aligned = {
+        {(TW_W - H_W - ALIGN) {mul_h1_re_reg[H_W-1]}}, mul_h1_re_reg, {ALIGN{1'b0}}
+    };
+    wire signed [TW_W-1:0] mul_h1_im_aligned = {
+        {(TW_W - H_W - ALIGN) {mul_h1_im_reg[H_W-1]}}, mul_h1_im_reg, {ALIGN{1'b0}}
+    };
+
     tnx_dtf_cmul #(
-        .X_W  (SUM_W),
-        .W_W  (TW_W),
-        .T_W  (T_W),
-        .LOW_W(LOW_W)
+        .X_W   (SUM_W),
+        .W_W   (TW_W),
+        .T_W   (T_W),
+        .LOW_W (LOW_W),
+        .DROP_W(1 + ALIGN)
     ) u_twiddle_mul (
         .clk        (clk),
         .i_x_re     (mul_x_re_reg),
         .i_x_im     (mul_x_im_reg),
-        .i_w_re     (i_product ? mul_h1_re_reg : i_cos),
-        .i_w_im     (i_product ? mul_h1_im_reg : i_sin),
+        .i_w_re     (i_product ? mul_h1_re_aligned : i_cos),
+        .i_w_im     (i_product ? mul_h1_im_aligned : i_sin),
         .i_conjugate(i_forward),
         .o_re       (twiddle_re),
         .o_im       (twiddle_im)
@@ -338,10 +350,11 @@ module tnx_dtf_bfly #(
 
     // Y enters the second multiplier at its top 24 bits, enough for the product
     tnx_dtf_cmul #(
-        .X_W  (SUM_W - EXTRA_W),
-        .W_W  (TW_W),
-        .T_W  (T_W),
-        .LOW_W(LOW_W - EXTRA_W)
+        .X_W   (SUM_W - EXTRA_W),
+        .W_W   (H_W),
+        .T_W   (T_W),
+        .LOW_W (LOW_W - EXTRA_W),
+        .DROP_W(1)
     ) u_product_mul (
         .clk        (clk),
         .i_x_re     (mul_a_re_reg[SUM_W-1:EXTRA_W]),
@@ -378,20 +391,13 @@ module tnx_dtf_bfly #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 7: twiddle gain and coefficient scale
+    // Stage 7: coefficient scale
     // ------------------------------------------------------------------------
-    // The sine table peaks at 2^17 - 1, so twiddle products are raised by
-    // 2^-17 of themselves. Coefficient products are shifted back by the
-    // scale of their word.
+    // Coefficient products are shifted back by the scale of their word
     wire signed [  T_W-1:0] coef_re_scaled = coef_re >>> side_scale0_reg[2];
     wire signed [  T_W-1:0] coef_im_scaled = coef_im >>> side_scale0_reg[2];
     wire signed [  T_W-1:0] twiddle_re_scaled = i_product ? (twiddle_re >>> side_scale1_reg[2]) : twiddle_re;
     wire signed [  T_W-1:0] twiddle_im_scaled = i_product ? (twiddle_im >>> side_scale1_reg[2]) : twiddle_im;
-
-    wire signed [  T_W-1:0] twiddle_re_part = twiddle_re >>> CORRECT;
-    wire signed [  T_W-1:0] twiddle_im_part = twiddle_im >>> CORRECT;
-    wire signed [  T_W-1:0] gain_re = i_product ? {T_W{1'b0}} : twiddle_re_part;
-    wire signed [  T_W-1:0] gain_im = i_product ? {T_W{1'b0}} : twiddle_im_part;
 
     wire signed [  V_W-1:0] side_a_re = {{(V_W - SUM_W) {side_a_re_reg[2][SUM_W-1]}}, side_a_re_reg[2]};
     wire signed [  V_W-1:0] side_a_im = {{(V_W - SUM_W) {side_a_im_reg[2][SUM_W-1]}}, side_a_im_reg[2]};
@@ -399,8 +405,6 @@ module tnx_dtf_bfly #(
     wire signed [  V_W-1:0] coef_im_wide = {coef_im_scaled[T_W-1], coef_im_scaled};
     wire signed [  V_W-1:0] twiddle_re_wide = {twiddle_re_scaled[T_W-1], twiddle_re_scaled};
     wire signed [  V_W-1:0] twiddle_im_wide = {twiddle_im_scaled[T_W-1], twiddle_im_scaled};
-    wire signed [  V_W-1:0] gain_re_wide = {gain_re[T_W-1], gain_re};
-    wire signed [  V_W-1:0] gain_im_wide = {gain_im[T_W-1], gain_im};
 
     reg signed  [  V_W-1:0] cor_t_re_reg;
     reg signed  [  V_W-1:0] cor_t_im_reg;
@@ -410,8 +414,8 @@ module tnx_dtf_bfly #(
     reg signed  [SUM_W-1:0] cor_s_im_reg;
 
     always @(posedge clk) begin
-        cor_t_re_reg <= twiddle_re_wide + gain_re_wide;
-        cor_t_im_reg <= twiddle_im_wide + gain_im_wide;
+        cor_t_re_reg <= twiddle_re_wide;
+        cor_t_im_reg <= twiddle_im_wide;
         cor_p_re_reg <= i_product ? coef_re_wide : (side_a_re <<< FRAC);
         cor_p_im_reg <= i_product ? coef_im_wide : (side_a_im <<< FRAC);
         cor_s_re_reg <= side_s_re_reg[2];

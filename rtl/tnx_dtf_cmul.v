@@ -1,13 +1,14 @@
 // ============================================================================
 // tnx_dtf_cmul.v
-// Complex multiply by an 18-bit factor
+// Complex multiply by a twiddle or coefficient
 // ============================================================================
 
 module tnx_dtf_cmul #(
-    parameter X_W   = 29,
-    parameter W_W   = 18,
-    parameter T_W   = 33,
-    parameter LOW_W = 14
+    parameter X_W    = 29,
+    parameter W_W    = 18,
+    parameter T_W    = 33,
+    parameter LOW_W  = 14,
+    parameter DROP_W = 1
 ) (
     input wire clk,
 
@@ -35,7 +36,7 @@ module tnx_dtf_cmul #(
     // Stage 1: partial products
     // ------------------------------------------------------------------------
     // Each operand splits into a signed high part and an unsigned low part, so
-    // every product is at most 15 by 18 bits.
+    // every product is at most 15 bits by the factor width.
     wire signed [  HIGH_W-1:0] x_re_high = i_x_re[X_W-1:LOW_W];
     wire signed [  HIGH_W-1:0] x_im_high = i_x_im[X_W-1:LOW_W];
     wire signed [     LOW_W:0] x_re_low = {1'b0, i_x_re[LOW_W-1:0]};
@@ -64,11 +65,12 @@ module tnx_dtf_cmul #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: real products in units of 2^(LOW_W + 1)
+    // Stage 2: real products in units of 2^(LOW_W + DROP_W)
     // ------------------------------------------------------------------------
-    // The low part is floored at 2^LOW_W before the add and the sum is
-    // halved, so the add spans only the width of the high part and the result
-    // is the product floored once.
+    // The low part is floored at 2^LOW_W before the add and DROP_W bits of
+    // the sum are dropped, so the add spans only the width of the high part
+    // and the result is the product floored once. A factor never exceeds
+    // 1.0 in its own units, so the sum bits above REAL_W repeat the sign.
     /* verilator lint_off UNUSEDSIGNAL */
     function signed [REAL_W-1:0] combine;
         input signed [HIGH_P_W-1:0] high;
@@ -76,7 +78,7 @@ module tnx_dtf_cmul #(
         reg signed [HIGH_P_W-1:0] sum;
         begin
             sum = high + {{(HIGH_P_W - LOW_P_W + LOW_W) {low[LOW_P_W-1]}}, low[LOW_P_W-1:LOW_W]};
-            combine = sum[HIGH_P_W-1:1];
+            combine = sum[DROP_W+:REAL_W];
         end
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */

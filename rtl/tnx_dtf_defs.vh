@@ -77,6 +77,8 @@
 // Window values are unsigned with 1.0 at 2^17
 `define TNX_DTF_WIN_W        18
 `define TNX_DTF_WSUM_W       29
+// Butterfly twiddles are signed with 1.0 at 2^20
+`define TNX_DTF_TWIDDLE_W    22
 
 // ----------------------------------------------------------------------------
 // Passes, end codes and submit errors

@@ -179,8 +179,8 @@ module tnx_dtf_fft (
     // ------------------------------------------------------------------------
     // Twiddles
     // ------------------------------------------------------------------------
-    wire signed [`TNX_SC_AMP_W-1:0] twiddle_cos;
-    wire signed [`TNX_SC_AMP_W-1:0] twiddle_sin;
+    wire signed [`TNX_DTF_TWIDDLE_W-1:0] twiddle_cos;
+    wire signed [`TNX_DTF_TWIDDLE_W-1:0] twiddle_sin;
 
     tnx_dtf_twiddle u_twiddle (
         .clk    (clk),

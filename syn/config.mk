@@ -46,9 +46,8 @@ UNIT_FILES_vec_cmac           = rtl/tnx_vec_cmac.v rtl/tnx_vec_norm.v
 # Distance-to-fault engine by units
 # The engine is laid out unit by unit, each from its own files and the
 # default shared cells. The post-processor takes its CORDIC and log converter
-# from the dB unit, the preparation stage and the transform their sine
-# generator from the synthesizer, and the job queue its divider from the
-# context unit.
+# from the dB unit, the preparation stage its sine generator from the
+# synthesizer, and the job queue its divider from the context unit.
 UNIT_FILES_dtf_fetch          = rtl/tnx_dtf_fetch.v
 UNIT_FILES_dtf_regs           = rtl/tnx_dtf_regs.v rtl/tnx_dtf_regs_queue.v rtl/tnx_ctx_div.v
 UNIT_FILES_dtf_wr             = rtl/tnx_dtf_wr.v
@@ -60,7 +59,7 @@ UNIT_FILES_dtf_prep           = rtl/tnx_dtf_prep.v rtl/tnx_dtf_window.v rtl/tnx_
                                 rtl/tnx_sincos_rom.v
 UNIT_FILES_dtf_fft            = rtl/tnx_dtf_fft.v rtl/tnx_dtf_bfly.v rtl/tnx_dtf_cmul.v \
                                 rtl/tnx_dtf_buffer.v rtl/tnx_dtf_seq.v rtl/tnx_dtf_twiddle.v \
-                                rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
+                                rtl/tnx_dtf_twiddle_rom.v
 
 # SRAM macros per unit
 MACROS_ctx                    = fakeram7_64x256

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # ============================================================================
 # gen_dtf_tables.py
-# Writes the window and exponent tables of tnx_dtf
+# Writes the window, exponent and twiddle tables of tnx_dtf
 # ============================================================================
-"""Three constant tables for the sample path of tnx_dtf_prep.
+"""Three constant tables for the sample path of tnx_dtf_prep and one for
+the butterfly of tnx_dtf_fft.
 
 tnx_dtf_window_rom.v: for the Hann and the two Kaiser windows, entry i holds
 the window at t = i / 512 in 1/2^19 (two guard bits above the 18-bit value,
@@ -25,10 +26,15 @@ middle. tnx_dtf_window_log interpolates it with 16 fraction bits, so the
 window keeps its relative precision at the edges, where the linear table
 has only its absolute step.
 
+tnx_dtf_twiddle_rom.v: entry a holds cos(2 pi a / 4096) for a = 0 to 1,023,
+rounded to 1/2^20, so 1.0 is exact. tnx_dtf_twiddle reads it at a and
+1,024 - a, takes zero for a = 1,024 and folds the quadrant into the signs.
+
 The tables are checked here against their formula with the arithmetic of
 the RTL: the windows over every N from 2 to 2,048 from the position step
-floor(2^32 / (N + 1)), the mantissa over every magnitude code. With --check
-the committed files must match a fresh generation.
+floor(2^32 / (N + 1)), the mantissa over every magnitude code, and the
+folded twiddle over all 4,096 phases against half a step (2^-21) per
+component. With --check the committed files must match a fresh generation.
 """
 
 import argparse
@@ -87,6 +93,14 @@ LEVEL_K = 6165
 LEVEL_SHIFT = 16
 LEVEL_UNDER = 6.0
 LEVEL_OVER = 0.5
+
+# Twiddle table
+TWID_PHASES = 4096
+TWID_QUARTER = TWID_PHASES // 4
+TWID_ADDR_W = 10
+TWID_FRAC = 20
+TWID_MAG_W = TWID_FRAC + 1
+TWID_LIMIT = 2.0 ** -(TWID_FRAC + 1)
 
 LIMIT = 2.0 ** -17
 
@@ -168,9 +182,31 @@ def exp_table():
     return base, slope
 
 
+def twiddle_table():
+    a = np.arange(TWID_QUARTER)
+    table = np.floor(np.cos(2.0 * np.pi * a / TWID_PHASES) * (1 << TWID_FRAC) + 0.5).astype(np.int64)
+    assert table.min() >= 0 and table.max() == (1 << TWID_FRAC)
+    return table
+
+
 # ----------------------------------------------------------------------------
 # RTL arithmetic
 # ----------------------------------------------------------------------------
+def twiddle_rtl(angle, table):
+    """Cosine and sine of tnx_dtf_twiddle for angles in 1/4,096 turn."""
+    angle = np.asarray(angle, dtype=np.int64)
+    quadrant = angle >> 10
+    residual = angle & (TWID_QUARTER - 1)
+    near = table[residual]
+    far = np.where(residual == 0, 0, table[(TWID_QUARTER - residual) & (TWID_QUARTER - 1)])
+    swap = (quadrant & 1) == 1
+    cos = np.where(swap, far, near)
+    sin = np.where(swap, near, far)
+    cos = np.where(((quadrant >> 1) ^ quadrant) & 1 == 1, -cos, cos)
+    sin = np.where((quadrant >> 1) == 1, -sin, sin)
+    return cos, sin
+
+
 def window_rtl(code, position, tables):
     """Window value of tnx_dtf_window for 32-bit positions."""
     position = np.asarray(position, dtype=np.int64)
@@ -297,6 +333,20 @@ def mantissa_errors(tables):
         f"dB to linear worst relative error {worst:.3e} = 2^{math.log2(worst):6.2f} "
         f"({20 * math.log10(1 + worst):.2e} dB) over codes {MAG_MIN}..{MAG_CLIP}",
         f"exponent constant K = {EXP_K} / 2^{EXP_K_SHIFT}: high {EXP_K_HIGH}, low {EXP_K_LOW}",
+    ]
+    return worst, lines
+
+
+def twiddle_errors(table):
+    angle = np.arange(TWID_PHASES)
+    cos, sin = twiddle_rtl(angle, table)
+    exact = np.exp(2j * np.pi * angle / TWID_PHASES)
+    scale = float(1 << TWID_FRAC)
+    worst = max(np.abs(cos / scale - exact.real).max(), np.abs(sin / scale - exact.imag).max())
+    gain = np.abs((cos + 1j * sin) / scale).max() - 1.0
+    lines = [
+        f"twiddle worst component error {worst:.3e} = 2^{math.log2(worst):6.2f} over {TWID_PHASES} phases, "
+        f"largest magnitude 1 + {gain:.3e}, limit 2^-{TWID_FRAC + 1} = {TWID_LIMIT:.3e}",
     ]
     return worst, lines
 
@@ -441,6 +491,32 @@ def render_log_window(tables):
     return "\n".join(lines)
 
 
+def render_twiddle(table):
+    lines = header("tnx_dtf_twiddle_rom.v", "Quarter-wave cosine table")
+    lines += [
+        "module tnx_dtf_twiddle_rom (",
+        f"    input  wire [{TWID_ADDR_W - 1}:0] i_addr,",
+        f"    output reg  [{TWID_MAG_W - 1}:0] o_data",
+        ");",
+        "",
+        "    // Entry: cos(2 pi a / 4096) in 1/2^20",
+        "    always @(*) begin",
+        "        case (i_addr)",
+    ]
+    for a in range(TWID_QUARTER):
+        label = f"{TWID_ADDR_W}'d{a}:"
+        lines.append(f"            {label:<9} o_data = {TWID_MAG_W}'h{int(table[a]):06X};")
+    lines += [
+        f"            default:  o_data = {TWID_MAG_W}'h{0:06X};",
+        "        endcase",
+        "    end",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out-dir", default="rtl")
@@ -451,10 +527,12 @@ def main():
     window_tables = {code: window_table(code) for _, code in WINDOWS}
     log_tables = {code: log_window_table(code) for _, code in WINDOWS}
     exp = exp_table()
+    twiddle = twiddle_table()
     files = {
         "tnx_dtf_window_rom.v": render_window(window_tables),
         "tnx_dtf_exp_rom.v": render_exp(exp),
         "tnx_dtf_window_log_rom.v": render_log_window(log_tables),
+        "tnx_dtf_twiddle_rom.v": render_twiddle(twiddle),
     }
 
     ok = True
@@ -474,8 +552,10 @@ def main():
     lines += report
     mantissa_worst, report = mantissa_errors(exp)
     lines += report
+    twiddle_worst, report = twiddle_errors(twiddle)
+    lines += report
     lines.append(f"limit 2^-17 = {LIMIT:.3e} for the window, the relative log window and the mantissa")
-    if window_worst > LIMIT or log_worst > LIMIT or mantissa_worst > LIMIT:
+    if window_worst > LIMIT or log_worst > LIMIT or mantissa_worst > LIMIT or twiddle_worst > TWID_LIMIT:
         ok = False
 
     lines.insert(0, "PASS" if ok else "FAIL")

@@ -34,8 +34,8 @@ MAG_DB = 0.05
 PHASE_DEG = 0.3
 
 # The bench's own limit for the transforms held in the buffers, relative to
-# their largest value. The 18-bit twiddles alone leave about -110 dB rms per
-# stage, so twelve stages reach about -95 dB at the worst of 4,096 values.
+# their largest value. The 22-bit twiddles alone leave about -128 dB rms per
+# stage, so twelve stages reach about -113 dB at the worst of 4,096 values.
 TRANSFORM_DB = -90.0
 
 # Throughput target of the specification (section 14.9)
