@@ -1110,17 +1110,29 @@ stays below 4,096 bits and is built from flip-flops.
 ``tnx_dtf_bfly`` has ten pipeline stages after the buffer read. A forward
 butterfly forms a + b and (a - b) x conj(W), and an inverse one forms a + b W
 and a - b W. For the butterfly at offset j within its group, in a stage of
-span 2^k, W is exp(j 2 pi j / 2^(k+1)), read from ``tnx_sincos`` at the exact
-24-bit phase as an 18-bit cosine and sine. The generator peaks at 2^17 - 1, so
-each twiddle product is raised by 2^-17 of itself. The complex multiplier
-``tnx_dtf_cmul`` splits each 29-bit operand into a signed high part and an
-unsigned low part of 14 bits, so every partial product is at most 15 x 18
-bits, and forms the product in three stages. The products keep two fraction
-bits, and the adders after them are 33, 34 and 35 bits wide.
+span 2^k, W is exp(j 2 pi j / 2^(k+1)). Because L is at most 4,096, every
+twiddle lies at a whole multiple a / 4,096 of a turn.
+
+``tnx_dtf_twiddle`` reads W from ``tnx_dtf_twiddle_rom``, a generated
+quarter-wave table of cos(2 pi a / 4,096) for a from 0 to 1,023 in units of
+2^-20. It reads the table at a and at 1,024 - a, takes zero for the second
+read at a = 0, and sets both signs from the quadrant. The cosine and sine
+are 22 bits signed with 1.0 exactly at 2^20, so no gain correction follows
+the multiplier. Two delay stages keep the latency of the sine generator,
+five cycles after the index. The largest component error over all 4,096
+phases is 4.76e-7 (2^-21), checked by ``make test-dtf-prep-tables``.
+
+The complex multiplier ``tnx_dtf_cmul`` splits each 29-bit operand into a
+signed high part and an unsigned low part of 14 bits, so every partial
+product is at most 15 x 22 bits, and forms the product in three stages. The
+products keep two fraction bits, and the adders after them are 33, 34 and
+35 bits wide.
 
 The first stage of the inverse pass is the product stage. Its twiddles are
 1, the second multiplier forms Y x H for the first word and the butterfly
 multiplier takes H for the second, giving Y0 H0 + Y1 H1 and Y0 H0 - Y1 H1.
+H enters the butterfly multiplier three bits up, so that both multipliers
+give Y x H at the same scale.
 The second multiplier takes only the top 24 bits of Y, as 15 x 18 and
 11 x 18-bit partial products. Each H word is shifted left by a scale of its
 own, 0 to 10, from the leading zeros of its two components, then rounded
