@@ -1483,8 +1483,8 @@ so the load of 1,601 entries from memory stays hidden under the kernel pass.
 
 The block instantiates these cells of the engine: ``tnx_fifo`` (the FIFOs
 and the bin queue), ``tnx_ram_sp`` (the bank RAMs), ``tnx_ctx_div`` (the
-window step), ``tnx_sincos`` with ``tnx_sincos_rom`` (twiddles, sample
-rotation and the two kernel words), ``tnx_db_cordic`` with
+window step), ``tnx_sincos`` with ``tnx_sincos_rom`` (sample rotation and
+the two kernel words), ``tnx_db_cordic`` with
 ``tnx_db_atan_rom``, and ``tnx_db_log`` with ``tnx_db_log2_rom``. Its file
 list ``rtl/tnx_dtf.f`` names them beside its own modules, so the block
 builds without the engine's list and copies none of them. The synthesis
