@@ -3320,10 +3320,10 @@ therefore pass on the port figure.
 
 The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for
-them, 90 dB below full scale, belongs to the bench and not to the
-specification. It was first set at 100 dB, and was lowered to 90 dB from
-the noise of the 18-bit twiddles after the first run failed for L of 1,024
-and above. The worst value seen is 91.7 dB. Its case ``concentrated`` runs
+them, 95 dB below full scale, belongs to the bench and not to the
+specification. The worst value seen is 99.3 dB, in the job of ``tones``
+whose samples are fractions of an LSB beside two cancelling ones, and the
+others lie 112 dB or more below full scale. Its case ``concentrated`` runs
 kernels with b of -1/2, 1/4, 0 and 2^-32, whose transforms hold a few large
 bins and the rest 60 to 70 dB lower, with N = 2, N = 21 and an impulse
 (Tayberry-NEXT Design Review Results, section 5, DTF-6).

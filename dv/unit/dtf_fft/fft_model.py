@@ -36,7 +36,7 @@ PHASE_DEG = 0.3
 # The bench's own limit for the transforms held in the buffers, relative to
 # their largest value. The 22-bit twiddles alone leave about -128 dB rms per
 # stage, so twelve stages reach about -113 dB at the worst of 4,096 values.
-TRANSFORM_DB = -90.0
+TRANSFORM_DB = -95.0
 
 # Throughput target of the specification (section 14.9)
 CYCLE_BUDGET = 100000

@@ -639,9 +639,9 @@ as a known issue and does not fail the run.
   such a profile (every bin about 100 dB below P), and their reported peak
   is 0.129 dB below the reference maximum.
 - The transform unit's bench checks the kernel and input transforms read
-  from the buffers against NumPy at -90 dB of full scale, a limit of the
-  bench set from the 18-bit twiddle noise after a first run at -100 dB
-  failed for L of 1,024 and above (worst -91.7 dB). Its growth case reaches
+  from the buffers against NumPy at -95 dB of full scale, a limit of the
+  bench. The worst value seen is -99.3 dB, for samples of a fraction of an
+  LSB beside two cancelling ones (`test-dtf-fft-tones`). Its growth case reaches
   the forward shift limit only from above and never the inverse upper limit,
   and the last two forward stages cannot grow by 2 sqrt 2.
 - The distance-to-fault bench observes the pass an abort lands in by polling
