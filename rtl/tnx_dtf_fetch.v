@@ -184,9 +184,15 @@ module tnx_dtf_fetch #(
         end
     end
 
-    // Offset and page position of the next entry
+    // Offset and page position of the next entry. They are reset, although
+    // no request is sized before a setup, so that the burst sizing below
+    // reads known values from the first cycle after reset.
     always @(posedge clk) begin
-        if (setup_reg) begin
+        if (!rst_n) begin
+            ring_left_reg <= {RING_LEFT_W{1'b0}};
+            offset_reg    <= {OFFSET_W{1'b0}};
+            pos_reg       <= {PAGE_W{1'b0}};
+        end else if (setup_reg) begin
             ring_left_reg <= ring_entries - {1'b0, i_job_first};
             offset_reg    <= {{(OFFSET_W - PRODUCT_W - 3) {1'b0}}, product_reg, 3'd0};
             pos_reg       <= i_job_in_addr[PAGE_W-1:0] + {product_reg[PAGE_W-4:0], 3'd0};
@@ -241,9 +247,15 @@ module tnx_dtf_fetch #(
     end
 
     always @(posedge clk) begin
-        page_cap_reg <= (page_words > {4'd0, BURST_WORDS}) ? BURST_WORDS : page_words[4:0];
-        limit_reg    <= ring_limit;
-        size_a3_reg  <= pos_reg[3];
+        if (!rst_n) begin
+            page_cap_reg <= 5'd0;
+            limit_reg    <= {COUNT_W{1'b0}};
+            size_a3_reg  <= 1'b0;
+        end else begin
+            page_cap_reg <= (page_words > {4'd0, BURST_WORDS}) ? BURST_WORDS : page_words[4:0];
+            limit_reg    <= ring_limit;
+            size_a3_reg  <= pos_reg[3];
+        end
     end
 
     assign credit = CLAIM_MAX - claim_reg;
