@@ -1496,46 +1496,53 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. The run was made on the RTL before the sample word grew to 28
-bits per component, which widens the prep unit's 15-entry sample FIFO by 8
-bits a word and its last two stages by 4 bits a component, and has not been
-repeated since. It gave 182,455 cells and 67,181.4 um2
-with thirteen ``fakeram7_2048x39`` macros, the twelve buffer macros and the
-entry store of the prep unit (section 7.5), one above the twelve of
-Distance-to-Fault Engine Architecture, section 6. The worst setup slack
-before placement is +200.6 ps, from the product select of the sequencer into
-a 15 x 18-bit partial product of the butterfly's twiddle multiplier. The FFT
-unit ``u_fft`` takes 52,421 cells and 46,927.3 um2 with its twelve macros,
-of which the butterfly takes 39,672 cells and the worst slack is that of the
-block. The other units of the same run are listed in the following table.
+pins only. On the committed RTL it gives 184,030 cells and 67,392.8 um2,
+of which 17,518 cells are flip-flops. Its thirteen ``fakeram7_2048x39``
+macros are the twelve buffer macros and the entry store of the prep unit
+(section 7.5), one above the twelve of Distance-to-Fault Engine
+Architecture, section 6. No path fails. The worst setup slack before
+placement is +509.6 ps, on the input path from ``s_axil_wdata`` through the
+register unit into the claim counter of the fetch unit (``claim_reg``).
+
+The worst path of the FFT unit has +597.5 ps. It runs from the product
+select of the sequencer into a 15 x 22-bit partial product of the
+butterfly's twiddle multiplier (section 7.4). A 15 x 22 multiply in one
+stage is above the stage rule of Distance-to-Fault Engine Architecture,
+section 6, which allows one multiply of the 16x16 class. Before placement
+it meets timing with this margin. The units of the run are listed in the
+following table. A unit's slack is that of the worst path that ends in it.
 
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= =======================================
-``tnx_dtf_prep``  68,042  11,631.2  796.1
-``tnx_dtf_post``  35,140  4,720.4   895.7
-``tnx_dtf_wr``    14,309  2,086.2   803.7
-``tnx_dtf_regs``  7,852   1,186.5   830.7
-``tnx_dtf_fetch`` 4,753   629.7     736.2
+``tnx_dtf_prep``  68,866  11,741.0  823.9
+``tnx_dtf_fft``   53,674  47,037.7  597.5
+``tnx_dtf_post``  34,717  4,722.4   941.2
+``tnx_dtf_wr``    14,321  2,088.4   781.8
+``tnx_dtf_regs``  7,876   1,189.2   830.7
+``tnx_dtf_fetch`` 4,638   614.2     509.6
 ports                               1,065.6
 ================= ======= ========= =======================================
 
-The prep unit's area includes the entry store macro (3,353.9 um2). The
-largest submodules after the butterfly are the kernel generator (24,563
-cells, with two sine generators for one pair per cycle), the CORDIC
-(21,053), the write side's beat buffer (12,926, 20 beats of 129 bits in
-flip-flops), the log window of the prep unit (11,398) and the linear window
-of the window sum (7,770). The log window table is written as one ROM per
-window, because a single case over window, octave and segment is inferred
-as a memory of 112,640 bits, above the limit of 69,632 bits that the
-synthesis configuration sets for the block.
+The FFT unit's area includes its twelve macros and the prep unit's the
+entry store macro (3,353.9 um2 each). In the FFT unit the butterfly takes
+41,573 cells, of which the twiddle multiplier takes 17,353 and the product
+multiplier 13,380, and the twiddle generator takes 6,706. The largest
+submodules outside the butterfly are the kernel generator (24,740 cells,
+with two sine generators for one pair per cycle), the CORDIC (20,713), the
+write side's beat buffer (12,926, 20 beats of 129 bits in flip-flops), the
+log window of the prep unit (11,398) and the linear window of the window
+sum (7,770). The log window table is written as one ROM per window, because
+a single case over window, octave and segment is inferred as a memory of
+112,640 bits, above the limit of 69,632 bits that the synthesis
+configuration sets for the block.
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 182,455 cells (section 7.10), and the
+- Area. ``make synth-dtf`` gives 184,030 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
   block. It is laid out unit by unit, and the preparation stage and the
   transform, each above 40,000 cells, have not been laid out (section
@@ -1625,32 +1632,37 @@ The preparation stage and the transform are above 40,000 cells at full size
 and have not been laid out. No layout size is set for them in
 ``syn/config.mk``, so ``make pnr-dtf_prep`` and ``make pnr-dtf_fft`` stop
 before the flow starts, and ``make pnr-dtf`` and ``make pnr`` fail. Their
-flat syntheses are given in the following table. The full units come from
-``make pnr-synth-dtf_prep`` and ``make pnr-synth-dtf_fft``. The other rows come
+flat syntheses are given in the following table. The rows of the committed
+RTL come from ``make pnr-synth-dtf_prep`` and ``make pnr-synth-dtf_fft``.
+The rows of commit 7008c25 are older. That RTL had neither the log-domain
+window and 28-bit samples of the prep unit nor the twiddle table of the
+butterfly. Its full units came from the same targets, and its other rows
 from the flow's synthesis step called directly with ``UNIT`` and its file
-list, or with ``SYNTH_BLACKBOXES``, set on the command line, and no make
-target of the repository runs them. The cell counts and areas include the
-SRAM macros, of 3,350 um2 each. A black box counts as one cell of no area.
-All were made from the RTL of commit 7008c25, before the log-domain window
-of the prep unit, except the row of ``tnx_dtf_prep`` with that window, made
-by ``make pnr-synth-dtf_prep`` on the committed RTL.
+list, or with ``SYNTH_BLACKBOXES``, set on the command line. No make target
+of the repository runs them. The cell counts and areas include
+the SRAM macros, of 3,350 um2 each. A black box counts as one cell of no
+area.
 
-==================================== ====== ======== =======================
-Netlist                              Cells  Area um2 SRAM macros
-==================================== ====== ======== =======================
-``tnx_dtf_prep``                     53,555 9,884.3  one fakeram7_2048x39
-``tnx_dtf_prep``, log-domain window  64,490 11,112.5 one fakeram7_2048x39
-``tnx_dtf_kernel`` alone             21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box   31,944 7,193.7  one fakeram7_2048x39
-``tnx_dtf_fft``                      49,751 46,628.9 twelve fakeram7_2048x39
-``tnx_dtf_bfly`` alone               37,794 4,913.0  none
-``tnx_dtf_fft``, butterfly black box 12,006 41,721.6 twelve fakeram7_2048x39
-==================================== ====== ======== =======================
+==================================== ========= ====== ======== =======================
+Netlist                              RTL       Cells  Area um2 SRAM macros
+==================================== ========= ====== ======== =======================
+``tnx_dtf_prep``                     committed 64,995 11,199.3 one fakeram7_2048x39
+``tnx_dtf_fft``                      committed 51,826 46,822.5 twelve fakeram7_2048x39
+``tnx_dtf_prep``                     7008c25   53,555 9,884.3  one fakeram7_2048x39
+``tnx_dtf_kernel`` alone             7008c25   21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box   7008c25   31,944 7,193.7  one fakeram7_2048x39
+``tnx_dtf_fft``                      7008c25   49,751 46,628.9 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone               7008c25   37,794 4,913.0  none
+``tnx_dtf_fft``, butterfly black box 7008c25   12,006 41,721.6 twelve fakeram7_2048x39
+==================================== ========= ====== ======== =======================
 
 Both units would fit a split like that of the vector unit (section 6.1).
-The kernel generator and the butterfly are each below 40,000 cells at full
-size and could be laid out first as blocks, then placed as hard blocks in
-their parents. Neither has been tried.
+At commit 7008c25 the kernel generator and the butterfly were each below
+40,000 cells at full size and could be laid out first as blocks, then
+placed as hard blocks in their parents. On the committed RTL the butterfly
+takes 41,573 cells in ``make synth-dtf`` (section 7.10). It has not been
+synthesized alone, so whether it still fits below 40,000 cells is not known.
+No split has been tried.
 
 7.13 Error Budget
 -----------------

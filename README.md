@@ -216,14 +216,13 @@ others, so no single report lists all eight.
 The distance-to-fault engine is laid out unit by unit from the same
 `syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
 whole at its default parameters, and `make pnr-dtf` runs its six units. Its
-preparation stage (64,490 cells with its log-domain window) and its
-transform (49,751 cells, both by `make
-pnr-synth-dtf_<unit>`) have no layout size or split yet, so `make
-pnr-dtf_prep` and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf`
-fails (Tayberry-NEXT Engine Design Description, section 7.12). The other four
-units passed, as listed in the following table, the fetch, register and
-write units from commit 7008c25 and the post-processor from commit 90ead1c,
-each alone with four threads.
+preparation stage (64,995 cells by `make pnr-synth-dtf_prep`) and its
+transform (51,826 cells by `make pnr-synth-dtf_fft`) have no layout size or
+split yet, so `make pnr-dtf_prep` and `make pnr-dtf_fft` stop before the
+flow and `make pnr-dtf` fails (Tayberry-NEXT Engine Design Description,
+section 7.12). The other four units passed, as listed in the following
+table, the fetch, register and write units from commit 7008c25 and the
+post-processor from commit 90ead1c, each alone with four threads.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -269,12 +268,15 @@ distance-to-fault engine's netlist from `make synth-dtf`, with the same cell
 models, conversion and reset bench. `make gate-case-dtf` runs the case
 `subst_clip` on the netlist, judges it with the block's trace checker, runs
 it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
-traces are identical, cycles included. On the netlist of the committed RTL
-(182,455 cells, 17,370 flip-flops and 13 `fakeram7_2048x39` macros), `make
-gate-reset-dtf` passed with no unknown control output in 286 cycles, and
-`make gate-case-dtf` passed in 15,668 cycles with a trace identical to that
-of the RTL run (Tayberry-NEXT Testbench, section 8.1). Its build took under
-five minutes.
+traces are identical, cycles included (Tayberry-NEXT Testbench, section
+8.1). On the netlist of the committed RTL (184,030 cells, 17,518 flip-flops
+and 13 `fakeram7_2048x39` macros), `make gate-case-dtf` passed in 15,668
+cycles with a trace identical to that of the RTL run (6,746 lines). `make
+gate-reset-dtf` failed. Every control output was low in reset, but
+`m_axi_arvalid` was unknown from cycle 20 to the end of the run at cycle
+286, which the bench counts as 266 errors (section Known issues). The case
+bench's build took 11 minutes on a loaded machine, with its largest process
+at 2.7 GB.
 
 ## Distance-to-fault engine
 
@@ -326,11 +328,12 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
-on the committed RTL gave 182,455 cells and 67,181 um2 for its six units,
-with thirteen `fakeram7_2048x39` macros (one above the twelve of the plan,
-for the entry store of the prep unit), a worst setup slack of +200.6 ps
-before placement and no failing path. The figures of each unit are given in
-the Tayberry-NEXT Engine Design Description, section 7.10.
+on the committed RTL gave 184,030 cells and 67,393 um2 for its six units,
+with 17,518 flip-flops and thirteen `fakeram7_2048x39` macros (one above
+the twelve of the plan, for the entry store of the prep unit), a worst
+setup slack of +509.6 ps before placement and no failing path. The figures
+of each unit are given in the Tayberry-NEXT Engine Design Description,
+section 7.10.
 
 ## Release status
 
@@ -341,10 +344,10 @@ On the committed RTL `make synth`, `make gate-reset` and `make gate-case`
 passed outside CI, and every unit passed its layout (section Layout), each
 in its own run, so `make pnr` as one run of all eight units has not been
 made. No release is tagged. The distance-to-fault engine's top-level, unit,
-coverage, formal and mutant checks run in CI, and `make gate-reset-dtf` and
-`make gate-case-dtf` passed outside CI. Four of its six units passed their
-layout, and its preparation stage and transform have none, so it is not a
-release either.
+coverage, formal and mutant checks run in CI. Outside CI `make
+gate-case-dtf` passed and `make gate-reset-dtf` failed on the netlist of the
+committed RTL. Four of its six units passed their layout, and its
+preparation stage and transform have none, so it is not a release either.
 
 ## Known issues
 
@@ -583,28 +586,50 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 182,455 cells (`make
+- The distance-to-fault engine synthesizes to 184,030 cells (`make
   synth-dtf`), well above the estimate of 40,000 to 60,000 in
   Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
-  built at full width. It is laid out unit by unit, and its fetch,
-  register, write and post units pass (section Layout). Its preparation
-  stage and transform are above 40,000 cells and have neither a layout size
-  nor a split, so `make pnr-dtf` fails and the block cannot be part of a
-  release. Laying out the kernel generator (21,855 cells) and the butterfly
-  (37,794) as blocks of their parents, as the vector unit does with its
-  multiply-add, would leave parents of 31,944 and 12,006 cells, by the
-  flow's synthesis step run outside the make targets. The unit layouts time
-  the paths between the units only through the port budgets of the
-  constraint file, and each unit has paths from an input to an output with
-  no register between (for example `i_job_stop` to `m_axi_rready` in the
-  fetch unit), so no timing of the assembled block after placement exists. It has thirteen
+  built at full width. It is laid out unit by unit, and its fetch, register,
+  write and post units pass (section Layout). Its preparation stage and
+  transform are above 40,000 cells and have neither a layout size nor a
+  split, so `make pnr-dtf` fails and the block cannot be part of a release.
+  On the RTL of commit 7008c25, laying out the kernel generator (21,855
+  cells) and the butterfly (37,794) as blocks of their parents, as the
+  vector unit does with its multiply-add, would have left parents of 31,944
+  and 12,006 cells, by the flow's synthesis step run outside the make
+  targets. On the committed RTL `make synth-dtf` gives the butterfly 41,573
+  cells, and it has not been synthesized alone. The unit layouts time the
+  paths between the units only through the port budgets of the constraint
+  file, and each unit has paths from an input to an output with no register
+  between (for example `i_job_stop` to `m_axi_rready` in the fetch unit), so
+  no timing of the assembled block after placement exists. It has thirteen
   `fakeram7_2048x39` macros, because the entry store of the prep unit adds
   one to the twelve of the same section. Its worst setup slack before
-  placement is +200.6 ps, on the product select into the twiddle
-  multiplier's 15 x 18 partial product.
+  placement is +509.6 ps, on the input path from `s_axil_wdata` through the
+  register unit into the claim counter of the fetch unit. The transform's
+  worst is +597.5 ps, on the product select into a 15 x 22 partial product
+  of the twiddle multiplier. That stage holds a larger multiply than the one
+  16x16-class multiply per stage of the same section's stage rules.
+- `make gate-reset-dtf` fails on the netlist of the committed RTL.
+  `m_axi_arvalid` is unknown from cycle 20, after a reset of 16 cycles, to
+  the end of the run. The fetch unit's burst size stage `limit_reg` is not
+  reset and takes the lesser of the requests left and the ring entries left.
+  Both `ring_left_reg` and the job's ring size are unknown after reset, and
+  simulation carries them through the comparison, in the RTL as in the
+  netlist, although the result is zero whenever `left_reg` is zero, as it is
+  from the first reset edge. `burst_ok_reg` then turns unknown in the first
+  cycle after reset and reaches `m_axi_arvalid` through the issue logic. The
+  same bench on the RTL in Icarus shows the same unknown `burst_ok_reg` but
+  passes, because an `if` statement takes an unknown condition as false.
+  Yosys's `sat` command, run outside the make targets on the fetch unit
+  alone from a free initial state, with two reset cycles, no job start and
+  every other input free, found `m_axi_arvalid` low in each of the 38 cycles
+  after reset that it checked, so the unknown is taken to come from the
+  simulation and not from the logic. The netlist still misses the release
+  rule that every control output is known after reset.
 - ``test-dtf-budget_stage_loss`` fails (Tayberry-NEXT Design Review
   Results, section 8, IL-12). Two full-scale entries cancel at one bin,
   where the errors of their 18-bit twiddles add instead, and 2,046 entries
