@@ -1647,6 +1647,9 @@ area.
 Netlist                              RTL       Cells  Area um2 SRAM macros
 ==================================== ========= ====== ======== =======================
 ``tnx_dtf_prep``                     committed 64,995 11,199.3 one fakeram7_2048x39
+``tnx_dtf_kernel`` alone             committed 21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box   committed 44,063 8,574.3  one fakeram7_2048x39
+``tnx_dtf_prep``, two black boxes    committed 32,436 7,296.6  one fakeram7_2048x39
 ``tnx_dtf_fft``                      committed 51,826 46,822.5 twelve fakeram7_2048x39
 ``tnx_dtf_prep``                     7008c25   53,555 9,884.3  one fakeram7_2048x39
 ``tnx_dtf_kernel`` alone             7008c25   21,855 2,712.0  none
@@ -1656,10 +1659,18 @@ Netlist                              RTL       Cells  Area um2 SRAM macros
 ``tnx_dtf_fft``, butterfly black box 7008c25   12,006 41,721.6 twelve fakeram7_2048x39
 ==================================== ========= ====== ======== =======================
 
+The row with two black boxes takes both the kernel generator and the log
+window as black boxes. The black-box runs of the committed RTL end in an
+error of the flow after Yosys has written its statistics, because OpenROAD
+cannot read the parameters that the black box instance keeps, and the
+figures are taken from those statistics.
+
 Both units would fit a split like that of the vector unit (section 6.1).
 At commit 7008c25 the kernel generator and the butterfly were each below
 40,000 cells at full size and could be laid out first as blocks, then
-placed as hard blocks in their parents. On the committed RTL the butterfly
+placed as hard blocks in their parents. On the committed RTL the prep unit
+with only its kernel generator as a block stays above 40,000 cells, so its
+log window would have to become a block as well. The butterfly
 takes 41,573 cells in ``make synth-dtf`` (section 7.10). It has not been
 synthesized alone, so whether it still fits below 40,000 cells is not known.
 No split has been tried.

@@ -600,8 +600,10 @@ as a known issue and does not fail the run.
   cells) and the butterfly (37,794) as blocks of their parents, as the
   vector unit does with its multiply-add, would have left parents of 31,944
   and 12,006 cells, by the flow's synthesis step run outside the make
-  targets. On the committed RTL `make synth-dtf` gives the butterfly 41,573
-  cells, and it has not been synthesized alone. The unit layouts time the
+  targets. On the committed RTL the prep unit with the kernel generator as
+  a block keeps 44,063 cells, and 32,436 with its log-domain window as a
+  second block, by the same step. `make synth-dtf` gives the butterfly
+  41,573 cells, and it has not been synthesized alone. The unit layouts time the
   paths between the units only through the port budgets of the constraint
   file, and each unit has paths from an input to an output with no register
   between (for example `i_job_stop` to `m_axi_rready` in the fetch unit), so
