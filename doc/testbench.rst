@@ -817,9 +817,8 @@ Specification, section 14.4.1, as a direct double-precision sum. The phase
 word of every term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers,
 so the direct sum carries no phase rounding beyond the final conversion. A
 second evaluation uses ``scipy.signal.czt``, and a job whose two evaluations
-differ by more than 1e-8 P fails. The largest difference seen is 2.2e-10 P
-(``make test-dtf-random_jobs_66``), over the 65 cases that the block had at
-the time, of its 93 now.
+differ by more than 1e-8 P fails. The largest difference over the 113 cases
+is 1.1e-9 P (``make test-dtf-il_edge_codes``).
 
 From X_m the model derives the reference codes, flags, peak bin and first bin
 of Interface Specification, section 14.4.2, the substitution and clip counts,

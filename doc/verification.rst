@@ -3206,21 +3206,21 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
-``.ci/run`` was run on a clean clone of main with an empty HOME, restricted
-to two cores (``taskset -c 0,1``), while a layout, synthesis and the
-gate-level tests ran on other cores. It took 2,429 s and ended with exit 0.
-It printed 338 passed and 2 failed in ``make test``, both listed as known
-issues, passed both coverage reports and 32 of 32 proofs, and killed every
-mutant row or proved it equivalent, with m76 waived (112 killed, 7 proved
-equivalent). An earlier two-core run
-on a loaded machine took 4,646 s without its last five mutant rows, with
-about 31 minutes for lint, elab, test and coverage, 5 for formal and 42 for
-mutants, so the time depends strongly on the load.
+``.ci/run`` was run on a clean clone of main at commit 6577d72, which held
+340 tests, 32 proofs and 120 mutant rows, with an empty HOME, restricted to
+two cores (``taskset -c 0,1``), while a layout, synthesis and the gate-level
+tests ran on other cores. It took 2,429 s and ended with exit 0. It printed
+338 passed and 2 failed in ``make test``, both listed as known issues, passed
+both coverage reports and 32 of 32 proofs, and killed every mutant row or
+proved it equivalent, with m76 waived (112 killed, 7 proved equivalent). An
+earlier two-core run on a loaded machine took 4,646 s without its last five
+mutant rows, with about 31 minutes for lint, elab, test and coverage, 5 for
+formal and 42 for mutants, so the time depends strongly on the load.
 
-``make test`` holds 340 tests: 89 unit-bench targets (62 of the engine, the
-model self-test included, and 27 of the distance-to-fault engine) and 251
+``make test`` holds 352 tests: 89 unit-bench targets (62 of the engine, the
+model self-test included, and 27 of the distance-to-fault engine) and 263
 top-level cases (150 of the engine, of which 21 run on the four-instance
-build, and 101 of the distance-to-fault engine). ``make formal`` holds 32
+build, and 113 of the distance-to-fault engine). ``make formal`` holds 32
 entries, and ``dv/mutants/mutants.tsv`` holds 121 rows, 90 of the engine and
 31 of the distance-to-fault engine.
 
@@ -3918,7 +3918,8 @@ own cycles, so waits on the kernel stream, the samples, the bin room and
 the read and write sides are left out, and the kernel rate of the
 preparation unit is not proved. The two proofs each assume the start and
 end behaviour that the other proves. A run of ``make formal-dtf`` on the
-committed RTL passed all five entries.
+committed RTL passed all five entries, and ``formal-dtf-fft-reach`` reached
+its last cover at step 57 of 80.
 
 16.4 Coverage
 -------------
@@ -3928,8 +3929,8 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). A run of ``make coverage-dtf`` merged all 102 cases and measured
-99.69 % of lines (326 of 327) and 100.00 % of branches (428 of 428), with 27
+15.1). A run of ``make coverage-dtf`` merged all 113 cases and measured
+99.70 % of lines (331 of 332) and 100.00 % of branches (430 of 430), with 27
 of 27 cover points. The line not reached is the empty default of the staging
 register write decode in ``tnx_dtf_regs.v``.
 
@@ -3941,25 +3942,31 @@ control logic and 15 in the datapath, in proportion to the units' candidate
 lines, and committed before any run. Row m79 left the table when the window
 multiply of its line was replaced by the log-domain window, and row m126, a
 datapath row in the transform's sequencer, was drawn in its place with seed
-tnx-dtf-2. Row m127 was picked by hand on the preparation unit's sample
+tnx-dtf-2. Row m75 left the table when the twiddle gain term of its line was
+removed with the 22-bit twiddle table, and row m128, a datapath row in the
+butterfly, was drawn in its place with seed tnx-dtf-3. A draw of one row
+always gives a datapath row, because the control share is half the count
+rounded down. Row m127 was picked by hand on the preparation unit's sample
 register. It clears the four bits of each component below the former 24-bit
-sample word, and ``test-dtf-input_rounding`` kills it, because every bin of
-both jobs then exceeds the error limit, by up to 1.74 times.
+sample word, and ``test-dtf-input_rounding`` kills it, because all 2,048 bins
+of its first job and 2,047 of its second then exceed the error limit, by up to
+1.68 times.
 
 Twenty-eight rows are killed by the test in their row. Twelve rows were first
 run against top-level cases and then moved to the unit bench of their unit,
-where each was run again and killed within about ten seconds. m91 and m93 are
-proved equivalent (``dv/dtf/formal/m91.sby``, which assumes the 8-byte
-alignment that the submit checks keep, and ``dv/dtf/formal/m93.eqy``). One of
-the 28, m75, drops a term of the twiddle gain, which keeps every top-level
-case inside the specification's limits, and is killed by the transform unit's
-tone case (``test-dtf-fft-tones``, floor 84.5 dB against 85 dB). m76 is
-waived: it resets the preparation unit's active flag to one, which changes
-that unit's idle ready, and its stored flag where the N field reads 0, with no
-store read issued. The read side offers no entry before the first job starts.
-These outcomes come from a run of ``make mutants MUTANT_UNITS=dtf
-MUTANT_JOBS=2`` on the committed RTL, which ended with 28 killed, 2 proved
-equivalent, 1 waived and 0 survived.
+where each was run again and killed. m91 and m93 are proved equivalent
+(``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment that the submit
+checks keep, and ``dv/dtf/formal/m93.eqy``). m128 leaves the first stage of
+the butterfly's write address delay unloaded, so the words take the address
+left in that stage by the random initial state, and ``test-dtf-fft-random``
+stops on the transform checker's saturation assertion. m76 is waived: it
+resets the preparation unit's active flag to one, which changes that unit's
+idle ready, and its stored flag where the N field reads 0, with no store read
+issued. The read side offers no entry before the first job starts. These
+outcomes come from a run of ``make mutants MUTANT_UNITS=dtf MUTANT_JOBS=2`` on
+the committed RTL, which ended with 28 killed, 2 proved equivalent, 1 waived
+and 0 survived in 27 minutes. A row took 18 to 109 s with its build on a unit
+bench and 136 to 151 s on a top-level case.
 
 16.6 Gate-Level Simulation
 --------------------------
