@@ -1609,7 +1609,7 @@ the run, taken with ``/usr/bin/time -v`` around the make target.
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 Unit      Layout size Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
-dtf_fetch full        5,202  654.0    +413.9   +75.3   +802.5   +36.6   0   0        4.8     2.7
+dtf_fetch full        5,263  662.6    +453.6   +91.2   +808.5   +46.7   0   0        15.1    3.6
 dtf_regs  full        6,619  1,022.4  +418.6   +102.0  +667.9   +50.2   0   0        10.0    3.4
 dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        22.9    5.7
 dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        26.3    9.0
@@ -1617,12 +1617,13 @@ dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0   
 
 Each unit ran with four threads, one at a time beside other work on the
 machine, at the flow's 40 % utilization and with the repair margins of the
-engine's units (20 ps for setup and 10 ps for hold). The fetch, register
-and write units ran from commit 7008c25 and the post-processor from commit
-90ead1c, which differs only in the summary script. Detailed routing reached
-no violation in its fourth iteration in the fetch and write units, from 738
-and 3,153 after the first, and in its fifth in the register unit and the
-post-processor, from 1,781 and 5,697. The first run of the post-processor
+engine's units (20 ps for setup and 10 ps for hold). The fetch unit ran
+from commit ea75245, the register and write units from commit 7008c25 and
+the post-processor from commit 90ead1c, which differs only in the summary
+script, and none of their RTL has changed since. Detailed routing reached no
+violation in its fourth iteration in the write unit, from 3,153 after the
+first, in its fifth in the register unit and the post-processor, from 1,781
+and 5,697, and in its sixth in the fetch unit, from 747. The first run of the post-processor
 was ended by the kernel's out-of-memory killer in detailed routing at
 7.4 GiB, while other work held most of the memory. Its worst slack after
 global routing was +198.6 ps for setup and +22.2 ps for hold, as the flow's

@@ -221,12 +221,13 @@ transform (51,826 cells by `make pnr-synth-dtf_fft`) have no layout size or
 split yet, so `make pnr-dtf_prep` and `make pnr-dtf_fft` stop before the
 flow and `make pnr-dtf` fails (Tayberry-NEXT Engine Design Description,
 section 7.12). The other four units passed, as listed in the following
-table, the fetch, register and write units from commit 7008c25 and the
-post-processor from commit 90ead1c, each alone with four threads.
+table, the fetch unit from commit ea75245, the register and write units
+from commit 7008c25 and the post-processor from commit 90ead1c, each with
+four threads, and their RTL is unchanged since.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_dtf_fetch | full | 5,202 | 654.0 | +413.9 | +75.3 | +802.5 | +36.6 | 0 | 0 | 4.8 |
+| tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 15.1 |
 | tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 10.0 |
 | tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 22.9 |
 | tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 26.3 |
@@ -238,7 +239,7 @@ reached none, with a peak of 18.9 GB. The unit has its own power grid script
 macros on M5 and M6 only and left the M4 power pins of the SRAM macros
 unconnected, which the final report's power grid check refused.
 
-Detailed routes with four threads held 2.7 GB (tnx_dtf_fetch) to 16.3 GB
+Detailed routes with four threads held 3.4 GB (tnx_dtf_regs) to 16.3 GB
 (tnx_db), and the vector unit's with six threads 18.9 GB, so at most two
 run beside each other on 24 GB, and the vector unit's only beside the
 smallest units. `make pnr` runs two units at a time in its list order and
