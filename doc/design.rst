@@ -1496,15 +1496,12 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. On the committed RTL it gives 184,030 cells and 67,392.8 um2,
+pins only. On the committed RTL it gives 182,966 cells and 67,288.4 um2,
 of which 17,518 cells are flip-flops. Its thirteen ``fakeram7_2048x39``
 macros are the twelve buffer macros and the entry store of the prep unit
 (section 7.5), one above the twelve of Distance-to-Fault Engine
 Architecture, section 6. No path fails. The worst setup slack before
-placement is +509.6 ps, on the input path from ``s_axil_wdata`` through the
-register unit into the claim counter of the fetch unit (``claim_reg``).
-
-The worst path of the FFT unit has +597.5 ps. It runs from the product
+placement is +597.5 ps, in the FFT unit. The path runs from the product
 select of the sequencer into a 15 x 22-bit partial product of the
 butterfly's twiddle multiplier (section 7.4). A 15 x 22 multiply in one
 stage is above the stage rule of Distance-to-Fault Engine Architecture,
@@ -1515,21 +1512,21 @@ following table. A unit's slack is that of the worst path that ends in it.
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= =======================================
-``tnx_dtf_prep``  68,866  11,741.0  823.9
-``tnx_dtf_fft``   53,674  47,037.7  597.5
-``tnx_dtf_post``  34,717  4,722.4   941.2
-``tnx_dtf_wr``    14,321  2,088.4   781.8
+``tnx_dtf_prep``  68,610  11,714.0  823.9
+``tnx_dtf_fft``   53,661  47,034.6  597.5
+``tnx_dtf_post``  33,835  4,638.0   927.2
+``tnx_dtf_wr``    14,308  2,087.2   715.2
 ``tnx_dtf_regs``  7,876   1,189.2   830.7
-``tnx_dtf_fetch`` 4,638   614.2     509.6
+``tnx_dtf_fetch`` 4,738   625.4     674.8
 ports                               1,065.6
 ================= ======= ========= =======================================
 
 The FFT unit's area includes its twelve macros and the prep unit's the
 entry store macro (3,353.9 um2 each). In the FFT unit the butterfly takes
-41,573 cells, of which the twiddle multiplier takes 17,353 and the product
-multiplier 13,380, and the twiddle generator takes 6,706. The largest
-submodules outside the butterfly are the kernel generator (24,740 cells,
-with two sine generators for one pair per cycle), the CORDIC (20,713), the
+41,630 cells, with both complex multipliers, and the twiddle generator
+6,612. The largest
+submodules outside the butterfly are the kernel generator (24,484 cells,
+with two sine generators for one pair per cycle), the CORDIC (19,831), the
 write side's beat buffer (12,926, 20 beats of 129 bits in flip-flops), the
 log window of the prep unit (11,398) and the linear window of the window
 sum (7,770). The log window table is written as one ROM per window, because
@@ -1542,7 +1539,7 @@ configuration sets for the block.
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 184,030 cells (section 7.10), and the
+- Area. ``make synth-dtf`` gives 182,966 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
   block. It is laid out unit by unit, and the preparation stage and the
   transform, each above 40,000 cells, have not been laid out (section
@@ -1672,7 +1669,7 @@ At commit 7008c25 the kernel generator and the butterfly were each below
 placed as hard blocks in their parents. On the committed RTL the prep unit
 with only its kernel generator as a block stays above 40,000 cells, so its
 log window would have to become a block as well. The butterfly
-takes 41,573 cells in ``make synth-dtf`` (section 7.10). It has not been
+takes 41,630 cells in ``make synth-dtf`` (section 7.10). It has not been
 synthesized alone, so whether it still fits below 40,000 cells is not known.
 No split has been tried.
 

@@ -329,10 +329,10 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
-on the committed RTL gave 184,030 cells and 67,393 um2 for its six units,
+on the committed RTL gave 182,966 cells and 67,288 um2 for its six units,
 with 17,518 flip-flops and thirteen `fakeram7_2048x39` macros (one above
 the twelve of the plan, for the entry store of the prep unit), a worst
-setup slack of +509.6 ps before placement and no failing path. The figures
+setup slack of +597.5 ps before placement and no failing path. The figures
 of each unit are given in the Tayberry-NEXT Engine Design Description,
 section 7.10.
 
@@ -587,7 +587,7 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 184,030 cells (`make
+- The distance-to-fault engine synthesizes to 182,966 cells (`make
   synth-dtf`), well above the estimate of 40,000 to 60,000 in
   Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
@@ -604,17 +604,15 @@ as a known issue and does not fail the run.
   targets. On the committed RTL the prep unit with the kernel generator as
   a block keeps 44,063 cells, and 32,436 with its log-domain window as a
   second block, by the same step. `make synth-dtf` gives the butterfly
-  41,573 cells, and it has not been synthesized alone. The unit layouts time the
+  41,630 cells, and it has not been synthesized alone. The unit layouts time the
   paths between the units only through the port budgets of the constraint
   file, and each unit has paths from an input to an output with no register
   between (for example `i_job_stop` to `m_axi_rready` in the fetch unit), so
   no timing of the assembled block after placement exists. It has thirteen
   `fakeram7_2048x39` macros, because the entry store of the prep unit adds
   one to the twelve of the same section. Its worst setup slack before
-  placement is +509.6 ps, on the input path from `s_axil_wdata` through the
-  register unit into the claim counter of the fetch unit. The transform's
-  worst is +597.5 ps, on the product select into a 15 x 22 partial product
-  of the twiddle multiplier. That stage holds a larger multiply than the one
+  placement is +597.5 ps, on the product select into a 15 x 22 partial
+  product of the twiddle multiplier. That stage holds a larger multiply than the one
   16x16-class multiply per stage of the same section's stage rules.
 - `make gate-reset-dtf` fails on the netlist of the committed RTL.
   `m_axi_arvalid` is unknown from cycle 20, after a reset of 16 cycles, to
