@@ -678,21 +678,21 @@ Interrupt           ``irq``
 =================== ========================================================
 
 The results on the netlist from ``make synth-dtf`` on the committed RTL
-(182,455 cells, of which 17,370 are flip-flops and 13 are
+(182,966 cells, of which 17,518 are flip-flops and 13 are
 ``fakeram7_2048x39`` macros) are listed in the following table. Times are
 wall-clock times on a shared machine.
 
 ======================= ============================ ======= ==================
 Target                  Result                       Cycles  Time
 ======================= ============================ ======= ==================
-``make gate-reset-dtf`` pass, no unknown control     286     simulation 11 s
+``make gate-reset-dtf`` pass, no unknown control     286     simulation 33 s
                         output, all low in reset
-``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 16 s,
-                        pass, trace identical to the         build 236 s,
-                        RTL run (6,746 lines)                simulation 2 s
+``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 41 s,
+                        pass, trace identical to the         build 676 s,
+                        RTL run (6,746 lines)                simulation 5 s
 ======================= ============================ ======= ==================
 
-The converted netlist holds 17,370 ``always @(posedge clk)`` blocks, one per
+The converted netlist holds 17,518 ``always @(posedge clk)`` blocks, one per
 flip-flop, counted on this netlist. On the netlist before the log-domain
 window of the prep unit (171,663 cells) each Yosys run of the conversion
 peaked at 0.56 GB, and the Verilator build with two C++ jobs peaked at about

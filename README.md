@@ -270,14 +270,11 @@ models, conversion and reset bench. `make gate-case-dtf` runs the case
 `subst_clip` on the netlist, judges it with the block's trace checker, runs
 it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
 traces are identical, cycles included (Tayberry-NEXT Testbench, section
-8.1). On the netlist of the committed RTL (184,030 cells, 17,518 flip-flops
-and 13 `fakeram7_2048x39` macros), `make gate-case-dtf` passed in 15,668
-cycles with a trace identical to that of the RTL run (6,746 lines). `make
-gate-reset-dtf` failed. Every control output was low in reset, but
-`m_axi_arvalid` was unknown from cycle 20 to the end of the run at cycle
-286, which the bench counts as 266 errors (section Known issues). The case
-bench's build took 11 minutes on a loaded machine, with its largest process
-at 2.7 GB.
+8.1). On the netlist of the committed RTL (182,966 cells, 17,518 flip-flops
+and 13 `fakeram7_2048x39` macros), `make gate-reset-dtf` passed with no
+unknown control output in 286 cycles, and `make gate-case-dtf` passed in
+15,668 cycles with a trace identical to that of the RTL run (6,746 lines).
+The case bench's build took 11 minutes beside other work.
 
 ## Distance-to-fault engine
 
@@ -345,9 +342,9 @@ On the committed RTL `make synth`, `make gate-reset` and `make gate-case`
 passed outside CI, and every unit passed its layout (section Layout), each
 in its own run, so `make pnr` as one run of all eight units has not been
 made. No release is tagged. The distance-to-fault engine's top-level, unit,
-coverage, formal and mutant checks run in CI. Outside CI `make
-gate-case-dtf` passed and `make gate-reset-dtf` failed on the netlist of the
-committed RTL. Four of its six units passed their layout, and its
+coverage, formal and mutant checks run in CI, and `make gate-reset-dtf` and
+`make gate-case-dtf` passed outside CI. Four of its six units passed their
+layout, and its
 preparation stage and transform have none, so it is not a release either.
 
 ## Known issues
@@ -614,23 +611,6 @@ as a known issue and does not fail the run.
   placement is +597.5 ps, on the product select into a 15 x 22 partial
   product of the twiddle multiplier. That stage holds a larger multiply than the one
   16x16-class multiply per stage of the same section's stage rules.
-- `make gate-reset-dtf` fails on the netlist of the committed RTL.
-  `m_axi_arvalid` is unknown from cycle 20, after a reset of 16 cycles, to
-  the end of the run. The fetch unit's burst size stage `limit_reg` is not
-  reset and takes the lesser of the requests left and the ring entries left.
-  Both `ring_left_reg` and the job's ring size are unknown after reset, and
-  simulation carries them through the comparison, in the RTL as in the
-  netlist, although the result is zero whenever `left_reg` is zero, as it is
-  from the first reset edge. `burst_ok_reg` then turns unknown in the first
-  cycle after reset and reaches `m_axi_arvalid` through the issue logic. The
-  same bench on the RTL in Icarus shows the same unknown `burst_ok_reg` but
-  passes, because an `if` statement takes an unknown condition as false.
-  Yosys's `sat` command, run outside the make targets on the fetch unit
-  alone from a free initial state, with two reset cycles, no job start and
-  every other input free, found `m_axi_arvalid` low in each of the 38 cycles
-  after reset that it checked, so the unknown is taken to come from the
-  simulation and not from the logic. The netlist still misses the release
-  rule that every control output is known after reset.
 - ``test-dtf-budget_stage_loss`` fails (Tayberry-NEXT Design Review
   Results, section 8, IL-12). Two full-scale entries cancel at one bin,
   where the errors of their 18-bit twiddles add instead, and 2,046 entries
