@@ -1549,29 +1549,33 @@ The following limits are known and were left in the design.
   kernel would halve the kernel rate. The CORDIC and the sine generators are
   the engine's cells at the engine's widths, and the FIFOs of the block sit
   in flip-flops.
-- Accuracy near impulses. The 18-bit twiddles and the 18-bit coefficients
-  of the product stage set the error floor near strong reflections, at
-  -88.9 dB relative to P in ``make test-dtf-fft-tones``, and at -91.7 dB for
-  kernels concentrated in a few bins in ``make test-dtf-fft-concentrated``.
-  In ``make test-dtf-level_20db``, ``test-dtf-level_40db`` and
-  ``test-dtf-level_60db`` the worst complex error over all bins is -88.1 dB
-  relative to P in each, at the bins next to the single reflection, while
-  the bins outside the band within 40 dB of P stay at -110.6 dB in each. The limit is 85 dB below P (Interface Specification, section
-  14.4.3). Random coefficients reach -110.2 dB in ``make
-  test-dtf-fft-random``. Where two full-scale entries cancel at a bin, the
-  twiddle errors of the two add there and take 0.929 of the allowed error in
-  ``make test-dtf-budget_twiddle`` (section 7.13).
+- Accuracy at b = 0 and near impulses. With chirp word b = 0 the rounding
+  of the kernel pass and of the product stage adds errors that the entries
+  do not average away (section 7.13). They set the error floor of ``make
+  test-dtf-fft-concentrated`` at -89.6 dB relative to P, in its job with
+  b = 0 and an impulse, and a job at b = 0 searched in the model of section
+  7.13 misses the limit of 85 dB below P (Interface Specification, section
+  14.4.3). Near strong reflections the 22-bit twiddles and the 18-bit
+  coefficients of the product stage leave -98.1 dB in ``make
+  test-dtf-fft-tones``. In ``make test-dtf-level_20db``,
+  ``test-dtf-level_40db`` and ``test-dtf-level_60db`` the worst complex
+  error is -88.1 dB relative to P in each, at bins within 40 dB of P where
+  the rounding of the output codes leads, and the bins more than 40 dB below
+  P stay at -124.1 dB. Random coefficients reach -118.2 dB in ``make
+  test-dtf-fft-random``.
 - Rounding of the first input stage. The largest sample component of a
   job lies near full scale, so the first input stage nearly always takes a
   block shift of 2. Its outputs are rounded half up, as in every butterfly
   stage, so a tie rounds the same way in every sample, and samples below
   1.5 steps of the 28-bit word vanish together. In ``make
   test-dtf-input_rounding`` the second job, whose 2,046 weak samples have
-  components of 6, takes 0.440 of the allowed error, and the first, with
-  components of 8, takes 0.283. ``make test-dtf-prep-window`` gives these
-  sample values for the same entries. Section 7.13 gives the worst cases
-  found, 0.521 of the limit for equal samples that tie and a miss of the
-  limit where vanishing samples meet the twiddle error.
+  components of 6, takes 0.615 of the allowed error, and the first, with
+  components of 8, takes 0.295. Both have chirp words 0, and the rounding
+  of the kernel pass adds 3.1e-5 P to each at bin 0. ``make
+  test-dtf-prep-window`` gives these sample values for the same entries.
+  Section 7.13 gives the worst cases found, 0.687 of the limit for equal
+  samples that tie beside entries that cancel, and a miss of the limit
+  where such ties meet the kernel pass and the product stage at b = 0.
 - Window margin. The Kaiser beta 13 table of the window sum meets its limit
   of 2^-17 by 0.3 % (``make test-dtf-prep-tables``), so any change to it or
   to its interpolation must be measured again.
@@ -1684,14 +1688,16 @@ can add to one bin over every legal job, relative to P. A step adds
 coherently where the errors of many samples, words or stages can be made to
 point one way at one bin, either because they repeat (a table value, the
 bias of a rounding) or because the entries choose them. The figures are
-those of the 28-bit sample word with 1.0 at 2^26 (section 7.5). Figures
-marked derived come from the RTL's arithmetic, taken over every value the
-step can take or over a search of jobs, in a NumPy model of the datapath
-that is not part of the repository. Where such a row names a budget case,
-its figure is the part of that case's error which the step carries, split
-off in the model by making the step exact. The model gives the samples of
-the prep unit's bench and the bins of the transform unit's bench bit for
-bit, and the error figures of the four budget cases to three digits.
+those of the 28-bit sample word with 1.0 at 2^26 (section 7.5) and the
+22-bit twiddles (section 7.4). Figures marked derived come from the RTL's
+arithmetic, taken over every value the step can take or over a search of
+jobs, in a NumPy model of the datapath that is not part of the repository.
+Where such a row names a budget case, its figure is the part of that case's
+error which the step carries at the bin the case aims at, split off in the
+model by making the step exact. The model gives the bins of the transform
+unit's bench bit for bit in ``make test-dtf-fft-tones`` and ``make
+test-dtf-fft-concentrated``, and the error figures of the budget cases to
+within 0.001 of the allowed error at the bins they aim at.
 
 ====================== ====================== ====================== ================================
 Step                   Worst error against P  Adds coherently        Source
@@ -1705,24 +1711,27 @@ window sum             5.74e-6 abs(X_m), a    yes, one gain a job    derived, ev
                                                                      sums from 2^23
 input chirp phase      1.9e-7                 yes, chosen by a and b derived, 24-bit phase
 sample sine and cosine 1.41e-5, of which      yes, chosen by the     derived, every 24-bit phase,
-                       7.2e-6 is a gain       entry phases           5.4e-6 in ``make
+                       7.2e-6 is a gain       entry phases           6.1e-6 in ``make
                                                                      test-dtf-budget_twiddle``
 sample rounding        5.4e-6 at N = 2,048    yes, chosen by the     derived
                                               entries
-kernel values          7.2e-6 where entries   yes, through the lags  derived, 4.9e-6 in ``make
+kernel values          7.2e-6 where entries   yes, through the lags  derived, 7.2e-6 in ``make
                        cancel                 of the entries         test-dtf-budget_twiddle``
-twiddles               4.7e-5 where entries   yes, linear in the     derived over 131 chirp words and
-                       cancel, 6.9e-5 for     entries and fixed by   lengths, 4.5e-5 in ``make
-                       one entry alone        b, N and M             test-dtf-budget_twiddle``
-first input stage      1.6e-5 for weak        yes, chosen by the     derived, 1.2e-5 in ``make
+twiddles               4.7e-6 where entries   yes, linear in the     derived over 45 chirp words and
+                       cancel, 6.7e-6 for one entries and fixed by   lengths, 3.4e-6 in ``make
+                       entry alone            b, N and M             test-dtf-budget_twiddle``
+first input stage      1.6e-5 for weak        yes, chosen by the     derived, 5.6e-6 in ``make
                        entries, 2.7e-5 for    entries                test-dtf-budget_stage_loss`` and
-                       equal ones at b = 0                           2.5e-5 in ``make
+                       equal ones at b = 0                           2.1e-5 in ``make
                                                                      test-dtf-budget_stage_bias``
-later stages           not bounded under the  the biases repeat, the derived, 6.8e-7 in ``make
-                       limit                  rest follows the data  test-dtf-budget_twiddle``
-product, inverse pass  not bounded under the  the biases repeat, the ``make
-                       limit                  rest follows the data  test-dtf-budget_product_scale``
-                                                                     reaches 2.5e-5 at b = 0
+kernel pass            not bounded under the  yes at b = 0, where    derived, 3.1e-5 in ``make
+                       limit                  the kernel repeats     test-dtf-budget_stage_bias`` and
+                                                                     4.3e-5 in a searched job
+later input stages     not bounded under the  the biases repeat, the derived, below 5e-7 in the budget
+                       limit                  rest follows the data  cases
+product, inverse pass  not bounded under the  the bias lands on bin  derived, 4.8e-6 in ``make
+                       limit                  0, the rest follows    test-dtf-budget_product_scale``
+                                              the data               and 3.9e-5 in a searched job
 H to 18 bits           1.08e-5 of each word,  fixed by b, N and M,   derived
                        5.3e-6 reached where   not steered per bin
                        entries cancel
@@ -1740,25 +1749,47 @@ vanish there, up to 2.12 steps each. At b = 0 every bin takes the sum of the
 samples, and equal samples of 1.55 (1 + j) steps, which the sample rounding
 raises to 2 and the stage rounds half up to 4, all err by 2.45 steps in each
 component. Both are set against two full-scale entries that cancel, so P is
-at least twice the largest sample. The rows for the later stages and for the
-inverse pass give only reached figures. Their biases add over a block of
-equal elements, and the inverse pass keeps the exponent fixed by the product
-stage, so where Y x H lies far below full scale (b = 0 with the entries
-cancelling in the sum) its roundings, floors and twiddle products work at a
-step about 2^-16 of full scale.
+at least twice the largest sample.
 
-At a bin where strong entries cancel, the gains drop out, and the other rows
-sum to 1.38e-4 P, 2.5 times the limit, so the budget does not close. Not
-every row can be reached in one job, but three can together. ``make
-test-dtf-budget_stage_loss`` takes the two entries of the first job of
-``make test-dtf-budget_twiddle``, whose codes and phases are chosen so that
-the errors of the sample sine and cosine follow the twiddle error, and adds
-2,046 entries near -158 dB that vanish in the first input stage. The error
-at bin 1,098 is 6.50e-5 P, 1.155 of the allowed error (Tayberry-NEXT Design
-Review Results, section 8, IL-12). The twiddles carry 4.5e-5 P of it. In the
-model, twiddles of 22 bits bring that case to 0.35 of the allowed error, and
-with buffer components of 32 bits, which the 2,048 x 39 macros hold, to
-0.21.
+With b = 0 and N = M = 2,048 the kernel is constant but for one zero. Its
+transform holds one bin of 4,095 and the others at plus or minus 1, 2^12
+below it, and in the last three kernel stages nearly every butterfly takes
+one of those small words paired with zero, under a block shift of 1, so both
+of its outputs fall on a tie. The unit twiddles (1 and -j) are exact, so both
+ties round up, and the small bins of H end up to one step, 2^-14 of their
+size, high. Each entry then errs by about 3.1e-5 of its own sample at its
+own bin (bin k for entry k), and where strong entries cancel at the bin of
+one of them, that error stays. The product stage takes its exponent from
+those of Y and H, so where Y x H lies far below full scale (b = 0 with the
+entries cancelling in the sum) it rounds at a coarse step, and the bias of
+that rounding, common to every word, lands on bin 0. The rows for the kernel
+pass, the later input stages and the product stage and inverse pass give
+only reached figures.
+
+At a bin where strong entries cancel, the gains drop out, and the bounded
+rows sum to 7.0e-5 P, 1.24 times the limit, so the budget does not close.
+With the largest figures reached for the three rows that are not bounded it
+sums to 1.53e-4 P, 2.7 times the limit. A searched job misses the limit:
+N = M = 2,048, rectangular window, chirp words 0, entries 0 and 3 at codes
+-4 and -22 and phase codes 5,136 and 37,900, entry 1 substituted, and the
+other 2,045 entries at code -159,556 and phase code 8,378, whose samples
+tie in the first input stage. At bin 0 the kernel pass, the product stage
+and the first input stage err the same way, and the error is 7.41e-5 P,
+1.315 of the allowed error. The block gave the same figure for that job in
+a run outside the make targets, and no case of the suite holds it
+(Tayberry-NEXT Design Review Results, section 8, IL-15). Without the weak
+entries the same job takes 0.840. In the model, buffer components of 32
+bits, which the 2,048 x 39 macros hold, bring that job to 0.162 and every
+budget case to 0.231 or less.
+
+``make test-dtf-budget_twiddle`` takes two full-scale entries whose codes
+and phases make the errors of the sample sine and cosine follow the twiddle
+error at bin 1,098 in its first job and bin 1,109 in its second, and ``make
+test-dtf-budget_stage_loss`` adds to the first job 2,046 entries near
+-158 dB that vanish in the first input stage. They take 0.168, 0.215 and
+0.393 of the allowed error at those bins. Their worst bins, at 0.539, 0.554
+and 0.540, lie within 0.4 dB of P, where the rounding of the output codes
+leads.
 
 ``make test-dtf-post-random`` measures the post unit's error beyond the
 rounding of the codes at 0.074 code in magnitude and 0.080 code in phase.
@@ -1766,8 +1797,11 @@ With the rounding, a rebuilt value then lies at most 8.5e-5 abs(X_m) from
 the unrounded one, inside the 1.05e-4 abs(X_m) term, so the output stage
 takes nothing from the floor.
 
-The budget leaves these points open. The rounding of the butterfly stages
-after the first input stage is not bounded below the limit, and only the
-figures reached by built jobs are given. The search for the twiddle error
-covered 131 chirp words and lengths with the rectangular window. No job
-combines every row.
+The budget leaves these points open. The rounding of the kernel pass, of the
+input stages after the first and of the product stage and inverse pass is
+not bounded below the limit, and only the figures reached by built and
+searched jobs are given. The search for the twiddle error covered 45 chirp
+words and lengths with the rectangular window. The search for jobs near
+b = 0 took 1,350 random jobs of two to four strong entries and about 1,400
+steps of a local search from the worst of them, with and without weak
+entries that tie.

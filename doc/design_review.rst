@@ -606,64 +606,85 @@ ST-6  The specification gave no outcome for a low      Specification text. The s
 
 The datapath of the distance-to-fault engine was checked step by step
 against the complex error limit of the Tayberry-NEXT Engine Interface
-Specification, section 14.4.3, with the 28-bit sample word of the
-Tayberry-NEXT Engine Design Description, section 7.5. Each fixed-point step
-was bounded from the RTL's arithmetic, and where the errors of many elements
-can add at one bin, jobs were built that make them add. The jobs were worked
-through a NumPy model of the datapath, not part of the repository, which
-gives the samples of the prep unit's bench and the bins of the transform
+Specification, section 14.4.3, with the 28-bit sample word and the 22-bit
+twiddles of the Tayberry-NEXT Engine Design Description, sections 7.5 and
+7.4. Each fixed-point step was bounded from the RTL's arithmetic, and where
+the errors of many elements can add at one bin, jobs were built and searched
+that make them add. The jobs were worked through a NumPy model of the
+datapath, not part of the repository, which gives the bins of the transform
 unit's bench bit for bit, and they were then run on the block, where the
-model gives the same error figures to three digits. The budget is in section
-7.13 of the same description. At a bin where strong entries cancel, its rows
-sum to 1.38e-4 P, 2.5 times the limit of 5.62e-5 P, so the limit is not
-shown for every job, and IL-12 misses it.
+model gives the same error figures to within 0.001 at the bins the jobs aim
+at. The budget is in section 7.13 of the same description. At a bin where
+strong entries cancel, its bounded rows sum to 7.0e-5 P, 1.24 times the
+limit of 5.62e-5 P, and the rounding of the kernel pass, of the later input
+stages and of the product stage and inverse pass is not bounded, so the
+limit is not shown for every job, and IL-15 misses it.
 
-The findings are listed in the following table. None is fixed. IL-12 is a
-known miss, and IL-11, IL-13 and IL-14 stay within the limit.
+The findings are listed in the following table. IL-11 and IL-12 are fixed by
+the twiddle table, IL-13 and IL-14 stay within the limit, and IL-15 is a
+known miss.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
-IL-11 N = 2,048, M = 1,993, rectangular       medium   Not fixed. The twiddles of the three ``test-dtf-budget_twiddle``
-      window, CHIRP_B 0xE55C9B2E, the other            passes carry 4.5e-5 P of the error.  passes with 0.929, and with
-      words 0. Entries 977 and 1,573 at full           Twiddles of 22 bits bring the case   0.907 in a second job (N = M =
-      scale cancel at bin 1,098, and every             to 0.22 in the model                 2,048, CHIRP_B 0x005CCCCC, bin
-      other entry is substituted. The errors                                                1,109)
-      that the 18-bit twiddles give the two
-      entries there differ by 9e-5 of their
-      size, so they add while the signals
-      cancel, and the sample sine and cosine
-      add to them. The error is 5.23e-5 P,
-      0.929 of the allowed error
-IL-12 The job of IL-11 with the other 2,046   high     Not fixed, and listed as a known     ``test-dtf-budget_stage_loss``
-      entries kept near -158 dB, each with             miss. Buffer components of 32 bits,  fails with 1.155
-      both sample components below 1.5 steps           which the 2,048 x 39 macros hold,
-      of the 28-bit word and a phase that              and twiddles of 22 bits bring the
-      adds at bin 1,098. The largest sample            case to 0.21 in the model. Either
-      lies at full scale, so the first input           alone gives 0.99 or 0.35
+IL-11 N = 2,048, M = 1,993, rectangular       medium   Fixed. The twiddles come from a      ``test-dtf-budget_twiddle``
+      window, CHIRP_B 0xE55C9B2E, the other            22-bit quarter-wave table with 1.0   passes with 0.168 at bin 1,098
+      words 0. Entries 977 and 1,573 at full           exact (Tayberry-NEXT Engine Design   and 0.215 at bin 1,109 in a
+      scale cancel at bin 1,098, and every             Description, section 7.4), and they  second job (N = M = 2,048,
+      other entry is substituted. The errors           carry 3.4e-6 P at bin 1,098          CHIRP_B 0x005CCCCC). Its worst
+      that 18-bit twiddles gave the two                                                     bins, 0.539 and 0.554, lie
+      entries there differed by 9e-5 of their                                               within 0.4 dB of P, where the
+      size, so they added while the signals                                                 rounding of the output codes
+      cancelled, and the sample sine and                                                    leads
+      cosine added to them. The error was
+      5.23e-5 P, 0.929 of the allowed error
+IL-12 The job of IL-11 with the other 2,046   high     Fixed by the table of IL-11. The     ``test-dtf-budget_stage_loss``
+      entries kept near -158 dB, each with             first input stage still rounds the   passes with 0.393 at bin 1,098,
+      both sample components below 1.5 steps           weak entries to zero, and that       and with 0.540 at a bin within
+      of the 28-bit word and a phase that              stage carries 5.6e-6 P at bin 1,098  0.4 dB of P
+      adds at bin 1,098. The largest sample
+      lies at full scale, so the first input
       stage shifts by 2 and rounds all of
-      them to zero. The error is 6.50e-5 P,
-      1.155 of the allowed error
+      them to zero. With 18-bit twiddles the
+      error was 6.50e-5 P, 1.155 of the
+      allowed error
 IL-13 N = M = 2,048, rectangular window,      low      Not fixed. The limit holds.          ``test-dtf-budget_stage_bias``
-      chirp words 0. Entries 0 and 1 at full           Components of 32 bits bring the case passes with 0.521
-      scale cancel, and entries 2 to 2,047             to 0.10 in the model
+      chirp words 0. Entries 0 and 1 at full           Components of 32 bits bring the case passes with 0.687
+      scale cancel, and entries 2 to 2,047             to 0.081 in the model
       have equal samples of 1.55 (1 + j)
       steps of the 28-bit word, which the
       sample rounding raises to 2 and the
       first input stage (shift 2) rounds half
       up to 4. Every one errs the same way at
-      every bin, 0.521 of the allowed error
+      every bin (2.1e-5 P), and the rounding
+      of the kernel pass at b = 0 leaves
+      entry 0 an error of its own at bin 0
+      (3.1e-5 P). The error at bin 0 is
+      3.86e-5 P, 0.687 of the allowed error
 IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Not fixed. The limit holds.          ``test-dtf-budget_product_scale``
-      Entries 0 and 4 at codes -4 and -9               Components of 32 bits bring the case passes with 0.443
-      nearly cancel in the sum, and the                to 0.12 in the model, and a headroom
-      others are substituted. H holds one bin          shift of the product outputs before
-      of 4,095 and the rest at 1, so Y x H             the second inverse stage to 0.34
-      lies about 2^-16 below the full scale
-      that the fixed exponent of the product
-      stage gives it, and the inverse pass
-      rounds at that coarse step. The error
-      at bin 3 is 2.5e-5 P, 0.443 of the
-      allowed error, the largest of 600 such
-      jobs searched in the model
+      Entries 0 and 4 at codes -4 and -9               Components of 32 bits bring the case passes with 0.430
+      nearly cancel in the sum, and the                to 0.068 in the model
+      others are substituted. The rounding of
+      the kernel pass at b = 0 leaves entry 0
+      an error at bin 0 that the cancellation
+      does not remove (2.2e-5 P), and Y x H
+      lies far below the full scale of the
+      product stage's exponent, which rounds
+      it at a coarse step. The error at bin 0
+      is 2.42e-5 P, 0.430 of the allowed
+      error
+IL-15 N = M = 2,048, rectangular window,      high     Not fixed, and listed as a known     None in the suite. The job ran
+      chirp words 0. Entries 0 and 3 at codes          miss. Components of 32 bits bring    on the block outside the make
+      -4 and -22 and phase codes 5,136 and             the case to 0.162 in the model       targets and missed with 1.315,
+      37,900 nearly cancel at bin 0, entry 1                                                the figure of the model. Without
+      is substituted, and the other 2,045                                                   the weak entries it passed with
+      entries at code -159,556 and phase code                                               0.840
+      8,378 tie in the first input stage as
+      in IL-13. At bin 0 the kernel pass
+      (4.3e-5 P), the product stage
+      (3.9e-5 P) and the first input stage
+      (2.2e-5 P) err the same way, and the
+      error is 7.41e-5 P, 1.315 of the
+      allowed error
 ===== ======================================= ======== ==================================== ================================
 

@@ -317,12 +317,12 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
 | Bins within 40 dB of P, worst over the 290 jobs of the top-level cases other than the window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.617 of the limit, and 0.535 outside the window edge cases | `test-dtf-il_edge_codes`, `test-dtf-chirp_half_windows` (worst cases) |
-| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 110.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
-| Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 88.5 dB or more | `test-dtf-input_level_floor` |
-| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.437 (Kaiser beta 13) of the allowed error, every bin within 0.0006 dB of P | `test-dtf-il_edge_alone` |
-| Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 107.3 dB at -80 dB and 105.4 dB at -90 dB, bins within 40 dB of P within 0.0008 dB and 0.0049 degree | `test-dtf-il_edge_high` |
-| Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.440 of the limit, and 0.283 in the first of its two jobs | `test-dtf-input_rounding` |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.687 of the limit over the 380 jobs of the 113 top-level cases, and a searched job outside the suite misses (see known issues) | `test-dtf-budget_stage_bias` (worst case) |
+| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 124.1 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
+| Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 84.8 dB or more at bins within 40 dB of P, where the output rounding term applies, and 119.2 dB or more at the others, 0.397 of the allowed error at worst | `test-dtf-input_level_floor` |
+| Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.260 (Kaiser beta 13) of the allowed error, every bin within 0.0004 dB of P | `test-dtf-il_edge_alone` |
+| Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 107.1 dB at -80 dB and 105.4 dB at -90 dB, bins within 40 dB of P within 0.0008 dB and 0.0042 degree | `test-dtf-il_edge_high` |
+| Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.615 of the limit, and 0.295 in the first of its two jobs | `test-dtf-input_rounding` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
@@ -611,39 +611,45 @@ as a known issue and does not fail the run.
   placement is +597.5 ps, on the product select into a 15 x 22 partial
   product of the twiddle multiplier. That stage holds a larger multiply than the one
   16x16-class multiply per stage of the same section's stage rules.
-- ``test-dtf-budget_stage_loss`` fails (Tayberry-NEXT Design Review
-  Results, section 8, IL-12). Two full-scale entries cancel at one bin,
-  where the errors of their 18-bit twiddles add instead, and 2,046 entries
-  near -158 dB add at that bin but vanish in the rounding of the first input
-  stage, which shifts by two bits because the largest sample sits at full
-  scale. The bin misses the complex error limit by 1.155 times. The error
-  budget of the datapath (Tayberry-NEXT Engine Design Description, section
-  7.13) sums to 2.5 times the limit at a bin where strong entries cancel, so
-  the limit is not shown for every legal job. The twiddles alone take 0.929
-  of the limit in `test-dtf-budget_twiddle` (IL-11), equal weak samples
-  that tie in the first input stage 0.521 in `test-dtf-budget_stage_bias`
-  (IL-13), and the fixed exponent of the inverse pass 0.443 in
-  `test-dtf-budget_product_scale` (IL-14). Modelled in NumPy, twiddles of 22
-  bits and buffer components of 32 bits, which the 2,048 x 39 macros hold,
-  bring the failing case to 0.21 of the limit. They are not built.
-- The distance-to-fault engine's accuracy margin is also thin for
-  impulse-like inputs, where every bin equals P, and for concentrated kernel
-  spectra. The transform unit's bench reaches error floors 88.9 dB below P
-  (`test-dtf-fft-tones`) and 91.7 dB (`test-dtf-fft-concentrated`, chirp
-  words b = -1/2, 1/4, 0 and 2^-32) against the 85 dB of the specification,
-  from the 18-bit twiddles and kernel values. The Kaiser beta 13 table of
-  the window sum meets its 2^-17 error limit with 0.3 % to spare
-  (`test-dtf-prep-tables`), and the first kernel stage always shifts by two
-  bits because it cannot measure its stream ahead, so H loses about one bit
-  there.
+- The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
+  Design Description, section 7.13) does not close, so the complex error
+  limit of 85 dB below P (5.62e-5 P, Tayberry-NEXT Engine Interface
+  Specification, section 14.4.3) is not shown for every legal job. At a bin
+  where strong entries cancel, the bounded rows of the budget sum to
+  7.0e-5 P, and the rounding of the kernel pass, of the input stages after
+  the first and of the product stage and inverse pass is not bounded. With
+  chirp words 0 the kernel pass and the product stage round repeated values
+  the same way. A job found by a search in the NumPy model of the budget
+  (N = M = 2,048, two entries that nearly cancel at bin 0 and 2,045 weak
+  entries that tie in the first input stage) misses the limit with 1.315 of
+  the allowed error, -82.6 dB relative to P. It ran on the block outside the
+  make targets with the same figure, and ``test-dtf-budget_kernel_bias``
+  runs it and fails (Tayberry-NEXT Design Review Results, section 8,
+  IL-15). The budget cases
+  pass: `test-dtf-budget_stage_bias` with 0.687 (IL-13),
+  `test-dtf-budget_product_scale` with 0.430 (IL-14), and
+  `test-dtf-budget_twiddle` and `test-dtf-budget_stage_loss` with 0.554 and
+  0.540 at bins within 0.4 dB of P, where the output rounding leads. In the
+  model, buffer components of 32 bits, which the 2,048 x 39 macros hold,
+  bring the failing job to 0.162 of the allowed error. They are not built.
+- The distance-to-fault engine's accuracy margin is also thin at chirp word
+  b = 0. The transform unit's bench reaches an error floor 89.6 dB below P
+  in `test-dtf-fft-concentrated`, in its job with b = 0 and an impulse,
+  where the rounding of the kernel pass leaves an error at the impulse's own
+  bin, against the 85 dB of the specification. Near impulses it reaches
+  98.1 dB (`test-dtf-fft-tones`). The Kaiser beta 13 table of the window sum
+  meets its 2^-17 error limit with 0.3 % to spare (`test-dtf-prep-tables`),
+  and the first kernel stage always shifts by two bits because it cannot
+  measure its stream ahead, so H loses about one bit there.
 - Distance-to-Fault Engine Architecture, section 6, asks that the reported
   peak bin of a job lie within 0.05 dB of the reference maximum. For a
   profile whose every bin lies more than 40 dB below P, the bins are bounded
   only by the 85 dB error floor, and the specification (Tayberry-NEXT Engine
   Interface Specification, section 14.4.3) applies the peak rule only within
   40 dB of P. `test-dtf-peak_below_band` and `test-dtf-queue_second` have
-  such a profile (every bin about 100 dB below P), and their reported peak
-  is 0.129 dB below the reference maximum.
+  such a profile (every bin about 100 dB below P). Their reported peak is
+  the bin of the reference maximum, which the specification does not
+  require there.
 - The transform unit's bench checks the kernel and input transforms read
   from the buffers against NumPy at -95 dB of full scale, a limit of the
   bench. The worst value seen is -99.3 dB, for samples of a fraction of an
