@@ -673,12 +673,12 @@ IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Not fixed. The limit hold
       it at a coarse step. The error at bin 0
       is 2.42e-5 P, 0.430 of the allowed
       error
-IL-15 N = M = 2,048, rectangular window,      high     Not fixed, and listed as a known     None in the suite. The job ran
-      chirp words 0. Entries 0 and 3 at codes          miss. Components of 32 bits bring    on the block outside the make
-      -4 and -22 and phase codes 5,136 and             the case to 0.162 in the model       targets and missed with 1.315,
-      37,900 nearly cancel at bin 0, entry 1                                                the figure of the model. Without
-      is substituted, and the other 2,045                                                   the weak entries it passed with
-      entries at code -159,556 and phase code                                               0.840
+IL-15 N = M = 2,048, rectangular window,      high     Not fixed, and listed as a known     ``test-dtf-budget_kernel_bias``
+      chirp words 0. Entries 0 and 3 at codes          miss. Components of 32 bits bring    fails with 1.315, the figure of
+      -4 and -22 and phase codes 5,136 and             the case to 0.162 in the model       the model. Its first job, without
+      37,900 nearly cancel at bin 0, entry 1                                                the weak entries, passes with
+      is substituted, and the other 2,045                                                   0.840
+      entries at code -159,556 and phase code
       8,378 tie in the first input stage as
       in IL-13. At bin 0 the kernel pass
       (4.3e-5 P), the product stage

@@ -1097,8 +1097,8 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-The 113 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
-section 16.2. Of them, 89 are written by ``gen_dtf_cases.py`` and 24 by hand,
+The 114 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
+section 16.2. Of them, 89 are written by ``gen_dtf_cases.py`` and 25 by hand,
 among them the end-cycle, address-width, JOB_COUNT wrap and error budget cases.
 
 The generated cases of the memory and register ports and of resets in

@@ -3217,10 +3217,10 @@ earlier two-core run on a loaded machine took 4,646 s without its last five
 mutant rows, with about 31 minutes for lint, elab, test and coverage, 5 for
 formal and 42 for mutants, so the time depends strongly on the load.
 
-``make test`` holds 352 tests: 89 unit-bench targets (62 of the engine, the
-model self-test included, and 27 of the distance-to-fault engine) and 263
+``make test`` holds 353 tests: 89 unit-bench targets (62 of the engine, the
+model self-test included, and 27 of the distance-to-fault engine) and 264
 top-level cases (150 of the engine, of which 21 run on the four-instance
-build, and 113 of the distance-to-fault engine). ``make formal`` holds 32
+build, and 114 of the distance-to-fault engine). ``make formal`` holds 32
 entries, and ``dv/mutants/mutants.tsv`` holds 121 rows, 90 of the engine and
 31 of the distance-to-fault engine.
 
@@ -3342,41 +3342,41 @@ bins, printed as ``error``, also takes the bins of the band.
 | 1,601, M = 2,048, reads      |                | response at the ports    |                                |
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0031 dB, 0.0254 degree | ``test-dtf-chirp_half_windows``|
-| worst over the 290 jobs of   | degree         |                          | ``test-dtf-ring_wrap`` (worst  |
-| the top-level cases other    |                |                          | cases)                         |
+| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0073 dB, 0.0393 degree | ``test-dtf-floor_chirp_deep``, |
+| worst over the 347 jobs of   | degree         |                          | and floor_chirp_shallow by     |
+| the top-level cases other    |                |                          | the same target (worst cases)  |
 | than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Complex error of every bin,  | 85 dB below P  | 0.535 of the limit       | ``test-dtf-chirp_half_windows``|
-| worst share of the allowed   | plus output    |                          | (worst case)                   |
-| error, cases other than the  | rounding       |                          |                                |
+| Complex error of every bin,  | 85 dB below P  | 0.687 of the limit in    | ``test-dtf-budget_stage_bias`` |
+| worst share of the allowed   | plus output    | the passing cases, and   | (worst passing case),          |
+| error, cases other than the  | rounding       | 1.315 in the failing one | ``test-dtf-budget_kernel_bias``|
 | window edge cases            |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Single reflections at -20,   | 85 dB          | 110.6 dB in the bins     | ``test-dtf-level_20db``,       |
+| Single reflections at -20,   | 85 dB          | 124.1 dB in the bins     | ``test-dtf-level_20db``,       |
 | -40 and -60 dB, complex      |                | more than 40 dB below P  | ``test-dtf-level_40db``,       |
 | error below P                |                | and 88.1 dB over all     | ``test-dtf-level_60db``        |
 |                              |                | bins, at each level      |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| One entry kept alone at a    | 85 dB below P  | 0.617 of the limit, and  | ``test-dtf-il_edge_codes``     |
-| window edge, at entry 10 and | plus output    | 0.0073 dB and 0.0514     | (worst case),                  |
+| One entry kept alone at a    | 85 dB below P  | 0.599 of the limit, and  | ``test-dtf-il_edge_codes``     |
+| window edge, at entry 10 and | plus output    | 0.0056 dB and 0.0432     | (worst case),                  |
 | in the middle, extreme codes | rounding,      | degree in the band       | ``test-dtf-il_lone_middle``,   |
 | at an edge, worst share of   | 0.05 dB, 0.3   |                          | ``test-dtf-il_lone_edge``,     |
 | the allowed complex error    | degree         |                          | ``test-dtf-il_edge_alone``,    |
 |                              |                |                          | ``test-dtf-il_edge_high``      |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Entries at -100 and -110 dB, | 85 dB below P  | 88.5 dB below P or more  | ``test-dtf-input_level_floor`` |
+| Entries at -100 and -110 dB, | 85 dB below P  | 0.397 of the limit       | ``test-dtf-input_level_floor`` |
 | a -80 dB reflection and the  | plus output    |                          |                                |
 | most negative code, complex  | rounding       |                          |                                |
 | error                        |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| -40 dB at bin 300 with -80   | 85 dB floor,   | 112.5 dB floor, and bin  | ``test-dtf-level_40_80db``     |
-| dB at bin 900                | 0.05 dB, 0.3   | 900 off by 0.0004 dB and |                                |
-|                              | degree         | 0.0016 degree            |                                |
+| -40 dB at bin 300 with -80   | 85 dB floor,   | 122.5 dB floor outside   | ``test-dtf-level_40_80db``     |
+| dB at bin 900                | 0.05 dB, 0.3   | the band, band bins      |                                |
+|                              | degree         | within 0.0006 dB and     |                                |
+|                              |                | 0.0016 degree            |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Zoomed span, open end        | 85 dB floor,   | 112.3 dB floor, and the  | ``test-dtf-zoom_open_end``     |
-| outside it, faults at 0.001  | 0.05 dB, 0.3   | faults off by 0.0013 dB, |                                |
-| and 0.0003                   | degree         | 0.004 degree and 0.0029  |                                |
-|                              |                | dB, 0.035 degree         |                                |
+| Zoomed span, open end        | 85 dB floor,   | 122.4 dB floor           | ``test-dtf-zoom_open_end``     |
+| outside it, faults at 0.001  | 0.05 dB, 0.3   |                          |                                |
+| and 0.0003                   | degree         |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Reflection at half-bin       | 0.05 dB        | 0.0000 dB                | ``test-dtf-half_bin_window0``  |
 | positions, peak against the  |                |                          | to                             |
@@ -3387,12 +3387,12 @@ bins, printed as ``error``, also takes the bins of the band.
 | bins more than 40 dB below   | of every       | with the reference flag  |                                |
 | P, at three thresholds       | decided bin    |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Transform unit against       |                | 110.2 dB random, 88.9    | ``test-dtf-fft-random``,       |
-| NumPy, worst floor below P   |                | tones, 98.0 growth, 90.9 | ``test-dtf-fft-tones``,        |
-| of each unit case            |                | extremes, 107.0 stall,   | ``test-dtf-fft-growth``,       |
-|                              |                | 100.7 abort, 116.4 rate  | ``test-dtf-fft-extremes``,     |
-|                              |                | and 91.7 concentrated    | ``test-dtf-fft-stall``,        |
-|                              |                |                          | ``test-dtf-fft-abort``,        |
+| Transform unit against       |                | 118.2 dB random, 98.1    | ``test-dtf-fft-random``,       |
+| NumPy, worst floor below P   |                | tones, 106.6 growth,     | ``test-dtf-fft-tones``,        |
+| of each unit case            |                | 99.2 extremes, 118.4     | ``test-dtf-fft-growth``,       |
+|                              |                | stall, 109.4 abort,      | ``test-dtf-fft-extremes``,     |
+|                              |                | 130.4 rate and 89.6      | ``test-dtf-fft-stall``,        |
+|                              |                | concentrated             | ``test-dtf-fft-abort``,        |
 |                              |                |                          | ``test-dtf-fft-rate``,         |
 |                              |                |                          | ``test-dtf-fft-concentrated``  |
 +------------------------------+----------------+--------------------------+--------------------------------+
@@ -3405,7 +3405,7 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 113 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 114 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
@@ -3713,7 +3713,7 @@ input_rounding passes. Each component of entries 2 to 2,047 lies below half
 a step of the top 24 bits of a sample, so a transform input of 24 bits would
 lose these entries together, while the reference lies 81.4 dB below P in the
 first job and 83.8 dB below P in the second. The worst complex errors are
-0.283 and 0.440 of the limit (``test-dtf-input_rounding``). threshold_floor
+0.295 and 0.615 of the limit (``test-dtf-input_rounding``). threshold_floor
 passes. Its first job is that of input_rounding, and none of its bins is
 decided (Interface Specification, section 14.4.3), because the reference
 code of every bin lies 4.8 dB above THRESHOLD and the smallest magnitude
@@ -3733,28 +3733,27 @@ limit of a deeper bin reaches a zero result, which has no flag
 
 The seven floor cases pass. Their worst shares of the complex error limit,
 each measured by ``make test-dtf-<case>``, are listed in the following table
-with the worst share at the coherent bin, where the weak entries add up (bin
-0 in the sweeps, whose bins all hold the same sum, and at M 1).
+with the job and bin where they occur.
 
-======================= ========== ============================ ===============
-Case                    Worst      Where                        Coherent bin
-======================= ========== ============================ ===============
-floor_sweep_shallow     0.514      bin 0, code -138,000         0.514
-floor_sweep_middle      0.462      bin 0, code -163,366         0.462
-floor_sweep_deep        0.490      bin 0, code -162,000         0.490
-floor_chirp_shallow     0.563      a bin within 40 dB of P      0.342
-floor_chirp_deep        0.560      a bin within 40 dB of P      0.183
-floor_window_m1         0.252      N 3, Kaiser beta 6           0.252
-floor_one_strong        0.604      a bin within 40 dB of P      0.397
-======================= ========== ============================ ===============
+======================= ========== ====== =====
+Case                    Worst      Job    Bin
+======================= ========== ====== =====
+floor_sweep_shallow     0.428      5      1
+floor_sweep_middle      0.605      2      0
+floor_sweep_deep        0.407      5      1
+floor_chirp_shallow     0.549      0      1,720
+floor_chirp_deep        0.543      1      1,879
+floor_window_m1         0.252      7      0
+floor_one_strong        0.613      1      987
+======================= ========== ====== =====
 
-The 24 cases listed in the following table are written by hand for the
+The 25 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,
 the submit codes, error responses beside a request that is ready to leave,
 aborts after an error, stalls on every channel, the count, offset and loss
 limits, low input levels and the error budget of the datapath
 (Tayberry-NEXT Engine Design Description, section 7.13). The entries of
-the four budget cases were chosen by working the datapath's arithmetic in
+the five budget cases were chosen by working the datapath's arithmetic in
 NumPy.
 
 ==================== ==========================================================
@@ -3875,6 +3874,11 @@ budget_stage_bias    two full-scale entries that cancel and 2,046 equal weak
 budget_product_scale two entries that nearly cancel in the sum, chirp words 0,
                      so that Y x H lies far below full scale in the inverse
                      pass (section 14.4.3)
+budget_kernel_bias   two entries that nearly cancel at bin 0 with chirp words
+                     0, alone and then with 2,045 equal weak entries, so that
+                     the rounding of the kernel pass, the product stage and
+                     the first input stage err the same way at bin 0
+                     (section 14.4.3). It fails with 1.315 of the limit
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by

@@ -316,8 +316,8 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 290 jobs of the top-level cases other than the window edge cases | 0.05 dB, 0.3 degree | 0.0031 dB, 0.0254 degree | `test-dtf-chirp_half_windows`, `test-dtf-ring_wrap` (worst cases) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.687 of the limit over the 380 jobs of the 113 top-level cases, and a searched job outside the suite misses (see known issues) | `test-dtf-budget_stage_bias` (worst case) |
+| Bins within 40 dB of P, worst over the 347 jobs of the top-level cases other than the window edge cases (`il_`) | 0.05 dB, 0.3 degree | 0.0073 dB, 0.0393 degree | `test-dtf-floor_chirp_shallow`, `test-dtf-floor_chirp_deep` (worst cases) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.687 of the limit over the 380 jobs of the 113 passing top-level cases, and `test-dtf-budget_kernel_bias` misses with 1.315 (see known issues) | `test-dtf-budget_stage_bias` (worst passing case), `test-dtf-budget_kernel_bias` |
 | Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 124.1 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
 | Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 84.8 dB or more at bins within 40 dB of P, where the output rounding term applies, and 119.2 dB or more at the others, 0.397 of the allowed error at worst | `test-dtf-input_level_floor` |
 | Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.260 (Kaiser beta 13) of the allowed error, every bin within 0.0004 dB of P | `test-dtf-il_edge_alone` |
