@@ -472,7 +472,7 @@ IL-4  The conversion as written, with raised  low      Fixed in the text. It now
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated
 IL-5  N = M = 2,048, rectangular window,      medium   Fixed. The sample word carries 28    ``test-dtf-input_rounding``
-      CHIRP_A, CHIRP_B and the phase words 0.          bits per component with 1.0 at 2^26, passes at 0.283 and 0.440 of the
+      CHIRP_A, CHIRP_B and the phase words 0.          bits per component with 1.0 at 2^26, passes at 0.295 and 0.615 of the
       Entries 0 and 1 at code 0 with phases 0          and the load pass writes it to       allowed error.
       and 32,768 cancel, and entries 2 to              buffer C whole. The summed rounding  ``test-dtf-prep-window`` runs
       2,047 at code -145,039 and phase 8,192           of N samples is then at most N x     the same entries and checks the
