@@ -349,7 +349,7 @@ DTF-5 r = 0.5 at 300.5 bins. With a symmetric medium   The peak is the lowest bi
       differently in 16 of 20 cases                    within 0.05 dB of the largest        ``test-dtf-double_between``
                                                        reference code
 DTF-6 CHIRP_B 0x80000000 (b = -1/2), N = 2,   high     Buffer components of 28 bits (28 of  ``test-dtf-fft-concentrated``
-      M = 2,048, Hann window. The kernel               the 39 bits of each macro), 29-bit   (floor -91.7 dB),
+      M = 2,048, Hann window. The kernel               the 39 bits of each macro), 29-bit   (floor -89.6 dB),
       repeats every two entries, so H has two          butterfly operands as 15 x 18-bit    ``test-dtf-chirp_half_n2``,
       peaks near L/2 and the rest lies 60 to           partial products with two product    ``test-dtf-chirp_half_n21``,
       70 dB lower. H rounded to 18 bits                fraction bits, the top 24 bits of Y  ``test-dtf-chirp_half_windows``
