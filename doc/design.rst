@@ -1775,9 +1775,9 @@ N = M = 2,048, rectangular window, chirp words 0, entries 0 and 3 at codes
 other 2,045 entries at code -159,556 and phase code 8,378, whose samples
 tie in the first input stage. At bin 0 the kernel pass, the product stage
 and the first input stage err the same way, and the error is 7.41e-5 P,
-1.315 of the allowed error. The block gave the same figure for that job in
-a run outside the make targets, and no case of the suite holds it
-(Tayberry-NEXT Design Review Results, section 8, IL-15). Without the weak
+1.315 of the allowed error. ``make test-dtf-budget_kernel_bias`` runs that
+job on the block and fails with the same figure (Tayberry-NEXT Design
+Review Results, section 8, IL-15). Without the weak
 entries the same job takes 0.840. In the model, buffer components of 32
 bits, which the 2,048 x 39 macros hold, bring that job to 0.162 and every
 budget case to 0.231 or less.

@@ -624,11 +624,10 @@ as a known issue and does not fail the run.
   the same way. A job found by a search in the NumPy model of the budget
   (N = M = 2,048, two entries that nearly cancel at bin 0 and 2,045 weak
   entries that tie in the first input stage) misses the limit with 1.315 of
-  the allowed error, -82.6 dB relative to P. It ran on the block outside the
-  make targets with the same figure, and ``test-dtf-budget_kernel_bias``
-  runs it and fails (Tayberry-NEXT Design Review Results, section 8,
-  IL-15). The budget cases
-  pass: `test-dtf-budget_stage_bias` with 0.687 (IL-13),
+  the allowed error, -82.6 dB relative to P, and
+  ``test-dtf-budget_kernel_bias`` runs it on the block and fails with the
+  same figure (Tayberry-NEXT Design Review Results, section 8, IL-15). The
+  other budget cases pass: `test-dtf-budget_stage_bias` with 0.687 (IL-13),
   `test-dtf-budget_product_scale` with 0.430 (IL-14), and
   `test-dtf-budget_twiddle` and `test-dtf-budget_stage_loss` with 0.554 and
   0.540 at bins within 0.4 dB of P, where the output rounding leads. In the
