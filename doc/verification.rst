@@ -3206,16 +3206,24 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
-``.ci/run`` was run on a clean clone of main at commit 6577d72, which held
-340 tests, 32 proofs and 120 mutant rows, with an empty HOME, restricted to
-two cores (``taskset -c 0,1``), while a layout, synthesis and the gate-level
-tests ran on other cores. It took 2,429 s and ended with exit 0. It printed
-338 passed and 2 failed in ``make test``, both listed as known issues, passed
-both coverage reports and 32 of 32 proofs, and killed every mutant row or
-proved it equivalent, with m76 waived (112 killed, 7 proved equivalent). An
-earlier two-core run on a loaded machine took 4,646 s without its last five
-mutant rows, with about 31 minutes for lint, elab, test and coverage, 5 for
-formal and 42 for mutants, so the time depends strongly on the load.
+``.ci/run`` was run on a clean clone of main at commit c0dd57b, which held
+352 tests, 32 proofs and 121 mutant rows, with an empty HOME, restricted to
+two cores (``taskset -c 0,1``), while a layout, synthesis and gate-level
+builds ran on the machine for its first 35 minutes. It took 6,083 s and
+ended with exit 0. It printed 352 passed and 0 failed in ``make test``,
+passed both coverage reports (the engine 100.00 % of lines and branches
+with 22 of 22 cover points, the distance-to-fault engine 99.70 % and
+100.00 % with 27 of 27 over 113 cases) and 32 of 32 proofs, and killed
+every mutant row or proved it equivalent, with m76 waived (113 killed, 7
+proved equivalent). About 44 minutes went to lint, elab, test and coverage
+and 56 to the mutants. A second run at commit cf81c46, which adds the case
+``budget_kernel_bias`` and documents, alone on the machine, printed 352
+passed and 1 failed (that case, listed as a known issue), passed both
+coverage reports (the distance-to-fault engine over 114 cases), and then
+failed in ``make formal`` after 54 minutes: ``formal-sched-defer`` reached
+its 600 s limit beside another proof, and passed in 78 s when run alone
+afterwards. The mutants did not run. The two-core time is above the 90
+minutes that CI allows, and the README lists this.
 
 ``make test`` holds 353 tests: 89 unit-bench targets (62 of the engine, the
 model self-test included, and 27 of the distance-to-fault engine) and 264

@@ -382,16 +382,18 @@ as a known issue and does not fail the run.
   window coefficients also leave rounding spurs of up to -114 dB
   (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
-- CI time depends strongly on the load of the shared machine. At commit
-  6577d72 `bash .ci/run` on a clean clone with an empty HOME took
-  2,429 s on two cores (`taskset -c 0,1`), with a layout, synthesis and the
-  gate-level tests on the other cores. Its build folder held 6.4 GB at
-  the end, because each mutant row's build is deleted once its outcome is
-  written. An earlier two-core run on a loaded machine took 77 minutes
-  without its last five mutant rows, close to the 90 minutes that CI
-  allows, and the mutants, which rebuild their bench for every row, took
-  about 40 minutes of it (Tayberry-NEXT Signal-Path Verification Plan,
-  section 15).
+- CI on two cores now misses its 90 minutes. `taskset -c 0,1 bash .ci/run`
+  on a clean clone with an empty HOME took 6,083 s (101 minutes) at commit
+  c0dd57b, with a layout, a synthesis and gate-level builds on the machine
+  for its first 35 minutes, and ended with exit 0. About 44 minutes went to
+  lint, elab, test and coverage and 56 to the mutants, whose 121 rows each
+  rebuild their bench. A second run at commit cf81c46, alone on the
+  machine, failed after 54 minutes in `make formal`: `formal-sched-defer`
+  reached its 600 s limit beside another proof on the two cores, although
+  it passes in 78 s alone, so the mutants did not run. The abc pdr engine
+  gives up on single outputs by time and retries them, so its run time
+  grows steeply with load. Its `make test` printed 352 passed and 1 failed
+  (`test-dtf-budget_kernel_bias`, listed), and both coverage reports passed.
 - `make pnr` has not been run as a whole, and it now fails, because it
   takes the distance-to-fault engine's units too and that engine's
   preparation stage and transform have no layout (below). Every unit of the
