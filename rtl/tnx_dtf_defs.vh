@@ -66,11 +66,11 @@
 `define TNX_DTF_COMPLEX_W    48
 `define TNX_DTF_EXP_W        8
 // A transform buffer component holds the stream component in its top 24
-// bits and four bits below it
-`define TNX_DTF_BUF_COMP_W   28
-`define TNX_DTF_BUF_WORD_W   56
-`define TNX_DTF_BUF_EXTRA_W  4
-// A sample component is a buffer component, 1.0 at 2^26, and the load pass
+// bits and twelve bits below it
+`define TNX_DTF_BUF_COMP_W   36
+`define TNX_DTF_BUF_WORD_W   72
+`define TNX_DTF_BUF_EXTRA_W  12
+// A sample component is a buffer component, 1.0 at 2^34, and the load pass
 // writes the sample word whole
 `define TNX_DTF_SAMPLE_COMP_W `TNX_DTF_BUF_COMP_W
 `define TNX_DTF_SAMPLE_W     `TNX_DTF_BUF_WORD_W
