@@ -1093,12 +1093,12 @@ both banks of its source and writes both banks of its destination in the
 same cycle. The sample load and the output pass use one bank per cycle.
 
 Each bank holds its real and imaginary parts in two ``tnx_ram_sp`` of
-2,048 x 28 bits, in which a write takes the port. A component holds a 24-bit
-kernel value in its top bits and four bits below it. Kernel words are
-written with those four bits zero, and sample words, which have the same
+2,048 x 36 bits, in which a write takes the port. A component holds a 24-bit
+kernel value in its top bits and twelve bits below it. Kernel words are
+written with those twelve bits zero, and sample words, which have the same
 format, are written whole. The bins carry the top 24 bits, with the bits
 below floored away. With ``TNX_SYNTH_MACROS`` the wrapper maps each
-RAM to one ``fakeram7_2048x39``, of which 28 bits are used. Three buffers of
+RAM to one ``fakeram7_2048x39``, of which 36 bits are used. Three buffers of
 two banks and two components give twelve macros. The
 prep unit's entry store (section 7.5) is a ``tnx_ram_sp`` of 2,048 x 37
 bits and maps to a thirteenth ``fakeram7_2048x39``. Every FIFO of the block
@@ -1122,28 +1122,48 @@ the multiplier. Two delay stages keep the latency of the sine generator,
 five cycles after the index. The largest component error over all 4,096
 phases is 4.76e-7 (2^-21), checked by ``make test-dtf-prep-tables``.
 
-The complex multiplier ``tnx_dtf_cmul`` splits each 29-bit operand into a
-signed high part and an unsigned low part of 14 bits, so every partial
-product is at most 15 x 22 bits, and forms the product in three stages. The
-products keep two fraction bits, and the adders after them are 33, 34 and
-35 bits wide.
+The complex multiplier ``tnx_dtf_cmul`` splits each operand into unsigned
+low parts of 14 bits and a signed top part of at most 15 bits, so every
+partial product is at most 15 x 22 bits whatever the operand width. It forms
+the partial products in its first stage, the four real products in its
+second and the complex sums in its third. Each real product is floored once,
+because only the lowest partial product is floored before the add, and the
+butterfly's products keep two fraction bits below the component LSB. The
+butterfly multiplier splits its 37-bit operand into a 9-bit top part and two
+low parts, so its second stage adds three terms. The adders of the
+butterfly are listed in the following table.
+
+===== ========================================= ===== =====
+Stage Adder                                     Terms Bits
+===== ========================================= ===== =====
+2     sum and difference of the inputs          2     37
+3     coefficient rounding                      2     24
+5     real products, butterfly multiplier       3     45
+5     real products, second multiplier          2     41
+6     complex sums, both multipliers            2     41
+7     coefficient scale plus one                2     5
+8     butterfly sums                            2     42
+9     rounding offset                           2     43
+===== ========================================= ===== =====
 
 The first stage of the inverse pass is the product stage. Its twiddles are
 1, the second multiplier forms Y x H for the first word and the butterfly
-multiplier takes H for the second, giving Y0 H0 + Y1 H1 and Y0 H0 - Y1 H1.
-H enters the butterfly multiplier three bits up, so that both multipliers
-give Y x H at the same scale.
-The second multiplier takes only the top 24 bits of Y, as 15 x 18 and
-11 x 18-bit partial products. Each H word is shifted left by a scale of its
-own, 0 to 10, from the leading zeros of its two components, then rounded
-half up to 18 bits and clipped to +/-131,071. Stage 7 shifts the products
-back by the same scale. The kernel transform of a chirp that repeats every
-few entries holds a few large bins and the rest 60 to 70 dB below them, and
-the scale keeps the precision of those small bins (Tayberry-NEXT Design
-Review Results, section 5, DTF-6).
+multiplier takes H for the second through its twiddle port, giving
+Y0 H0 + Y1 H1 and Y0 H0 - Y1 H1. The second multiplier takes only the top
+24 bits of Y, as 11 x 22 and 15 x 22-bit partial products. Each H word is
+shifted left by a scale of its own, 0 to 14, from the leading zeros of its
+two components, then rounded half up to 22 bits and clipped to
++/-2,097,151. A word whose components fit in 22 bits takes the scale 14,
+and its coefficient holds every bit of it. A larger word is rounded at its
+own scale, so its coefficient keeps 21 bits below the sign. The kernel transform of a chirp that repeats every few entries holds
+a few large bins and the rest 60 to 70 dB below them, and the scale keeps
+the precision of those small bins (Tayberry-NEXT Design Review Results,
+section 5, DTF-6). In units of the coefficient the product stage divides
+Y x H by 2^21, one bit more than the 2^20 of a twiddle, so stage 7 shifts
+both products back by the scale of their word plus one.
 
 Every stage shifts its outputs right by s bits, s from 0 to 2, rounds them
-half up and clips them to 28 bits. It takes s from the largest ones'
+half up and clips them to 36 bits. It takes s from the largest ones'
 complement magnitude of the top 24 bits of its inputs, compared with
 (2^23 - 512) x 2^s / g.
 The growth g is 2 sqrt 2 for a forward stage and 1 + sqrt 2 for an inverse
@@ -1170,11 +1190,11 @@ measures its outputs.
 
 The headroom of a magnitude is the left shift that brings its leading one
 to bit 22, the top one of the 23 magnitude bits. A zero magnitude takes a
-headroom of 22, like a magnitude of 1, because the four bits below the top
-24 can still hold up to 16, and a shift of 23 would overflow the component.
-The first input stage shifts the load's magnitude by its headroom and fills
-the vacated bits with ones, so the measure stays an upper bound once the
-bits below the top 24 rise into it. Samples with a kept entry always have a
+headroom of 22, like a magnitude of 1, because the twelve bits below the top
+24 can still hold up to one step of them. The first input stage shifts the
+load's magnitude by its headroom and fills the vacated bits with ones, so
+the measure stays an upper bound once the bits below the top 24 rise into
+it. Samples with a kept entry always have a
 component of 2^22 or more in the top 24 bits (section 7.5), so their
 headroom is 0.
 
@@ -1192,7 +1212,7 @@ The bin stream carries the engine's block floating point word
 [47:24] and the signed exponent in [55:48]. Unlike the sample stream it
 counts 1.0 as 1, so
 
-V_m = (re + j im) x 2^exp = sum over k of (y_k / 2^26) exp(-j 2 pi b
+V_m = (re + j im) x 2^exp = sum over k of (y_k / 2^34) exp(-j 2 pi b
 (m - k)^2 / 2).
 
 The exponent lies within about -100 to +50 and fits in eight bits. A bin

@@ -64,29 +64,35 @@ module tnx_dtf_bfly #(
     localparam EXTRA_W   = `TNX_DTF_BUF_EXTRA_W;
     localparam SUM_W     = COMP_W + 1;
     localparam TW_W      = `TNX_DTF_TWIDDLE_W;
-    localparam H_W       = 18;
-    localparam T_W       = 33;
-    localparam V_W       = 34;
+    localparam T_W       = SUM_W + 4;
+    localparam V_W       = T_W + 1;
     localparam R_W       = V_W + 1;
     localparam FRAC      = 2;
     localparam LOW_W     = 14;
     localparam TAG_W     = ADDR_W;
     localparam DELAY     = 10;
 
-    // Twiddles hold 1.0 at 2^20 and coefficients at 2^17, so the twiddle
-    // multiplier drops ALIGN more bits and takes coefficients ALIGN bits up
-    localparam ALIGN     = 3;
+    // Twiddles hold 1.0 at 2^20, so the twiddle multiplier drops all but
+    // FRAC of those bits. The second multiplier takes Y EXTRA_W bits lower.
+    localparam TW_DROP   = TW_W - 2 - FRAC;
+    localparam Y_DROP    = TW_DROP - EXTRA_W;
 
+    // H fills the twiddle port. The product stage divides Y x H by 2^21 in
+    // units of H against 2^20 for a twiddle, so products of H are shifted
+    // back one bit more than the scale of their word.
+    localparam H_W       = TW_W;
     localparam COEF_W    = H_W + 1;
     localparam COEF_DROP = COMP_W - H_W;
-    localparam SCALE_W   = 4;
+    localparam SCALE_W   = $clog2(COEF_DROP + 1);
 
-    // At a scale of 10 the coefficient holds every bit of its word
-    localparam [SCALE_W-1:0]       SCALE_TOP = 4'd10;
-    localparam signed [COEF_W-1:0] COEF_MAX  = 19'sd131071;
-    localparam signed [COEF_W-1:0] COEF_MIN  = -19'sd131071;
-    localparam signed [R_W-1:0]    COMP_MAX  = 35'sd134217727;
-    localparam signed [R_W-1:0]    COMP_MIN  = -35'sd134217728;
+    localparam [SCALE_W:0] COEF_SHIFT = H_W - TW_W + 1;
+
+    // At a scale of 14 the coefficient holds every bit of its word
+    localparam [SCALE_W-1:0]       SCALE_TOP = COEF_DROP[SCALE_W-1:0];
+    localparam signed [COEF_W-1:0] COEF_MAX  = {2'b00, {(H_W - 1) {1'b1}}};
+    localparam signed [COEF_W-1:0] COEF_MIN  = -COEF_MAX;
+    localparam signed [R_W-1:0]    COMP_MAX  = {{(R_W - COMP_W + 1) {1'b0}}, {(COMP_W - 1) {1'b1}}};
+    localparam signed [R_W-1:0]    COMP_MIN  = ~COMP_MAX;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -132,7 +138,7 @@ module tnx_dtf_bfly #(
         end
     endfunction
 
-    // Coefficient rounded half up to 18 bits, clipped to the symmetric range
+    // Coefficient rounded half up to 22 bits, clipped to the symmetric range
     /* verilator lint_off UNUSEDSIGNAL */
     function signed [H_W-1:0] coef_round;
         input signed [COMP_W-1:0] value;
@@ -162,7 +168,7 @@ module tnx_dtf_bfly #(
     endfunction
 
     // Ones' complement magnitude of the top 24 bits, an upper bound on
-    // |x| / 16 - 1, so the block shift limits hold in those units
+    // |x| / 2^EXTRA_W - 1, so the block shift limits hold in those units
     /* verilator lint_off UNUSEDSIGNAL */
     function [MAG_W-1:0] magnitude;
         input [COMP_W-1:0] value;
@@ -249,7 +255,7 @@ module tnx_dtf_bfly #(
     wire signed [  SUM_W-1:0] in_b_re = {in_b_re_reg[COMP_W-1], in_b_re_reg};
     wire signed [  SUM_W-1:0] in_b_im = {in_b_im_reg[COMP_W-1], in_b_im_reg};
 
-    // Each coefficient word is scaled to its own 18 bits, so that the small
+    // Each coefficient word is scaled to its own 22 bits, so that the small
     // bins of a kernel transform with a few large ones keep their precision.
     // The products are scaled back in stage 7.
     wire        [SCALE_W-1:0] scale0 = coef_scale(in_h0_re_reg, in_h0_im_reg);
@@ -284,7 +290,7 @@ module tnx_dtf_bfly #(
     end
 
     // ------------------------------------------------------------------------
-    // Stage 3: 18-bit coefficients
+    // Stage 3: 22-bit coefficients
     // ------------------------------------------------------------------------
     reg signed [  SUM_W-1:0] mul_s_re_reg;
     reg signed [  SUM_W-1:0] mul_s_im_reg;
@@ -324,25 +330,18 @@ module tnx_dtf_bfly #(
     wire signed [T_W-1:0] coef_re;
     wire signed [T_W-1:0] coef_im;
 
-    wire signed [TW_W-1:0] mul_h1_re_aligned = {
-        {(TW_W - H_W - ALIGN) {mul_h1_re_reg[H_W-1]}}, mul_h1_re_reg, {ALIGN{1'b0}}
-    };
-    wire signed [TW_W-1:0] mul_h1_im_aligned = {
-        {(TW_W - H_W - ALIGN) {mul_h1_im_reg[H_W-1]}}, mul_h1_im_reg, {ALIGN{1'b0}}
-    };
-
     tnx_dtf_cmul #(
         .X_W   (SUM_W),
         .W_W   (TW_W),
         .T_W   (T_W),
         .LOW_W (LOW_W),
-        .DROP_W(1 + ALIGN)
+        .DROP_W(TW_DROP)
     ) u_twiddle_mul (
         .clk        (clk),
         .i_x_re     (mul_x_re_reg),
         .i_x_im     (mul_x_im_reg),
-        .i_w_re     (i_product ? mul_h1_re_aligned : i_cos),
-        .i_w_im     (i_product ? mul_h1_im_aligned : i_sin),
+        .i_w_re     (i_product ? mul_h1_re_reg : i_cos),
+        .i_w_im     (i_product ? mul_h1_im_reg : i_sin),
         .i_conjugate(i_forward),
         .o_re       (twiddle_re),
         .o_im       (twiddle_im)
@@ -353,8 +352,8 @@ module tnx_dtf_bfly #(
         .X_W   (SUM_W - EXTRA_W),
         .W_W   (H_W),
         .T_W   (T_W),
-        .LOW_W (LOW_W - EXTRA_W),
-        .DROP_W(1)
+        .LOW_W (LOW_W),
+        .DROP_W(Y_DROP)
     ) u_product_mul (
         .clk        (clk),
         .i_x_re     (mul_a_re_reg[SUM_W-1:EXTRA_W]),
@@ -394,10 +393,14 @@ module tnx_dtf_bfly #(
     // Stage 7: coefficient scale
     // ------------------------------------------------------------------------
     // Coefficient products are shifted back by the scale of their word
-    wire signed [  T_W-1:0] coef_re_scaled = coef_re >>> side_scale0_reg[2];
-    wire signed [  T_W-1:0] coef_im_scaled = coef_im >>> side_scale0_reg[2];
-    wire signed [  T_W-1:0] twiddle_re_scaled = i_product ? (twiddle_re >>> side_scale1_reg[2]) : twiddle_re;
-    wire signed [  T_W-1:0] twiddle_im_scaled = i_product ? (twiddle_im >>> side_scale1_reg[2]) : twiddle_im;
+    // and the one bit that H holds above the twiddles
+    wire        [SCALE_W:0] back0 = {1'b0, side_scale0_reg[2]} + COEF_SHIFT;
+    wire        [SCALE_W:0] back1 = {1'b0, side_scale1_reg[2]} + COEF_SHIFT;
+
+    wire signed [  T_W-1:0] coef_re_scaled = coef_re >>> back0;
+    wire signed [  T_W-1:0] coef_im_scaled = coef_im >>> back0;
+    wire signed [  T_W-1:0] twiddle_re_scaled = i_product ? (twiddle_re >>> back1) : twiddle_re;
+    wire signed [  T_W-1:0] twiddle_im_scaled = i_product ? (twiddle_im >>> back1) : twiddle_im;
 
     wire signed [  V_W-1:0] side_a_re = {{(V_W - SUM_W) {side_a_re_reg[2][SUM_W-1]}}, side_a_re_reg[2]};
     wire signed [  V_W-1:0] side_a_im = {{(V_W - SUM_W) {side_a_im_reg[2][SUM_W-1]}}, side_a_im_reg[2]};

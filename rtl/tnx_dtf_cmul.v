@@ -4,11 +4,11 @@
 // ============================================================================
 
 module tnx_dtf_cmul #(
-    parameter X_W    = 29,
-    parameter W_W    = 18,
-    parameter T_W    = 33,
+    parameter X_W    = 37,
+    parameter W_W    = 22,
+    parameter T_W    = 41,
     parameter LOW_W  = 14,
-    parameter DROP_W = 1
+    parameter DROP_W = 18
 ) (
     input wire clk,
 
@@ -25,60 +25,74 @@ module tnx_dtf_cmul #(
     // ------------------------------------------------------------------------
     // Widths
     // ------------------------------------------------------------------------
+    // Each operand splits into LOWS unsigned parts of LOW_W bits and a signed
+    // top part of at most LOW_W + 1 bits, so X_W must exceed LOW_W + 1.
     // verilog_format: off
-    localparam HIGH_W   = X_W - LOW_W;
-    localparam HIGH_P_W = HIGH_W + W_W;
-    localparam LOW_P_W  = LOW_W + 1 + W_W;
-    localparam REAL_W   = T_W - 1;
+    localparam LOWS    = (X_W - 2) / LOW_W;
+    localparam TOP_W   = X_W - LOWS * LOW_W;
+    localparam TOP_P_W = TOP_W + W_W;
+    localparam LOW_P_W = LOW_W + 1 + W_W;
+    localparam FLOOR_W = (DROP_W < LOW_W) ? DROP_W : LOW_W;
+    localparam ACC_W   = X_W + W_W - FLOOR_W;
+    localparam REAL_W  = T_W - 1;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
     // Stage 1: partial products
     // ------------------------------------------------------------------------
-    // Each operand splits into a signed high part and an unsigned low part, so
-    // every product is at most 15 bits by the factor width.
-    wire signed [  HIGH_W-1:0] x_re_high = i_x_re[X_W-1:LOW_W];
-    wire signed [  HIGH_W-1:0] x_im_high = i_x_im[X_W-1:LOW_W];
-    wire signed [     LOW_W:0] x_re_low = {1'b0, i_x_re[LOW_W-1:0]};
-    wire signed [     LOW_W:0] x_im_low = {1'b0, i_x_im[LOW_W-1:0]};
+    // Every partial product is at most LOW_W + 1 bits by the factor width
+    wire signed [       TOP_W-1:0] x_re_top = i_x_re[X_W-1:LOWS*LOW_W];
+    wire signed [       TOP_W-1:0] x_im_top = i_x_im[X_W-1:LOWS*LOW_W];
 
-    reg signed  [HIGH_P_W-1:0] rr_high_reg;
-    reg signed  [ LOW_P_W-1:0] rr_low_reg;
-    reg signed  [HIGH_P_W-1:0] ii_high_reg;
-    reg signed  [ LOW_P_W-1:0] ii_low_reg;
-    reg signed  [HIGH_P_W-1:0] ri_high_reg;
-    reg signed  [ LOW_P_W-1:0] ri_low_reg;
-    reg signed  [HIGH_P_W-1:0] ir_high_reg;
-    reg signed  [ LOW_P_W-1:0] ir_low_reg;
-    reg                        part_conjugate_reg;
+    reg signed  [     TOP_P_W-1:0] rr_top_reg;
+    reg signed  [     TOP_P_W-1:0] ii_top_reg;
+    reg signed  [     TOP_P_W-1:0] ri_top_reg;
+    reg signed  [     TOP_P_W-1:0] ir_top_reg;
+    reg         [LOWS*LOW_P_W-1:0] rr_low_reg;
+    reg         [LOWS*LOW_P_W-1:0] ii_low_reg;
+    reg         [LOWS*LOW_P_W-1:0] ri_low_reg;
+    reg         [LOWS*LOW_P_W-1:0] ir_low_reg;
+    reg                            part_conjugate_reg;
+    integer                        part;
 
     always @(posedge clk) begin
-        rr_high_reg        <= x_re_high * i_w_re;
-        rr_low_reg         <= x_re_low * i_w_re;
-        ii_high_reg        <= x_im_high * i_w_im;
-        ii_low_reg         <= x_im_low * i_w_im;
-        ri_high_reg        <= x_re_high * i_w_im;
-        ri_low_reg         <= x_re_low * i_w_im;
-        ir_high_reg        <= x_im_high * i_w_re;
-        ir_low_reg         <= x_im_low * i_w_re;
+        rr_top_reg <= x_re_top * i_w_re;
+        ii_top_reg <= x_im_top * i_w_im;
+        ri_top_reg <= x_re_top * i_w_im;
+        ir_top_reg <= x_im_top * i_w_re;
+        for (part = 0; part < LOWS; part = part + 1) begin
+            rr_low_reg[part*LOW_P_W+:LOW_P_W] <= $signed({1'b0, i_x_re[part*LOW_W+:LOW_W]}) * i_w_re;
+            ii_low_reg[part*LOW_P_W+:LOW_P_W] <= $signed({1'b0, i_x_im[part*LOW_W+:LOW_W]}) * i_w_im;
+            ri_low_reg[part*LOW_P_W+:LOW_P_W] <= $signed({1'b0, i_x_re[part*LOW_W+:LOW_W]}) * i_w_im;
+            ir_low_reg[part*LOW_P_W+:LOW_P_W] <= $signed({1'b0, i_x_im[part*LOW_W+:LOW_W]}) * i_w_re;
+        end
         part_conjugate_reg <= i_conjugate;
     end
 
     // ------------------------------------------------------------------------
-    // Stage 2: real products in units of 2^(LOW_W + DROP_W)
+    // Stage 2: real products in units of 2^DROP_W
     // ------------------------------------------------------------------------
-    // The low part is floored at 2^LOW_W before the add and DROP_W bits of
-    // the sum are dropped, so the add spans only the width of the high part
-    // and the result is the product floored once. A factor never exceeds
-    // 1.0 in its own units, so the sum bits above REAL_W repeat the sign.
+    // The lowest partial product is floored at 2^FLOOR_W before the add and
+    // DROP_W - FLOOR_W bits of the sum are dropped, so the result is the
+    // product floored once. With two low parts the sum has three terms.
+    // The second factor never takes its most negative value, so a real
+    // product fits X_W + W_W - 1 - DROP_W bits, and T_W is one more.
     /* verilator lint_off UNUSEDSIGNAL */
     function signed [REAL_W-1:0] combine;
-        input signed [HIGH_P_W-1:0] high;
-        input signed [LOW_P_W-1:0] low;
-        reg signed [HIGH_P_W-1:0] sum;
+        input signed [TOP_P_W-1:0] top;
+        input [LOWS*LOW_P_W-1:0] lows;
+        reg signed [  ACC_W-1:0] sum;
+        reg signed [LOW_P_W-1:0] low;
+        integer                  j;
         begin
-            sum = high + {{(HIGH_P_W - LOW_P_W + LOW_W) {low[LOW_P_W-1]}}, low[LOW_P_W-1:LOW_W]};
-            combine = sum[DROP_W+:REAL_W];
+            sum = {{(ACC_W - TOP_P_W) {top[TOP_P_W-1]}}, top} <<< (LOWS * LOW_W - FLOOR_W);
+            low = lows[0+:LOW_P_W];
+            sum = sum + ($signed({{(ACC_W - LOW_P_W) {low[LOW_P_W-1]}}, low}) >>> FLOOR_W);
+            for (j = 1; j < LOWS; j = j + 1) begin
+                low = lows[j*LOW_P_W+:LOW_P_W];
+                sum = sum + ({{(ACC_W - LOW_P_W) {low[LOW_P_W-1]}}, low} <<< (j * LOW_W - FLOOR_W));
+            end
+            combine = sum[DROP_W-FLOOR_W+:REAL_W];
         end
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
@@ -90,10 +104,10 @@ module tnx_dtf_cmul #(
     reg                     real_conjugate_reg;
 
     always @(posedge clk) begin
-        rr_reg             <= combine(rr_high_reg, rr_low_reg);
-        ii_reg             <= combine(ii_high_reg, ii_low_reg);
-        ri_reg             <= combine(ri_high_reg, ri_low_reg);
-        ir_reg             <= combine(ir_high_reg, ir_low_reg);
+        rr_reg             <= combine(rr_top_reg, rr_low_reg);
+        ii_reg             <= combine(ii_top_reg, ii_low_reg);
+        ri_reg             <= combine(ri_top_reg, ri_low_reg);
+        ir_reg             <= combine(ir_top_reg, ir_low_reg);
         real_conjugate_reg <= part_conjugate_reg;
     end
 

@@ -144,8 +144,8 @@ module tnx_dtf_seq #(
     // Helpers
     // ------------------------------------------------------------------------
     // Left shift that keeps a component with this magnitude in range. A
-    // zero magnitude still allows up to 16 in the bits below the top 24, so
-    // it takes the shift of a magnitude of 1.
+    // zero magnitude still allows up to one step of the top 24 bits in the
+    // bits below them, so it takes the shift of a magnitude of 1.
     function [NORM_W-1:0] headroom;
         input [MAG_W-1:0] value;
         integer j;

@@ -19,24 +19,36 @@ COMP_W = 24
 ONE = 1 << 22
 FULL = (1 << 23) - 1
 
-# The buffers hold each component with four more bits below the stream LSB,
-# and their exponents count the top 24 bits. Samples arrive in the buffer
-# format, so they can carry fractions of a stream LSB in steps of 1/16.
-BUFFER_COMP_W = 28
+# The buffers hold each component with twelve more bits below the stream
+# LSB, and their exponents count the top 24 bits. Samples arrive in the
+# buffer format, so they can carry fractions of a stream LSB in steps of
+# 1/4,096.
+BUFFER_COMP_W = 36
 BUFFER_EXTRA = BUFFER_COMP_W - COMP_W
 SAMPLE_STEPS = 1 << BUFFER_EXTRA
 SAMPLE_FULL = (1 << (BUFFER_COMP_W - 1)) - 1
 
-# Accuracy limits of the specification (section 14.4.3), applied to the bins
-FLOOR_DB = -85.0
+# The product stage rounds H to 22 bits from the top of its word and divides
+# Y x H by 2^21 in those units
+COEF_W = 22
+COEF_STEP = 1 << (COMP_W - COEF_W)
+COEF_MAX = (1 << (COEF_W - 1)) - 1
+
+# Accuracy limits of the specification (section 14.4.3), applied to the bins,
+# except the error floor. The bench holds it to its own limit, 100 dB below
+# P against the specification's 85 dB. With 36-bit buffer components the
+# rounding of the stages no longer leads, and the worst floor of the eight
+# cases is -109.1 dB re P (test-dtf-fft-tones).
+FLOOR_DB = -100.0
 BAND_DB = -40.0
 MAG_DB = 0.05
 PHASE_DEG = 0.3
 
 # The bench's own limit for the transforms held in the buffers, relative to
 # their largest value. The 22-bit twiddles alone leave about -128 dB rms per
-# stage, so twelve stages reach about -113 dB at the worst of 4,096 values.
-TRANSFORM_DB = -95.0
+# stage, so twelve stages reach about -113 dB at the worst of 4,096 values,
+# and the worst of the eight cases is -112.2 dB (H in test-dtf-fft-tones).
+TRANSFORM_DB = -105.0
 
 # Throughput target of the specification (section 14.9)
 CYCLE_BUDGET = 100000
@@ -61,7 +73,7 @@ def quantize(z):
 
 
 def quantize_fine(z):
-    """Samples rounded to 1/16 of a stream LSB, in stream LSB units."""
+    """Samples rounded to 1/4,096 of a stream LSB, in stream LSB units."""
     def fine(values):
         return np.clip(np.round(values * SAMPLE_STEPS), -SAMPLE_FULL - 1, SAMPLE_FULL) / SAMPLE_STEPS
     return fine(z.real) + 1j * fine(z.imag)
@@ -127,7 +139,7 @@ class Job:
         for i in range(half):
             handle.write(f"{pack(self.kernel[i + half]):012x}{pack(self.kernel[i]):012x}\n")
         for k in range(self.n):
-            handle.write(f"{pack_sample(self.samples[k]):014x}\n")
+            handle.write(f"{pack_sample(self.samples[k]):018x}\n")
 
 
 def chirp_kernel(log2_len, n, m, b):
@@ -221,7 +233,7 @@ def block_shift(measure, limits):
 
 def headroom(measure):
     """A zero magnitude takes the shift of a magnitude of 1, because the
-    bits below the top 24 can still hold up to 16."""
+    bits below the top 24 can still hold up to one step of them."""
     return 23 - max(int(measure).bit_length(), 1)
 
 
@@ -257,10 +269,10 @@ def emulate(kernel, samples, log2_len, last):
             return measures
         data = dif_stage(data, stage, log2_len) / 2 ** block_shift(measures[-1], FORWARD_LIMITS)
     y_norm = data * 2 ** headroom(ones_magnitude(data))
-    h_norm = np.round(spectrum_h * 2 ** headroom(ones_magnitude(spectrum_h)) / 64)
-    h_norm = np.clip(h_norm.real, -131071, 131071) + 1j * np.clip(h_norm.imag, -131071, 131071)
+    h_norm = np.round(spectrum_h * 2 ** headroom(ones_magnitude(spectrum_h)) / COEF_STEP)
+    h_norm = np.clip(h_norm.real, -COEF_MAX, COEF_MAX) + 1j * np.clip(h_norm.imag, -COEF_MAX, COEF_MAX)
     measures.append(ones_magnitude(y_norm))
-    data = dit_stage(y_norm * h_norm / 2 ** 17, 1) / 4
+    data = dit_stage(y_norm * h_norm / 2 ** (COEF_W - 1), 1) / 4
     for stage in range(2, log2_len + 1):
         measures.append(ones_magnitude(data))
         if len(measures) > last:
@@ -342,7 +354,7 @@ def inverse_growth(rng, log2_len, stage):
     spectrum[[bit_reverse(address, log2_len) for address in range(length)]] = product
     kernel = np.fft.ifft(spectrum)
     kernel /= np.max(np.abs(np.concatenate([kernel.real, kernel.imag])))
-    # The kernel scale that leaves the 18-bit coefficients nearest full scale
+    # The kernel scale that leaves the 22-bit coefficients nearest full scale
     best = None
     for scale in np.linspace(0.5, 1.0, 41):
         words = quantize(kernel * scale * FULL)
@@ -357,7 +369,7 @@ def coefficient_peak(kernel, log2_len):
     for stage in range(1, log2_len + 1):
         shift = 2 if stage == 1 else block_shift(ones_magnitude(data), FORWARD_LIMITS)
         data = dif_stage(data, stage, log2_len) / 2 ** shift
-    data = np.round(data * 2 ** headroom(ones_magnitude(data)) / 64)
+    data = np.round(data * 2 ** headroom(ones_magnitude(data)) / COEF_STEP)
     return int(np.max(np.abs(np.concatenate([data.real, data.imag]))))
 
 
@@ -414,10 +426,15 @@ def case_jobs(case, rng):
         # Two full-scale samples cancel, and the rest lie below one stream
         # LSB at a common phase, so their fractions decide every bin
         log2_len, n, m = 12, 2048, 2048
-        rest = np.full(n, complex(7, 7) / SAMPLE_STEPS)
+        rest = np.full(n, complex(7, 7) / 16)
         rest[0], rest[1] = FULL, -FULL
         jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, 0.0), quantize_fine(rest),
                         note="fractions of an LSB beside two cancelling samples"))
+        # The same with fractions that only the lowest eight buffer bits hold
+        rest = np.full(n, complex(7, 7) / SAMPLE_STEPS)
+        rest[0], rest[1] = FULL, -FULL
+        jobs.append(Job(log2_len, n, m, chirp_kernel(log2_len, n, m, 0.0), quantize_fine(rest),
+                        note="fractions of 1/4,096 LSB beside two cancelling samples"))
     elif case == "growth":
         # The input of every stage is put just below and just above each
         # block shift limit it can reach, with the largest growth at that
@@ -462,7 +479,7 @@ def case_jobs(case, rng):
                         note="N=M=2048"))
         # Samples below one step of the top 24 bits take the largest headroom
         jobs.append(Job(log2_len, n, m, kernel, quantize(np.full(n, complex(-1, -1))), note="every sample -1"))
-        fractions = rng.integers(-15, 16, size=(2, n))
+        fractions = rng.integers(1 - SAMPLE_STEPS, SAMPLE_STEPS, size=(2, n))
         jobs.append(Job(log2_len, n, m, kernel, quantize_fine((fractions[0] + 1j * fractions[1]) / SAMPLE_STEPS),
                         note="smallest, fractions of one step"))
     elif case == "stall":

@@ -265,7 +265,7 @@ module tb_dtf_fft;
         int length;
         length = 1 << job_log2_len;
         for (int address = 0; address < length; address++) begin
-            $fdisplay(out_file, "%s %0d %0d %014x", kind, job_index, address, buffer_word(buffer, address));
+            $fdisplay(out_file, "%s %0d %0d %018x", kind, job_index, address, buffer_word(buffer, address));
         end
         $fdisplay(out_file, "%sexp %0d %0d", kind, job_index, exponent);
     endtask

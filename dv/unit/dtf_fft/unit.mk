@@ -14,7 +14,8 @@ DTF_FFT_BIN     := $(DTF_FFT_DIR)/obj/tb_dtf_fft
 DTF_FFT_STAMP   := $(DTF_FFT_DIR)/build.status
 
 # random:   random samples and chirps at every L from 64 to 4,096
-# tones:    impulses, tones on and between bins, two tones 54 dB apart
+# tones:    impulses, tones on and between bins, two tones 54 dB apart,
+#           fractions of an LSB beside two cancelling samples
 # growth:   corner values with the largest growth at every forward and
 #           inverse stage, each stage input just below and above a block
 #           shift limit
