@@ -1305,8 +1305,8 @@ with a 21-bit base and a 13-bit slope, and 16 more fraction bits
 interpolate. The result is the 18-bit mantissa with 1.0 at 2^17, held at
 all ones where the top segment rounds up to 2^18. The integer part I is 0
 or below, because no windowed sample of a kept entry lies above the
-largest, and the bound checker asserts this. It sets a right shift of
-7 - I in a 6-bit field, which is held at 63 for I of -57 or less. I
+largest, and the bound checker asserts this. It sets a right shift
+of -I in a 6-bit field, which is held at 63 for I of -64 or less. I
 reaches -104 at a raised code of -524,288 with the largest attenuation
 (derived by reading the RTL).
 
@@ -1319,27 +1319,29 @@ slope, interpolated with 16 fraction bits to an 18-bit value with 1.0 at
 adds every window value, substituted entries included.
 
 The products of the mantissa with the 18-bit cosine and sine have 1.0 at
-2^34 and stay below 2^35 in magnitude. They are shifted right by 7 - I,
-which leaves one bit below the LSB of the sample, and that bit is rounded
-half up, so the total shift is 8 - I. The sample has 28 bits per component
-with 1.0 at 2^26, the format of a buffer component, so its top 24 bits
-carry 1.0 at 2^22. The result is saturated to +/-(2^27 - 1), which a
-product below 2^35 cannot reach. At a raised code of 6,144 with the
+2^34, the scale of the sample, and stay below 2^35 in magnitude. A zero is
+appended below each product, which is then shifted right by -I, and the
+appended bit is rounded half up, so the total shift is -I. The sample has 36
+bits per component with 1.0 at 2^34, the format of a buffer component, so
+its top 24 bits carry 1.0 at 2^22. It is saturated to +/-(2^35 - 1), which a
+product below 2^35 cannot reach, and the bound checker asserts that no
+sample of a kept entry is saturated. At a raised code of 6,144 with the
 rectangular window, phase 0 and the cosine at 2^17 - 1, the mantissa is
-261,523 and the sample 133,898,754 (1.995 x 2^26), which ``make
-test-dtf-prep-random`` produces. From a shift of 35 (I of -28 or less) the
+261,523 and the sample 34,278,081,133 (1.995 x 2^34), which ``make
+test-dtf-prep-window`` produces. From a shift of 36 (I of -36 or less) the
 shifted product is 0 or -1 and rounds to a zero sample, so the hold at 63
-changes no sample. The conversion keeps about 17 significant bits for a
-sample 66 dB below the largest windowed sample of its job (Tayberry-NEXT
-Design Review Results, section 5, DTF-2).
+changes no sample. The word holds at least 17 significant bits for every
+sample down to 114 dB below the largest windowed sample of its job, so above
+that level the mantissa and the sine set the precision of the conversion
+(Tayberry-NEXT Design Review Results, section 5, DTF-2).
 
-Every sample component is rounded to the 28-bit word with an error of up to
-half an LSB, 2^-4 of a step of the top 24 bits. Where many entries lie just
-below one such step at the same phase, their errors add, and N of them
-reach N x 0.707 LSB, which at N = 2,048 is 99.3 dB below a full-scale
-sample. P is never below the largest windowed sample, which converts at
-most 2.80 codes below full scale, so this rounding alone stays about 14 dB
-within the error limit of 85 dB below P (Tayberry-NEXT Engine Interface
+Every sample component is rounded to the 36-bit word with an error of up to
+half an LSB, 2^-12 of a step of the top 24 bits. Where many entries give
+equal samples at the same phase, their errors add, and N of them reach
+N x 0.707 LSB, which at N = 2,048 is 147.5 dB below a full-scale sample.
+P is never below the largest windowed sample, which converts at most 2.80
+codes below full scale, so this rounding alone stays about 62 dB within
+the error limit of 85 dB below P (Tayberry-NEXT Engine Interface
 Specification, section 14.4.3) for every job. ``make
 test-dtf-input_rounding`` runs such a job (Tayberry-NEXT Design Review
 Results, section 6, IL-5).

@@ -115,18 +115,20 @@ module tnx_dtf_prep (
     // Rotation of the mantissa, 1.0 at 2^17
     localparam ROT_W      = MANT_W + 1 + SC_AMP_W;
 
-    // The rotated product carries 1.0 at 2^34 and the sample at 2^26, so it
-    // shifts right by 8 - I. One bit is kept for rounding.
+    // The rotated product carries 1.0 at 2^34, the scale of the sample, so
+    // it shifts right by -I. A zero appended below it is the rounding bit.
+    // Shifts from 36 leave 0 or -1, which round to zero, so the field is
+    // held at 63.
     localparam SHIFT_W    = 6;
-    localparam SHIFT_BASE = 7;
-    localparam NARROW_W   = COMP_W + 2;
+    localparam SHIFT_HOLD = (1 << SHIFT_W) - 1;
+    localparam NARROW_W   = ROT_W + 1;
     localparam ROUND_W    = NARROW_W - 1;
 
     localparam [MAG_W-1:0]           MAG_CLIP  = `TNX_DTF_MAG_CLIP;
     localparam [LEVEL_W-1:0]         LEVEL_TOP = {1'b0, MAG_CLIP};
     localparam [LEVEL_W-1:0]         LEVEL_LOW = {1'b1, {(LEVEL_W - 1) {1'b0}}};
     localparam [MANT_W-1:0]          MANT_MAX  = {MANT_W{1'b1}};
-    localparam signed [ROUND_W-1:0]  COMP_MAX  = (1 <<< (COMP_W - 1)) - 1;
+    localparam signed [ROUND_W-1:0]  COMP_MAX  = {{(ROUND_W - COMP_W + 1) {1'b0}}, {(COMP_W - 1) {1'b1}}};
     localparam signed [ROUND_W-1:0]  COMP_MIN  = -COMP_MAX;
     localparam signed [NARROW_W-1:0] ROUND_ONE = 1;
 
@@ -520,9 +522,10 @@ module tnx_dtf_prep (
     wire signed [     INT_W-1:0] exp_int = exponent_total_reg[EXP_W-1:EXP_FRAC_W];
     wire        [EXP_FRAC_W-1:0] exp_frac = exponent_total_reg[EXP_FRAC_W-1:0];
 
-    // 7 - I for I of 0 or below, limited to the 6-bit shift
-    wire signed [     INT_W+1:0] shift_full = SHIFT_BASE - {{2{exp_int[INT_W-1]}}, exp_int};
-    wire        [   SHIFT_W-1:0] shift_clamped = (shift_full > 63) ? {SHIFT_W{1'b1}} : shift_full[SHIFT_W-1:0];
+    // -I for I of 0 or below
+    wire signed [       INT_W:0] shift_full = -{exp_int[INT_W-1], exp_int};
+    wire                         shift_large = shift_full > SHIFT_HOLD;
+    wire        [   SHIFT_W-1:0] shift_clamped = shift_large ? SHIFT_HOLD[SHIFT_W-1:0] : shift_full[SHIFT_W-1:0];
 
     wire        [    BASE_W-1:0] rom_base;
     wire        [   SLOPE_W-1:0] rom_slope;
@@ -594,17 +597,15 @@ module tnx_dtf_prep (
     // ------------------------------------------------------------------------
     // Stage 8: shift by the integer part of the exponent
     // ------------------------------------------------------------------------
-    // verilator lint_off UNUSEDSIGNAL
-    wire signed [ROT_W-1:0] re_shifted = rot_re_reg >>> shift7_reg;
-    wire signed [ROT_W-1:0] im_shifted = rot_im_reg >>> shift7_reg;
-    // verilator lint_on UNUSEDSIGNAL
+    wire signed [NARROW_W-1:0] re_extended = {rot_re_reg, 1'b0};
+    wire signed [NARROW_W-1:0] im_extended = {rot_im_reg, 1'b0};
 
-    reg signed [NARROW_W-1:0] narrow_re_reg;
-    reg signed [NARROW_W-1:0] narrow_im_reg;
+    reg signed  [NARROW_W-1:0] narrow_re_reg;
+    reg signed  [NARROW_W-1:0] narrow_im_reg;
 
     always @(posedge clk) begin
-        narrow_re_reg <= re_shifted[NARROW_W-1:0];
-        narrow_im_reg <= im_shifted[NARROW_W-1:0];
+        narrow_re_reg <= re_extended >>> shift7_reg;
+        narrow_im_reg <= im_extended >>> shift7_reg;
     end
 
     // ------------------------------------------------------------------------

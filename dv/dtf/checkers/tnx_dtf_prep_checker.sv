@@ -11,42 +11,46 @@ module tnx_dtf_prep_checker #(
     parameter CREDIT_W  = 4,
     parameter PIPE_LAT  = 12,
     parameter LEVEL_LAT = 7,
-    parameter EXP_W     = 35
+    parameter EXP_W     = 35,
+    parameter ROUND_W   = 37
 ) (
-    input wire                            clk,
-    input wire                            rst_n,
-    input wire                            i_job_start,
-    input wire [    `TNX_DTF_COUNT_W-1:0] i_job_n,
-    input wire                            s_entry_valid,
-    input wire                            s_entry_ready,
-    input wire [    `TNX_DTF_ENTRY_W-1:0] s_entry_data,
-    input wire                            m_sample_valid,
-    input wire                            m_sample_ready,
-    input wire [   `TNX_DTF_SAMPLE_W-1:0] m_sample_data,
-    input wire                            m_kernel_valid,
-    input wire                            m_kernel_ready,
-    input wire [2*`TNX_DTF_COMPLEX_W-1:0] m_kernel_data,
-    input wire [     `TNX_DTF_WSUM_W-1:0] o_window_sum,
-    input wire                            o_window_sum_valid,
-    input wire [    `TNX_DTF_COUNT_W-1:0] o_subst_count,
-    input wire [    `TNX_DTF_COUNT_W-1:0] o_clip_count,
-    input wire [    `TNX_DTF_LEVEL_W-1:0] o_level_shift,
-    input wire [    `TNX_DTF_COUNT_W-1:0] entry_count_reg,
-    input wire [    `TNX_DTF_COUNT_W-1:0] read_count_reg,
-    input wire                            store_valid_reg,
-    input wire                            stored_reg,
-    input wire                            issue,
-    input wire [               EXP_W-1:0] exponent_total_reg,
-    input wire [           LEVEL_LAT-1:0] level_valid_reg,
-    input wire [            PIPE_LAT-4:0] subst_reg,
-    input wire [            CREDIT_W-1:0] credit_reg,
-    input wire [            PIPE_LAT-1:0] valid_reg,
-    input wire                            fifo_ready,
-    input wire [            CREDIT_W-1:0] fifo_count
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   i_job_start,
+    input wire        [    `TNX_DTF_COUNT_W-1:0] i_job_n,
+    input wire                                   s_entry_valid,
+    input wire                                   s_entry_ready,
+    input wire        [    `TNX_DTF_ENTRY_W-1:0] s_entry_data,
+    input wire                                   m_sample_valid,
+    input wire                                   m_sample_ready,
+    input wire        [   `TNX_DTF_SAMPLE_W-1:0] m_sample_data,
+    input wire                                   m_kernel_valid,
+    input wire                                   m_kernel_ready,
+    input wire        [2*`TNX_DTF_COMPLEX_W-1:0] m_kernel_data,
+    input wire        [     `TNX_DTF_WSUM_W-1:0] o_window_sum,
+    input wire                                   o_window_sum_valid,
+    input wire        [    `TNX_DTF_COUNT_W-1:0] o_subst_count,
+    input wire        [    `TNX_DTF_COUNT_W-1:0] o_clip_count,
+    input wire        [    `TNX_DTF_LEVEL_W-1:0] o_level_shift,
+    input wire        [    `TNX_DTF_COUNT_W-1:0] entry_count_reg,
+    input wire        [    `TNX_DTF_COUNT_W-1:0] read_count_reg,
+    input wire                                   store_valid_reg,
+    input wire                                   stored_reg,
+    input wire                                   issue,
+    input wire        [               EXP_W-1:0] exponent_total_reg,
+    input wire        [           LEVEL_LAT-1:0] level_valid_reg,
+    input wire        [            PIPE_LAT-4:0] subst_reg,
+    input wire        [            CREDIT_W-1:0] credit_reg,
+    input wire        [            PIPE_LAT-1:0] valid_reg,
+    input wire signed [             ROUND_W-1:0] re_round,
+    input wire signed [             ROUND_W-1:0] im_round,
+    input wire                                   fifo_ready,
+    input wire        [            CREDIT_W-1:0] fifo_count
 );
 
     localparam SAMPLE_COMP_W = `TNX_DTF_SAMPLE_COMP_W;
-    localparam COMP_MIN = -(1 << (SAMPLE_COMP_W - 1));
+    localparam signed [SAMPLE_COMP_W-1:0] COMP_MIN = {1'b1, {(SAMPLE_COMP_W - 1) {1'b0}}};
+    localparam signed [ROUND_W-1:0] ROUND_MAX = {{(ROUND_W - SAMPLE_COMP_W + 1) {1'b0}}, {(SAMPLE_COMP_W - 1) {1'b1}}};
     localparam LEVEL_MAX = `TNX_DTF_MAG_CLIP + (1 << (`TNX_DTF_LEVEL_W - 1));
     localparam EXP_ONE = 1 << 24;
 
@@ -135,6 +139,12 @@ module tnx_dtf_prep_checker #(
     a_sample_full_scale :
     assert property (valid_reg[5] && !subst_reg[3] |-> $signed(exponent_total_reg) < EXP_ONE);
 
+    // Rounded products of kept entries lie within +/-(2^35 - 1), so the
+    // saturation never changes them
+    a_sample_unsaturated :
+    assert property (valid_reg[PIPE_LAT-2] && !subst_reg[PIPE_LAT-4] |->
+        re_round <= ROUND_MAX && re_round >= -ROUND_MAX && im_round <= ROUND_MAX && im_round >= -ROUND_MAX);
+
     // The most negative code never appears, since samples are saturated
     // symmetrically
     a_sample_symmetric :
@@ -151,7 +161,8 @@ bind tnx_dtf_prep tnx_dtf_prep_checker #(
     .CREDIT_W (CREDIT_W),
     .PIPE_LAT (PIPE_LAT),
     .LEVEL_LAT(LEVEL_LAT),
-    .EXP_W    (EXP_W)
+    .EXP_W    (EXP_W),
+    .ROUND_W  (ROUND_W)
 ) u_tnx_dtf_prep_checker (.*);
 
 // ============================================================================

@@ -15,7 +15,7 @@ import sys
 import numpy as np
 
 ONE = 1 << 22
-SAMPLE_ONE = 1 << 26
+SAMPLE_ONE = 1 << 34
 WIN_ONE = 1 << 17
 MAG_CLIP = 6144
 MAG_MIN = -(1 << 19)
@@ -23,15 +23,19 @@ MAG_MAX = (1 << 19) - 1
 
 # Sample error budget relative to |w_k G_k| (window, mantissa, sine
 # generator and its gain), plus the rounding of the output word. Samples
-# carry 1.0 at 2^26 and kernel words 1.0 at 2^22, each rounded to its LSB.
+# carry 1.0 at 2^34 and kernel words 1.0 at 2^22, each rounded to its LSB.
 SAMPLE_BUDGET = 2.0 ** -14.5
 KERNEL_BUDGET = 2.0 ** -15
 WORD_LSB = 1.0
 WINDOW_BUDGET = 2.0 ** -17
 
-# Samples below 2^-16, where the rounding of the word outweighs the relative
-# error, and whose errors can add in a bin where many share one phase
-SMALL_SAMPLE = 2.0 ** -16 * SAMPLE_ONE
+# Samples below 2^-22, one step of the top 24 bits, where the rounding of the
+# word outweighs the relative error, and whose errors can add in a bin where
+# many share one phase
+SMALL_SAMPLE = 2.0 ** -22 * SAMPLE_ONE
+
+# Samples from 2^-10 at window values from 0.25 give the dB and degree figures
+FIGURE_SAMPLE = 2.0 ** -10 * SAMPLE_ONE
 
 # The level puts the largest windowed sample of a job at full scale, from
 # at most LEVEL_BELOW codes under it to LEVEL_ABOVE codes over it. With no
@@ -333,7 +337,7 @@ def check(jobs, out_path, mode):
         small_sum = abs(np.sum((rtl - samples)[small]))
         worst_sum = max(worst_sum, small_sum * ONE / SAMPLE_ONE)
         if small_sum > np.count_nonzero(small) * WORD_LSB:
-            errors.append(f"job {index}: errors of {np.count_nonzero(small)} samples below 2^-16 add to "
+            errors.append(f"job {index}: errors of {np.count_nonzero(small)} samples below 2^-22 add to "
                           f"{small_sum:.1f} LSB")
         for k in range(n):
             if gains[k] == 0.0:
@@ -345,7 +349,7 @@ def check(jobs, out_path, mode):
             worst_sample = max(worst_sample, relative)
             if error[k] > scale * SAMPLE_BUDGET + WORD_LSB:
                 errors.append(f"job {index} sample {k}: error {error[k]:.2f} LSB, |y| {abs(samples[k]):.1f}")
-            if window[k] >= 0.25 and abs(samples[k]) >= 2 ** 16:
+            if window[k] >= 0.25 and abs(samples[k]) >= FIGURE_SAMPLE:
                 worst_db = max(worst_db, abs(20 * math.log10(abs(rtl[k]) / abs(samples[k]))))
                 worst_deg = max(worst_deg, abs(math.degrees(np.angle(rtl[k] / samples[k]))))
             samples_checked += 1
@@ -377,8 +381,8 @@ def check(jobs, out_path, mode):
                               f"kernel span {spans[1]} (expected {half - 1})")
 
     figures = (f"figures: sample error {worst_sample:.2e} of |w G| (2^{math.log2(max(worst_sample, 1e-30)):.1f}), "
-               f"{worst_db:.2e} dB, {worst_deg:.2e} deg where w >= 0.25 and |y| >= 2^16 LSB; kernel error {worst_kernel:.2e}; "
-               f"window sum error per entry {worst_window:.2e}; errors of a job's samples below 2^-16 add to at most "
+               f"{worst_db:.2e} dB, {worst_deg:.2e} deg where w >= 0.25 and |y| >= 2^-10; kernel error {worst_kernel:.2e}; "
+               f"window sum error per entry {worst_window:.2e}; errors of a job's samples below 2^-22 add to at most "
                f"{worst_sum:.2f} x 2^-22; largest windowed sample at most "
                f"{worst_level:.2f} codes below full scale; {samples_checked} samples")
     return errors, figures

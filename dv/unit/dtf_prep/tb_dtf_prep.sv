@@ -136,9 +136,9 @@ module tb_dtf_prep;
     end
 
     // Components as integers, one line per transfer
-    function integer sample_component(input [SAMPLE_W-1:0] value);
+    function longint sample_component(input [SAMPLE_W-1:0] value);
         begin
-            sample_component = {{(32 - SAMPLE_W) {value[SAMPLE_W-1]}}, value};
+            sample_component = {{(64 - SAMPLE_W) {value[SAMPLE_W-1]}}, value};
         end
     endfunction
 
@@ -148,8 +148,8 @@ module tb_dtf_prep;
         end
     endfunction
 
-    integer sample_re;
-    integer sample_im;
+    longint sample_re;
+    longint sample_im;
     integer low_re;
     integer low_im;
     integer high_re;
