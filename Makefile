@@ -40,6 +40,7 @@ include $(wildcard dv/unit/*/unit.mk)
 -include dv/gate/gate.mk
 -include syn/pnr.mk
 -include dv/dtf/dtf.mk
+include dv/dtf/model/budget.mk
 
 .PHONY: all lint elab test tests-run clean
 
