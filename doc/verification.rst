@@ -3413,14 +3413,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 114 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 123 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 89 cases listed in the following table are written by
+The 98 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3566,6 +3566,42 @@ floor_one_strong        N 2,048, M 2,048, random chirp and phase words, one
                         -172,600 or -172,625 with each window, then at -141,800
                         with the rectangular window and the strong entry
                         clipped from code 9,000 (section 14.4.3)
+acc_slow_chirp_end      N 2,048, M 2,048, CHIRP_B 0x300 and then -0x200, so the
+                        kernel barely turns and its transform holds one peak
+                        with inexact bins 70 dB or more below it. Two adjacent
+                        entries cancel at every bin, at the end of the input and
+                        then at its start with a loss ramp (section 14.4.3)
+acc_slow_chirp_short    the same with CHIRP_B 1 at N 2,048 and M 1, and at N
+                        1,025 and M 2,048, where the kernel has a gap
+acc_half_turn_offset    CHIRP_B 0x80000100 and 0x7FFFFFF0, a kernel of two
+                        lines, with two entries of one parity cancelling at bin
+                        1 and two adjacent ones cancelling at bin 2,046
+acc_eighth_turn         CHIRP_B 1/8 + 0x10 with entries 2,039 and 2,047
+                        cancelling at bin 15, then CHIRP_B -1/4 + 0x10 with the
+                        Hann window and entries 0 and 1 at codes 6,144 and
+                        -6,186, whose windowed values tie, cancelling at bin
+                        2,044
+acc_const_kernel_rest   chirp words 0, a pair that nearly cancels, and the other
+                        entries at one phase and at codes -154,000 or -161,000,
+                        near two steps and one step of a 28-bit sample. The
+                        pair is entries 0 and 3, then 2,044 and 2,047
+acc_window_rest         the same with Kaiser beta 13 and the Hann window, a pair
+                        in the middle and the other entries at 45 degrees, which
+                        the window spreads over every level down to its smallest
+                        value
+acc_full_scale_45       two clipped entries at 45 and 225 degrees that cancel,
+                        beside 2,046 entries at the most negative code without a
+                        flag, then 2,048 clipped entries with CHIRP_B 1/4, so
+                        that every sample lies on a multiple of 45 degrees, which
+                        cancel at every fourth bin, with LOSS_START 494,287 and
+                        LOSS_STEP -13
+acc_tiny_lengths        N 2 with M 2,048 and CHIRP_B 8, the two entries
+                        cancelling at bin 920, and N 2 with M 1 and Kaiser beta
+                        13
+acc_strong_end          random chirp and phase words, one clipped entry at k =
+                        2,047 or at k = 0, and the other entries at code -155,000
+                        adding up behind it at bin 0 or at bin 2,047, with the
+                        rectangular window and then Kaiser beta 6
 throughput              N 1,601, M 2,048, Hann window, reads answered after 64
                         cycles and no backpressure (section 14.9)
 length_limits           six jobs with N and M of 2 and 1, 33 and 32, 33 and 33, 64
@@ -3754,6 +3790,30 @@ floor_chirp_deep        0.543      1      1,879
 floor_window_m1         0.252      7      0
 floor_one_strong        0.613      1      987
 ======================= ========== ====== =====
+
+The nine ``acc_`` cases place a job's fixed-point errors where they can add
+up at one bin while P stays small. The first four use kernels whose
+transform holds a few peaks and many inexact bins far below them, and the
+others use weak entries at one phase, clipped and most negative codes, the
+shortest lengths and a strong entry at one end of the input. Their worst
+shares of the complex error limit, each measured by ``make
+test-dtf-<case>``, are listed in the following table with the bin where each
+occurs, for each of the two jobs. acc_const_kernel_rest fails in its first
+job, with 1.087 of the limit at bin 0, and the others pass.
+
+======================= ====== ===== ====== =====
+Case                    Job 0  Bin   Job 1  Bin
+======================= ====== ===== ====== =====
+acc_slow_chirp_end      0.215  2,047 0.327  1
+acc_slow_chirp_short    0.137  0     0.361  2
+acc_half_turn_offset    0.387  2,045 0.327  0
+acc_eighth_turn         0.186  2,047 0.479  1
+acc_const_kernel_rest   1.087  0     0.619  2,047
+acc_window_rest         0.435  0     0.414  0
+acc_full_scale_45       0.274  1     0.037  2,047
+acc_tiny_lengths        0.132  1     0.010  0
+acc_strong_end          0.389  1,766 0.426  2,047
+======================= ====== ===== ====== =====
 
 The 25 cases listed in the following table are written by hand for the
 transfer bounds, the accesses in the end cycle of a job, the address widths,

@@ -1851,6 +1851,186 @@ def case_floor_rounding():
                jobs)
 
 
+# =============================================================================
+# Adversarial accuracy cases
+# =============================================================================
+SUBST_FLAG = 0x01
+
+
+def pointed_words(values, m0, spec):
+    """Entry words from spec {k: (code, turns)}, with each phase chosen so
+    that the term of entry k at bin m0 points at its turns. Entries outside
+    spec are substituted."""
+    a, b = values[dm.REG_CHIRP_A], dm.signed(values[dm.REG_CHIRP_B], 32)
+    words = []
+    for k in range(values[dm.REG_IN_COUNT]):
+        if k not in spec:
+            words.append(entry_word(0, 0, SUBST_FLAG))
+            continue
+        code, turns = spec[k]
+        word = (a * k + b * k * m0) & 0xFFFFFFFF
+        phase = int(math.floor(65536.0 * (turns - word / 2.0 ** 32) + 0.5))
+        words.append(entry_word(code, phase))
+    return words
+
+
+def cancelling_pair(first, second, code=0, turns=0.0):
+    """Two entries of one code whose terms point half a turn apart."""
+    return {first: (code, turns), second: (code, turns + 0.5)}
+
+
+def adversary_fields(n, m, window=0, a=0, b=0, g=(0, 0), loss_start=0, loss_step=0):
+    return fields(n, m, window, a=a, b=b, g=g, mask=SUBST_FLAG, loss_start=loss_start,
+                  loss_step=loss_step, threshold=CODE_LARGEST)
+
+
+def write_adversary(name, title, seed, jobs):
+    """Jobs of (comment, staged fields, entry words), one after the other."""
+    cycles = [3 * job_cycles(v[dm.REG_IN_COUNT], v[dm.REG_OUT_COUNT]) for _, v, _ in jobs]
+    case = Case(name, title, seed=seed, timeout=sum(cycles) + 20000)
+    for index, (comment, values, words) in enumerate(jobs):
+        values[dm.REG_IN_ADDR_LO] = IN_BASE + index * 0x10000
+        values[dm.REG_OUT_ADDR_LO] = OUT_BASE + index * OUT_STEP
+        case.comment(comment)
+        case.entries(values, words)
+        case.stage(values)
+        number = case.jobs
+        case.submit()
+        case.waitend(number, cycles[index])
+    case.save()
+
+
+def case_accuracy_adversary():
+    n = m = 2048
+    half = 0x80000000
+    quarter = 0x40000000
+    eighth = 0x20000000
+
+    # Slowly turning kernels
+    # CHIRP_B a few steps from 0 leaves the kernel nearly constant. Its
+    # transform holds one peak of 2,000 to 4,000 and most other bins 70 dB
+    # or more below it, none of them round values. Two adjacent entries
+    # cancel at every bin, and they sit at an end of the input, so that the
+    # kernel index reaches the ends of its support.
+    values = adversary_fields(n, m, b=0x300)
+    job_end = ("N = M = 2048, CHIRP_B 0x300, entries 2046 and 2047 cancel at bin 1",
+               values, pointed_words(values, 1, cancelling_pair(2046, 2047)))
+    values = adversary_fields(n, m, b=-0x200, loss_start=-20000, loss_step=9)
+    job_start = ("CHIRP_B -0x200, entries 0 and 1 cancel at bin 2047, loss ramp",
+                 values, pointed_words(values, m - 1, cancelling_pair(0, 1)))
+    write_adversary("acc_slow_chirp_end", "Nearly constant kernel, adjacent entries that cancel",
+                    3201, [job_end, job_start])
+
+    values = adversary_fields(n, 1, b=1)
+    job_single = ("N = 2048, M = 1, CHIRP_B 1, entries 0 and 1 cancel at the only bin",
+                  values, pointed_words(values, 0, cancelling_pair(0, 1)))
+    values = adversary_fields(1025, m, b=1)
+    job_gap = ("N = 1025, M = 2048, CHIRP_B 1, a kernel with a gap, entries 0 and 2 cancel",
+               values, pointed_words(values, 0, cancelling_pair(0, 2)))
+    write_adversary("acc_slow_chirp_short", "Nearly constant kernel at M = 1 and with a gap",
+                    3202, [job_single, job_gap])
+
+    # Kernels that nearly repeat
+    # CHIRP_B a few steps from one half, one quarter or one eighth of a turn
+    # gives a kernel of two, four or eight lines with small inexact bins
+    # between them.
+    values = adversary_fields(n, m, b=half + 0x100, g=(0x1F2E3D4C, 0x0A0B0C0D))
+    job_half = ("CHIRP_B -1/2 + 0x100, entries 2045 and 2047 of one parity cancel at bin 1",
+                values, pointed_words(values, 1, cancelling_pair(2045, 2047)))
+    values = adversary_fields(n, m, b=half - 0x10)
+    job_below = ("CHIRP_B 1/2 - 0x10, entries 0 and 1 cancel at bin 2046",
+                 values, pointed_words(values, m - 2, cancelling_pair(0, 1, turns=0.125)))
+    write_adversary("acc_half_turn_offset", "Kernel of two lines, CHIRP_B beside one half",
+                    3203, [job_half, job_below])
+
+    values = adversary_fields(n, m, b=eighth + 0x10)
+    job_eighth = ("CHIRP_B 1/8 + 0x10, entries 2039 and 2047 cancel at bin 15",
+                  values, pointed_words(values, 15, cancelling_pair(2039, 2047)))
+    # Entries 0 and 1 sit at the two smallest Hann values, entry 0 at full
+    # scale and entry 1 lowered so that their windowed values tie.
+    values = adversary_fields(n, m, 1, b=-quarter + 0x10)
+    low = int(round(tie_code(n, 1, 0, dm.MAG_CLIP, 1)))
+    spec = {0: (dm.MAG_CLIP, 0.375), 1: (low, 0.875)}
+    job_quarter = (f"CHIRP_B -1/4 + 0x10, Hann window, entries 0 and 1 at codes 6144 and {low} "
+                   f"cancel at bin 2044", values, pointed_words(values, m - 4, spec))
+    write_adversary("acc_eighth_turn", "Kernels of eight and four lines", 3204,
+                    [job_eighth, job_quarter])
+
+    # Constant kernel with weak entries
+    # CHIRP_B 0 gives every bin the same value. A pair that nearly cancels
+    # sets P, and the other entries are one or two steps of a 28-bit sample
+    # at one phase, so their rounding errs the same way in every entry.
+    def rest(code, turns, taken):
+        return {k: (code, turns) for k in range(n) if k not in taken}
+
+    values = adversary_fields(n, m)
+    spec = {0: (-4, 5136 / 65536), 3: (-22, 37900 / 65536)}
+    spec.update(rest(-154000, 1 / 12, (0, 1, 3)))
+    job_front = ("Pair 0 and 3 at codes -4 and -22, the rest at code -154,000 and 30 degrees",
+                 values, pointed_words(values, 0, spec))
+    values = adversary_fields(n, m)
+    spec = {2044: (-22, 37900 / 65536), 2047: (-4, 5136 / 65536)}
+    spec.update(rest(-161000, 0.0, (2044, 2047)))
+    job_back = ("Pair 2044 and 2047, the rest at code -161,000 and 0 degrees",
+                values, pointed_words(values, m - 1, spec))
+    write_adversary("acc_const_kernel_rest", "Constant kernel, weak entries at one phase", 3205,
+                    [job_front, job_back])
+
+    # Windowed weak entries
+    # The window spreads the weak entries over every level down to the
+    # smallest window value, so some of them always sit near a rounding step.
+    jobs = []
+    for window, code in ((3, -147500), (1, -150000)):
+        values = adversary_fields(n, m, window)
+        spec = {1023: (0, 0.0), 1024: (-18, 0.4999)}
+        spec.update(rest(code, 0.125, (1023, 1024)))
+        jobs.append((f"Window {window}, middle pair nearly cancels, the rest at code {code} and 45 "
+                     f"degrees", values, pointed_words(values, 0, spec)))
+    write_adversary("acc_window_rest", "Windowed weak entries behind a cancelling pair", 3206, jobs)
+
+    # Extreme codes
+    # Two clipped entries at 45 and 225 degrees cancel, and the others carry
+    # the most negative code without a flag. Then every entry is clipped,
+    # CHIRP_B is one quarter, so every sample lies on a multiple of 45
+    # degrees, and the terms cancel at every fourth bin.
+    values = adversary_fields(n, m)
+    spec = cancelling_pair(0, 1, CODE_LARGEST, 0.125)
+    spec.update({k: (CODE_LOWEST, k / 7.0) for k in range(2, n)})
+    job_clip = ("Entries 0 and 1 clipped and cancelling, the rest at the most negative code",
+                values, pointed_words(values, 0, spec))
+    values = adversary_fields(n, m, b=quarter, loss_start=CODE_LARGEST - 30000, loss_step=-13)
+    spec = {k: (CODE_LARGEST, 0.125 + 0.5 * (k % 2)) for k in range(n)}
+    job_full = ("Every entry clipped, CHIRP_B 1/4, bins 0 mod 4 cancel, bins 2 mod 4 reach P",
+                values, pointed_words(values, 0, spec))
+    write_adversary("acc_full_scale_45", "Clipped entries on multiples of 45 degrees", 3207,
+                    [job_clip, job_full])
+
+    # Shortest lengths
+    values = adversary_fields(2, m, b=8)
+    job_two = ("N = 2, M = 2048, CHIRP_B 8, the two entries cancel at bin 920",
+               values, pointed_words(values, 920, cancelling_pair(0, 1)))
+    values = adversary_fields(2, 1, 3)
+    job_least = ("N = 2, M = 1, Kaiser beta 13, codes 0 and -1 nearly cancel",
+                 values, pointed_words(values, 0, {0: (0, 0.3), 1: (-1, 0.8)}))
+    write_adversary("acc_tiny_lengths", "Two entries at the shortest lengths", 3208,
+                    [job_two, job_least])
+
+    # Strong entry at an end
+    # One clipped entry at k = N - 1 or k = 0, and every other entry adding
+    # up behind it at one bin, with random chirp words.
+    rng = np.random.default_rng(3209)
+    jobs = []
+    for window, strong, m0 in ((0, n - 1, 0), (2, 0, m - 1)):
+        a, b, g0, g1 = (int(rng.integers(0, 1 << 32)) for _ in range(4))
+        values = adversary_fields(n, m, window, a=a, b=b, g=(g0, g1))
+        spec = {strong: (CODE_LARGEST, 0.0)}
+        spec.update(rest(-155000, 0.125, (strong,)))
+        jobs.append((f"Window {window}, entry {strong} clipped, the rest at code -155,000 adding "
+                     f"at bin {m0}", values, pointed_words(values, m0, spec)))
+    write_adversary("acc_strong_end", "Strong entry at one end, the rest adding at one bin",
+                    3209, jobs)
+
+
 def main():
     case_registers()
     case_submit_errors()
@@ -1878,6 +2058,7 @@ def main():
     case_reset_cut_access()
     case_threshold_deep()
     case_floor_rounding()
+    case_accuracy_adversary()
 
 
 if __name__ == "__main__":
