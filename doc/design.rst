@@ -979,7 +979,7 @@ in the following table.
 Stream     From, to     Bits Content, in order
 ========== ============ ==== ==================================================
 entry      fetch, prep  64   input entries, k = 0 to N - 1
-sample     prep, fft    56   y_k as {im, re}, 1.0 at 2^26, k = 0 to N - 1
+sample     prep, fft    72   y_k as {im, re}, 1.0 at 2^34, k = 0 to N - 1
 kernel     prep, fft    96   h at position i (low word) and i + L/2 (high
                              word), i = 0 to L/2 - 1
 bin        fft, post    56   V_m in block floating point, m = 0 to M - 1

@@ -348,16 +348,16 @@ DTF-5 r = 0.5 at 300.5 bins. With a symmetric medium   The peak is the lowest bi
       the design and reference break the tie           a peak whose reference code is       ``test-dtf-single_between``,
       differently in 16 of 20 cases                    within 0.05 dB of the largest        ``test-dtf-double_between``
                                                        reference code
-DTF-6 CHIRP_B 0x80000000 (b = -1/2), N = 2,   high     Buffer components of 28 bits (28 of  ``test-dtf-fft-concentrated``
-      M = 2,048, Hann window. The kernel               the 39 bits of each macro), 29-bit   (floor -89.6 dB),
-      repeats every two entries, so H has two          butterfly operands as 15 x 18-bit    ``test-dtf-chirp_half_n2``,
-      peaks near L/2 and the rest lies 60 to           partial products with two product    ``test-dtf-chirp_half_n21``,
-      70 dB lower. H rounded to 18 bits                fraction bits, the top 24 bits of Y  ``test-dtf-chirp_half_windows``
-      against the block exponent, and H and            into the product multiplier, and
-      Y x H held in 24-bit components, left a          each H word shifted by its own scale
-      floor of -59 to -84 dB relative to P             (0 to 10) before it is rounded to 18
-      against -85 dB (complex error 1.623e-4           bits, with the products shifted back
-      against 1.008e-4), and b of 0, 1 and             in stage 7. Latency and cycle counts
+DTF-6 CHIRP_B 0x80000000 (b = -1/2), N = 2,   high     Buffer components of 36 bits (36 of  ``test-dtf-fft-concentrated``
+      M = 2,048, Hann window. The kernel               the 39 bits of each macro), 37-bit   (floor -112.5 dB),
+      repeats every two entries, so H has two          butterfly operands split so that no  ``test-dtf-chirp_half_n2``,
+      peaks near L/2 and the rest lies 60 to           partial product exceeds 15 x 22      ``test-dtf-chirp_half_n21``,
+      70 dB lower. H rounded to 18 bits                bits, the top 24 bits of Y into the  ``test-dtf-chirp_half_windows``
+      against the block exponent, and H and            product multiplier, and each H word
+      Y x H held in 24-bit components, left a          shifted by its own scale (0 to 14)
+      floor of -59 to -84 dB relative to P             before it is rounded to 22 bits,
+      against -85 dB (complex error 1.623e-4           with the products shifted back in
+      against 1.008e-4), and b of 0, 1 and             stage 7. Latency and cycle counts
       1/4 did the same. The transform unit's           are unchanged
       concentrated case gave -59.2 dB
 ===== ======================================= ======== ==================================== ================================

@@ -3328,10 +3328,9 @@ therefore pass on the port figure.
 
 The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for
-them, 95 dB below full scale, belongs to the bench and not to the
-specification. The worst value seen is 99.3 dB, in the job of ``tones``
-whose samples are fractions of an LSB beside two cancelling ones, and the
-others lie 112 dB or more below full scale. Its case ``concentrated`` runs
+them, 105 dB below full scale, belongs to the bench and not to the
+specification, and so does its floor limit for the bins, 100 dB below P.
+The worst transform value seen is 112.2 dB below full scale. Its case ``concentrated`` runs
 kernels with b of -1/2, 1/4, 0 and 2^-32, whose transforms hold a few large
 bins and the rest 60 to 70 dB lower, with N = 2, N = 21 and an impulse
 (Tayberry-NEXT Design Review Results, section 5, DTF-6).
@@ -3395,11 +3394,11 @@ bins, printed as ``error``, also takes the bins of the band.
 | bins more than 40 dB below   | of every       | with the reference flag  |                                |
 | P, at three thresholds       | decided bin    |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Transform unit against       |                | 118.2 dB random, 98.1    | ``test-dtf-fft-random``,       |
-| NumPy, worst floor below P   |                | tones, 106.6 growth,     | ``test-dtf-fft-tones``,        |
-| of each unit case            |                | 99.2 extremes, 118.4     | ``test-dtf-fft-growth``,       |
-|                              |                | stall, 109.4 abort,      | ``test-dtf-fft-extremes``,     |
-|                              |                | 130.4 rate and 89.6      | ``test-dtf-fft-stall``,        |
+| Transform unit against       | 100 dB, the    | 130.1 dB random, 109.1   | ``test-dtf-fft-random``,       |
+| NumPy, worst floor below P   | bench's own    | tones, 117.7 growth,     | ``test-dtf-fft-tones``,        |
+| of each unit case            | limit          | 110.5 extremes, 127.5    | ``test-dtf-fft-growth``,       |
+|                              |                | stall, 118.2 abort,      | ``test-dtf-fft-extremes``,     |
+|                              |                | 138.9 rate and 112.5     | ``test-dtf-fft-stall``,        |
 |                              |                | concentrated             | ``test-dtf-fft-abort``,        |
 |                              |                |                          | ``test-dtf-fft-rate``,         |
 |                              |                |                          | ``test-dtf-fft-concentrated``  |

@@ -303,8 +303,9 @@ registers through `sw/tnx_dtf_regs.h`. Its features are listed below.
 - Transform lengths L from 64 to 4,096 on one radix-2 butterfly per cycle,
   with three buffers on twelve `fakeram7_2048x39` macros and block floating
   point that no stage can overflow. The entry store takes a thirteenth.
-  Samples enter the buffers with 28-bit components, and the twiddles come
-  from a 22-bit quarter-wave table.
+  The buffers hold 36-bit components, the samples enter them whole, the
+  twiddles come from a 22-bit quarter-wave table, and the product stage
+  rounds the kernel transform to 22-bit coefficients.
 - Magnitude in 1/1024 dB and phase of every bin, normalized by the window
   sum, with loss compensation, threshold flag and peak, on the engine's sine
   generator, CORDIC and log converter.
