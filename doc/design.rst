@@ -1571,33 +1571,28 @@ The following limits are known and were left in the design.
   kernel would halve the kernel rate. The CORDIC and the sine generators are
   the engine's cells at the engine's widths, and the FIFOs of the block sit
   in flip-flops.
-- Accuracy at b = 0 and near impulses. With chirp word b = 0 the rounding
-  of the kernel pass and of the product stage adds errors that the entries
-  do not average away (section 7.13). They set the error floor of ``make
-  test-dtf-fft-concentrated`` at -89.6 dB relative to P, in its job with
-  b = 0 and an impulse, and a job at b = 0 searched in the model of section
-  7.13 misses the limit of 85 dB below P (Interface Specification, section
-  14.4.3). Near strong reflections the 22-bit twiddles and the 18-bit
-  coefficients of the product stage leave -98.1 dB in ``make
-  test-dtf-fft-tones``. In ``make test-dtf-level_20db``,
-  ``test-dtf-level_40db`` and ``test-dtf-level_60db`` the worst complex
-  error is -88.1 dB relative to P in each, at bins within 40 dB of P where
-  the rounding of the output codes leads, and the bins more than 40 dB below
-  P stay at -124.1 dB. Random coefficients reach -118.2 dB in ``make
-  test-dtf-fft-random``.
-- Rounding of the first input stage. The largest sample component of a
-  job lies near full scale, so the first input stage nearly always takes a
-  block shift of 2. Its outputs are rounded half up, as in every butterfly
-  stage, so a tie rounds the same way in every sample, and samples below
-  1.5 steps of the 28-bit word vanish together. In ``make
-  test-dtf-input_rounding`` the second job, whose 2,046 weak samples have
-  components of 6, takes 0.615 of the allowed error, and the first, with
-  components of 8, takes 0.295. Both have chirp words 0, and the rounding
-  of the kernel pass adds 3.1e-5 P to each at bin 0. ``make
-  test-dtf-prep-window`` gives these sample values for the same entries.
-  Section 7.13 gives the worst cases found, 0.687 of the limit for equal
-  samples that tie beside entries that cancel, and a miss of the limit
-  where such ties meet the kernel pass and the product stage at b = 0.
+- Accuracy budget. The error budget of section 7.13 closes only on searched
+  figures, so the limit of 85 dB below P (Interface Specification, section
+  14.4.3) is not shown for every legal job. The bounds of every step but
+  the twiddles sum to 1.68 times the limit, because the bounds of the
+  twiddles, the H coefficients and the Y words of the product stage grow
+  with the norm of the kernel transform. With the largest errors found for
+  these three steps the budget takes 0.72 of the limit, and the worst job
+  found takes 0.261 of the allowed error where its strong entries cancel
+  (``make dtf-budget``).
+- Table errors. The largest steps of the budget are the tables of the
+  sample path and the kernel: the 18-bit words of the sine generator in the
+  samples (7.45e-6 P) and in the kernel (7.63e-6 P), the 2^f table
+  (5.27e-6 P) and the log window (5.25e-6 P). Together they are bounded at
+  2.6e-5 P, against 9.1e-6 P for the rounding of the transform passes and
+  bin words, so wider buffer components would not lower the budget.
+- Output rounding near P. Over the top-level cases the worst share of the
+  allowed error is 0.573, at a bin near P in ``make
+  test-dtf-floor_one_strong``, where the rounding of the output codes and
+  the post unit's own error take up to 8.5e-5 abs(X_m). In ``make
+  test-dtf-level_20db``, ``test-dtf-level_40db`` and ``test-dtf-level_60db``
+  the worst complex error is -88.1 dB relative to P in each, at bins within
+  40 dB of P, and the bins more than 40 dB below P stay at -122.6 dB.
 - Window margin. The Kaiser beta 13 table of the window sum meets its limit
   of 2^-17 by 0.3 % (``make test-dtf-prep-tables``), so any change to it or
   to its interpolation must be measured again.
@@ -1605,7 +1600,10 @@ The following limits are known and were left in the design.
   the largest kernel value is not measured ahead.
 - Amplitude. The sample rotation and the kernel use ``tnx_sincos`` at its
   peak of 2^17 - 1 without correction, which lowers every bin by
-  1.3e-4 dB.
+  1.3e-4 dB. With the window sum the gain of every bin lies between
+  -2.10e-5 and -1.05e-5, and with the rounding of the output codes it
+  exceeds the 1.05e-4 abs(X_m) term of the limit by 1.0e-6 abs(X_m)
+  (section 7.13.1).
 
 7.12 Layout
 -----------
@@ -1703,127 +1701,192 @@ No split has been tried.
 -----------------
 
 The Interface Specification, section 14.4.3, allows every bin a complex
-error of 10^(-85/20) P = 5.62e-5 P plus 1.05e-4 abs(X_m), and the second
-term is the rounding of the output codes. The fixed-point steps from entry
-to output code are listed in the following table with the largest error each
-can add to one bin over every legal job, relative to P. A step adds
-coherently where the errors of many samples, words or stages can be made to
-point one way at one bin, either because they repeat (a table value, the
-bias of a rounding) or because the entries choose them. The figures are
-those of the 28-bit sample word with 1.0 at 2^26 (section 7.5) and the
-22-bit twiddles (section 7.4). Figures marked derived come from the RTL's
-arithmetic, taken over every value the step can take or over a search of
-jobs, in a NumPy model of the datapath that is not part of the repository.
-Where such a row names a budget case, its figure is the part of that case's
-error which the step carries at the bin the case aims at, split off in the
-model by making the step exact. The model gives the bins of the transform
-unit's bench bit for bit in ``make test-dtf-fft-tones`` and ``make
-test-dtf-fft-concentrated``, and the error figures of the budget cases to
-within 0.001 of the allowed error at the bins they aim at.
+error of 10^(-85/20) P = 5.62e-5 P plus 1.05e-4 abs(X_m). The errors of the
+datapath are split into two parts. A gain common to every bin scales X_m
+and is held against the second term, together with the rounding of the
+output codes. Every other error is held against the first term, in units of
+P. The figures of this section are those of the 36-bit buffer components
+and the 22-bit H coefficients of sections 7.3 and 7.4, and ``make
+dtf-budget`` prints every one of them.
 
-====================== ====================== ====================== ================================
-Step                   Worst error against P  Adds coherently        Source
-====================== ====================== ====================== ================================
-dB to linear           4.97e-6                yes, chosen by the     ``make test-dtf-prep-tables``
-                                              entry codes
-log window             5.25e-6 (Kaiser beta   yes, fixed by N and k  ``make test-dtf-prep-tables``
-                       13)
-window sum             5.74e-6 abs(X_m), a    yes, one gain a job    derived, every N and window,
-                       gain                                          with the post unit's rounding of
-                                                                     sums from 2^23
-input chirp phase      1.9e-7                 yes, chosen by a and b derived, 24-bit phase
-sample sine and cosine 1.41e-5, of which      yes, chosen by the     derived, every 24-bit phase,
-                       7.2e-6 is a gain       entry phases           6.1e-6 in ``make
-                                                                     test-dtf-budget_twiddle``
-sample rounding        5.4e-6 at N = 2,048    yes, chosen by the     derived
-                                              entries
-kernel values          7.2e-6 where entries   yes, through the lags  derived, 7.2e-6 in ``make
-                       cancel                 of the entries         test-dtf-budget_twiddle``
-twiddles               4.7e-6 where entries   yes, linear in the     derived over 45 chirp words and
-                       cancel, 6.7e-6 for one entries and fixed by   lengths, 3.4e-6 in ``make
-                       entry alone            b, N and M             test-dtf-budget_twiddle``
-first input stage      1.6e-5 for weak        yes, chosen by the     derived, 5.6e-6 in ``make
-                       entries, 2.7e-5 for    entries                test-dtf-budget_stage_loss`` and
-                       equal ones at b = 0                           2.1e-5 in ``make
-                                                                     test-dtf-budget_stage_bias``
-kernel pass            not bounded under the  yes at b = 0, where    derived, 3.1e-5 in ``make
-                       limit                  the kernel repeats     test-dtf-budget_stage_bias`` and
-                                                                     4.3e-5 in a searched job
-later input stages     not bounded under the  the biases repeat, the derived, below 5e-7 in the budget
-                       limit                  rest follows the data  cases
-product, inverse pass  not bounded under the  the bias lands on bin  derived, 4.8e-6 in ``make
-                       limit                  0, the rest follows    test-dtf-budget_product_scale``
-                                              the data               and 3.9e-5 in a searched job
-H to 18 bits           1.08e-5 of each word,  fixed by b, N and M,   derived
-                       5.3e-6 reached where   not steered per bin
-                       entries cancel
-Y to 24 bits           3.4e-7 from its bias   its bias only          derived
-final floor            2.7e-6                 no, one floor a bin    derived
-CORDIC, log and codes  inside 1.05e-4         no                     ``make test-dtf-post-random``
-                       abs(X_m)
-====================== ====================== ====================== ================================
+The model ``dv/dtf/model/dtf_fxp.py`` computes the datapath bit for bit
+from the input entries to the bin words and reads the generated tables
+through their generators. ``make dtf-budget-rtl`` compares it with the
+bench of the transform unit (the bin words of five cases) and with that of
+the prep unit (samples, kernel pairs, window sum, counts and level shift of
+four cases), and every word agrees. The post unit is modelled in double
+precision with the rounding of its codes. In ``make
+test-dtf-budget_search``, ``test-dtf-budget_kernel_bias`` and
+``test-dtf-budget_twiddle`` the block's output codes lie within 0.56 code
+of the model's unrounded codes, the rounding and the post unit's own error
+of section 7.6, and the shares of the allowed error at the bins the jobs
+aim at agree with the model's to 0.001. Any rounding step of the model can
+be made exact while the block shifts, headrooms and coefficient scales of
+the bit-exact run are kept. The error of a step is the run in which only
+that step rounds less the run in which none does, with the amplitude of the
+sine generator kept in both so that repeated kernel words keep their
+values. Over the jobs of the budget cases and the searched jobs, these
+errors add up to the bit-exact error within 3.0e-6 P.
 
-The first input stage row holds two cases of the same rounding. The largest
-windowed sample lies at full scale, so that stage shifts by 2 unless the
-sample's phase lies within about 0.2 degree of an odd multiple of 45
-degrees, and samples whose components lie below 1.5 steps of the 28-bit word
-vanish there, up to 2.12 steps each. At b = 0 every bin takes the sum of the
-samples, and equal samples of 1.55 (1 + j) steps, which the sample rounding
-raises to 2 and the stage rounds half up to 4, all err by 2.45 steps in each
-component. Both are set against two full-scale entries that cancel, so P is
-at least twice the largest sample.
+7.13.1 Gain
+~~~~~~~~~~~
 
-With b = 0 and N = M = 2,048 the kernel is constant but for one zero. Its
-transform holds one bin of 4,095 and the others at plus or minus 1, 2^12
-below it, and in the last three kernel stages nearly every butterfly takes
-one of those small words paired with zero, under a block shift of 1, so both
-of its outputs fall on a tie. The unit twiddles (1 and -j) are exact, so both
-ties round up, and the small bins of H end up to one step, 2^-14 of their
-size, high. Each entry then errs by about 3.1e-5 of its own sample at its
-own bin (bin k for entry k), and where strong entries cancel at the bin of
-one of them, that error stays. The product stage takes its exponent from
-those of Y and H, so where Y x H lies far below full scale (b = 0 with the
-entries cancelling in the sum) it rounds at a coarse step, and the bias of
-that rounding, common to every word, lands on bin 0. The rows for the kernel
-pass, the later input stages and the product stage and inverse pass give
-only reached figures.
+The gains are listed in the following table as parts of abs(X_m).
 
-At a bin where strong entries cancel, the gains drop out, and the bounded
-rows sum to 7.0e-5 P, 1.24 times the limit, so the budget does not close.
-With the largest figures reached for the three rows that are not bounded it
-sums to 1.53e-4 P, 2.7 times the limit. A searched job misses the limit:
-N = M = 2,048, rectangular window, chirp words 0, entries 0 and 3 at codes
--4 and -22 and phase codes 5,136 and 37,900, entry 1 substituted, and the
-other 2,045 entries at code -159,556 and phase code 8,378, whose samples
-tie in the first input stage. At bin 0 the kernel pass, the product stage
-and the first input stage err the same way, and the error is 7.41e-5 P,
-1.315 of the allowed error. ``make test-dtf-budget_kernel_bias`` runs that
-job on the block and fails with the same figure (Tayberry-NEXT Design
-Review Results, section 8, IL-15). Without the weak
-entries the same job takes 0.840. In the model, buffer components of 32
-bits, which the 2,048 x 39 macros hold, bring that job to 0.162 and every
-budget case to 0.231 or less.
+================================================ ======================
+Gain                                             Range
+================================================ ======================
+sample and kernel amplitudes, 2^17 - 1 and       -1.53e-5
+2^22 - 32
+window sum over every N and window, with the     -5.74e-6 to +4.80e-6
+post unit's rounding of sums from 2^23
+every bin                                        -2.10e-5 to -1.05e-5
+================================================ ======================
 
-``make test-dtf-budget_twiddle`` takes two full-scale entries whose codes
-and phases make the errors of the sample sine and cosine follow the twiddle
-error at bin 1,098 in its first job and bin 1,109 in its second, and ``make
-test-dtf-budget_stage_loss`` adds to the first job 2,046 entries near
--158 dB that vanish in the first input stage. They take 0.168, 0.215 and
-0.393 of the allowed error at those bins. Their worst bins, at 0.539, 0.554
-and 0.540, lie within 0.4 dB of P, where the rounding of the output codes
-leads.
+With the rounding of the codes and the post unit's own error, which leave a
+rebuilt value at most 8.5e-5 abs(X_m) from the unrounded one (``make
+test-dtf-post-random``), the second term carries at most 1.06e-4 abs(X_m).
+That is 1.0e-6 abs(X_m) more than it allows, and the first term takes this
+excess, at most 1.0e-6 P.
 
-``make test-dtf-post-random`` measures the post unit's error beyond the
-rounding of the codes at 0.074 code in magnitude and 0.080 code in phase.
-With the rounding, a rebuilt value then lies at most 8.5e-5 abs(X_m) from
-the unrounded one, inside the 1.05e-4 abs(X_m) term, so the output stage
-takes nothing from the floor.
+7.13.2 Steps
+~~~~~~~~~~~~
 
-The budget leaves these points open. The rounding of the kernel pass, of the
-input stages after the first and of the product stage and inverse pass is
-not bounded below the limit, and only the figures reached by built and
-searched jobs are given. The search for the twiddle error covered 45 chirp
-words and lengths with the rectangular window. The search for jobs near
-b = 0 took 1,350 random jobs of two to four strong entries and about 1,400
-steps of a local search from the worst of them, with and without weak
-entries that tie.
+The steps are listed in the following table with their error at one bin in
+units of P. The bound holds for every legal job to first order in the
+errors and is given at its worst legal job. The figure found is the
+largest error of the step alone over the searched jobs and the jobs of the
+budget cases.
+
+======================= ========= ========= ===================================
+Step                    Bound     Found     Job of the figure found
+======================= ========= ========= ===================================
+dB to linear            5.27e-6   2.11e-6   step search
+log window              5.25e-6   1.70e-6   ``test-dtf-budget_search``, job 0
+input chirp phase       1.9e-7    1.0e-7    ``test-dtf-budget_twiddle``, job 0
+sample sine and cosine  7.45e-6   5.89e-6   ``test-dtf-budget_twiddle``, job 0
+sample rounding         4.2e-8    2.0e-8    ``test-dtf-budget_kernel_bias``
+kernel values           7.63e-6   6.27e-6   step search
+twiddles                1.39e-3   3.52e-6   step search
+first input stage       5.1e-7    5.0e-8    ``test-dtf-budget_kernel_bias``
+kernel pass             1.91e-6   9.0e-8    step search
+later input stages      1.59e-6   4.0e-8    step search
+H coefficients          4.33e-5   6.0e-7    step search
+Y to 24 bits            1.53e-5   2.1e-7    step search
+product stage           1.01e-6   7.0e-8    ``test-dtf-budget_kernel_bias``
+later inverse stages    1.35e-6   8.0e-8    searched job, b = 0
+bins to 24 bits         2.70e-6   6.7e-7    step search
+======================= ========= ========= ===================================
+
+The bounds of every step but the twiddles sum to 9.35e-5 P, and with the
+1.0e-6 P of the gain to 1.68 times the limit, so the bounds do not show the
+limit for every legal job. The twiddles have no bound below the limit. The
+H coefficients and the Y words are bounded only through the norms of the
+kernel transform, which grow as the square root of N + M - 1. With the
+figures found for these three steps in place of their bounds, the sum is
+4.0e-5 P, 0.72 of the limit. These three steps therefore stay search
+figures, and the budget closes only on them.
+
+The largest step errors come from the tables of the sample path and the
+kernel, which the entries can steer, not from the transform. The rounding
+of the three transform passes and of the bin words is bounded at 9.1e-6 P
+in all.
+
+7.13.3 Bounds
+~~~~~~~~~~~~~
+
+The bounds use the following facts. The samples y, in units in which the
+largest windowed sample lies at most 2.80 codes below full scale, and the
+kernel h, with K = N + M - 1 words of magnitude at most 1, give the
+circular convolution V = y * h of length L. P is the sum of abs(y_k) and at
+least 1.995 in these units, abs(V_n) and abs(Y_j) are at most P, abs(H_j)
+is at most K, and (1/L) sum abs(Y_j) abs(H_j) is at most P sqrt(K).
+
+A relative error of at most e on every sample reaches any bin as at most
+e P, and so does one of at most e on every kernel word. This gives the
+rows of the dB conversion, log window, chirp phase, sine and cosine and
+kernel values. The 2^f table is measured at every 24-bit fraction and the
+exponent constant over every raised code, the log window over every N and
+k, the sine generator over every 24-bit phase against its own peak, and the
+rounding of a phase to 24 bits is 2 pi 2^-25. A sample rounds by at most
+half a step of its 36-bit word in each component, which N = 2,048 samples
+turn into 4.2e-8 P.
+
+A butterfly stage that shifts by s of 1 or 2 has seen an input component
+of at least (2^23 - 512) 2^(s - 1) / g steps of its top 24 bits, and the
+largest output of a butterfly is at least its largest input, so the stage's
+step is at most 2 g / (2^23 - 512) times its largest output (6.74e-7 for a
+forward stage, 5.76e-7 for an inverse one). A stage without a shift keeps
+the step before it, and the first kernel stage has the step 2^-20. A stage
+rounds each output component within (1 + 2^-s) / 2 of a step of its 36-bit
+word, from the half-up rounding and two floored products.
+
+An error vector r left by kernel stage t equals the transform of a vector
+u no larger than r, because every earlier butterfly undone averages two
+words, and it reaches bin m as the convolution of y with u, at most P max
+abs(r). The outputs of kernel stage t are at most min(2^t, K). An error
+left by input stage t reaches bin m as the convolution of u with h, at most
+min(K max abs(u), sqrt(K) 2^(-t/2) sqrt(L) max abs(r)), and the outputs of
+an input stage are at most P. The product stage takes Y and H with their
+largest component at the top bit, so its step is at most 2^-19 K P, it
+rounds within 3/4 of a 36-bit step, and the inverse stages after it pass
+half of that to a bin. Inverse stage t reaches a bin with the weight
+2^(log2 L - t) / L, its outputs are at most min(L, 2^t K) P, and the bin
+words keep the top 24 bits of the last stage, whose step over L is at most
+2^-19 P.
+
+Each H word, scaled to its own 22 bits, errs by at most sqrt(2) / 2 2^-20 of
+its magnitude, which reaches a bin as at most sqrt(2) / 2 2^-20 (1/L) sum
+abs(Y_j) abs(H_j), 4.3e-5 P. The first word of each product pair loses up
+to one step of its top 24 bits, 2^-22 P, weighted by (1/L) sum of abs(H_j)
+over half the words, at most sqrt(K / 2). The twiddle table errs by at most
+6.60e-7 per word. A stage's twiddle errors have at most that fraction of the
+norm of its outputs and reach a bin as at most 6.60e-7 sqrt(K) P, over the
+33 stages with twiddles other than 1.
+
+7.13.4 Search
+~~~~~~~~~~~~~
+
+The search of ``make dtf-budget`` draws jobs in six families, each with two
+strong entries that cancel at one bin. The other entries are substituted or
+kept weak at one code and phase, so that their rounding ties. The families
+are every shape, chirp word 0 at random shapes, chirp words with short
+periods (1/2, 1/4, -1/4, 1/8, 1/16 and 1/3 of a turn, and +/-2^-32), short
+jobs up to L = 64, N = M = 2,048 at chirp word 0, and weak entries at every
+shape, over all four windows. The two strong entries are placed at the pair
+of entries whose kernel words and log window err most apart at the bin,
+and their phases and codes are chosen over every entry phase and over 161
+codes so that the errors of their sine and cosine and dB conversion add to
+these. Each family takes 40 random jobs and a local search of 400 steps
+from the best of them, and each step of the table but the chirp phase and
+the sample rounding takes 18 random jobs and 60 steps on its own error. Every step error of these jobs and of the budget
+cases is held against its bound, 1,254 figures in all, and none lies above
+it.
+
+The worst jobs found are listed in the following table with their share of
+the allowed error at their worst bin, with exact output codes in the model
+and with the rounding of the codes on the block. The first three are the
+jobs of ``make test-dtf-budget_search``.
+
+============================================ =========== =========================
+Job                                          Model       Block, worst bin
+============================================ =========== =========================
+N = M = 2,048, Kaiser beta 13, b 0x000E245A  0.261       0.543 at bin 257
+N = 1,213, M = 1,783, Hann, b 0xFFE4E4F8,    0.238       0.508 at bin 1,003
+1,211 weak entries
+N = 24, M = 11, Hann, b 0x0D054C60           0.210       0.319 at bin 10
+N = 300, M = 250, Kaiser beta 13, b 1/16     0.218       not run
+N = 1,406, M = 218, Kaiser beta 6, b 0,      0.157       not run
+1,404 weak entries
+============================================ =========== =========================
+
+On the block these jobs take 0.258, 0.238 and 0.209 at the bins where
+their strong entries cancel. Their worst bins lie within 2.1 dB of P, where
+the rounding of the output codes leads. The earlier budget cases take
+0.072 on the block (``make test-dtf-budget_kernel_bias``), 0.044 (``make
+test-dtf-budget_product_scale``) and 0.009 (``make
+test-dtf-budget_stage_bias``).
+
+The search does not cover three strong entries or more, rings and strides,
+which do not change the arithmetic, or loss compensation, which only shifts
+the codes.

@@ -606,52 +606,57 @@ ST-6  The specification gave no outcome for a low      Specification text. The s
 
 The datapath of the distance-to-fault engine was checked step by step
 against the complex error limit of the Tayberry-NEXT Engine Interface
-Specification, section 14.4.3, with the 28-bit sample word and the 22-bit
-twiddles of the Tayberry-NEXT Engine Design Description, sections 7.5 and
-7.4. Each fixed-point step was bounded from the RTL's arithmetic, and where
-the errors of many elements can add at one bin, jobs were built and searched
-that make them add. The jobs were worked through a NumPy model of the
-datapath, not part of the repository, which gives the bins of the transform
-unit's bench bit for bit, and they were then run on the block, where the
-model gives the same error figures to within 0.001 at the bins the jobs aim
-at. The budget is in section 7.13 of the same description. At a bin where
-strong entries cancel, its bounded rows sum to 7.0e-5 P, 1.24 times the
-limit of 5.62e-5 P, and the rounding of the kernel pass, of the later input
-stages and of the product stage and inverse pass is not bounded, so the
-limit is not shown for every job, and IL-15 misses it.
+Specification, section 14.4.3. Each fixed-point step was bounded from the
+RTL's arithmetic, and where the errors of many elements can add at one bin,
+jobs were built and searched that make them add. The findings IL-11 to
+IL-15 were made with the 28-bit sample word, and the budget was then worked
+again with the 36-bit buffer components and 22-bit H coefficients of the
+Tayberry-NEXT Engine Design Description, sections 7.3 to 7.5. The model of
+the datapath, ``dv/dtf/model/dtf_fxp.py``, gives the bin words of the
+transform unit's bench and the samples of the prep unit's bench bit for
+bit, and ``make dtf-budget`` prints its bounds, searched jobs and figures.
+The budget is in section 7.13 of the same description.
+
+At 36 bits the bounds of every step but the twiddles sum to 1.68 times the
+limit of 5.62e-5 P, because the bounds of the twiddles, the H coefficients
+and the Y words grow with the norm of the kernel transform. With the largest
+errors found for these three steps in place of their bounds the budget
+takes 0.72 of the limit, and the worst job found takes 0.261 of the allowed
+error at the bin where its strong entries cancel. The limit is therefore
+shown for the searched jobs and the budget cases, not for every legal job.
 
 The findings are listed in the following table. IL-11 and IL-12 are fixed by
-the twiddle table, IL-13 and IL-14 stay within the limit, and IL-15 is a
-known miss.
+the twiddle table, and IL-13 to IL-15 by the 36-bit components and 22-bit H
+coefficients.
 
 ===== ======================================= ======== ==================================== ================================
 Id    Failing case                            Severity Fix                                  Test or run
 ===== ======================================= ======== ==================================== ================================
 IL-11 N = 2,048, M = 1,993, rectangular       medium   Fixed. The twiddles come from a      ``test-dtf-budget_twiddle``
-      window, CHIRP_B 0xE55C9B2E, the other            22-bit quarter-wave table with 1.0   passes with 0.168 at bin 1,098
-      words 0. Entries 977 and 1,573 at full           exact (Tayberry-NEXT Engine Design   and 0.215 at bin 1,109 in a
+      window, CHIRP_B 0xE55C9B2E, the other            22-bit quarter-wave table with 1.0   passes with 0.144 at bin 1,098
+      words 0. Entries 977 and 1,573 at full           exact (Tayberry-NEXT Engine Design   and 0.170 at bin 1,109 in a
       scale cancel at bin 1,098, and every             Description, section 7.4), and they  second job (N = M = 2,048,
-      other entry is substituted. The errors           carry 3.4e-6 P at bin 1,098          CHIRP_B 0x005CCCCC). Its worst
-      that 18-bit twiddles gave the two                                                     bins, 0.539 and 0.554, lie
-      entries there differed by 9e-5 of their                                               within 0.4 dB of P, where the
-      size, so they added while the signals                                                 rounding of the output codes
-      cancelled, and the sample sine and                                                    leads
+      other entry is substituted. The errors           carry 6.1e-7 P at bin 1,098          CHIRP_B 0x005CCCCC). Its worst
+      that 18-bit twiddles gave the two                                                     bins, 0.539 and 0.536,
+      entries there differed by 9e-5 of their                                               lie near P, where the rounding
+      size, so they added while the signals                                                 of the output codes leads
+      cancelled, and the sample sine and
       cosine added to them. The error was
       5.23e-5 P, 0.929 of the allowed error
 IL-12 The job of IL-11 with the other 2,046   high     Fixed by the table of IL-11. The     ``test-dtf-budget_stage_loss``
-      entries kept near -158 dB, each with             first input stage still rounds the   passes with 0.393 at bin 1,098,
-      both sample components below 1.5 steps           weak entries to zero, and that       and with 0.540 at a bin within
-      of the 28-bit word and a phase that              stage carries 5.6e-6 P at bin 1,098  0.4 dB of P
-      adds at bin 1,098. The largest sample
+      entries kept near -158 dB, each with             first input stage still rounds the   passes with 0.148 at bin 1,098,
+      both sample components below 1.5 steps           weak entries to zero, and that       and with 0.540 at a bin near P
+      of the 28-bit word and a phase that              stage carries 1.9e-8 P at bin 1,098
+      adds at bin 1,098. The largest sample            with 36-bit components
       lies at full scale, so the first input
       stage shifts by 2 and rounds all of
       them to zero. With 18-bit twiddles the
       error was 6.50e-5 P, 1.155 of the
       allowed error
-IL-13 N = M = 2,048, rectangular window,      low      Not fixed. The limit holds.          ``test-dtf-budget_stage_bias``
-      chirp words 0. Entries 0 and 1 at full           Components of 32 bits bring the case passes with 0.687
-      scale cancel, and entries 2 to 2,047             to 0.081 in the model
-      have equal samples of 1.55 (1 + j)
+IL-13 N = M = 2,048, rectangular window,      low      Fixed by the 36-bit buffer           ``test-dtf-budget_stage_bias``
+      chirp words 0. Entries 0 and 1 at full           components, whose first input stage  passes with 0.009
+      scale cancel, and entries 2 to 2,047             rounds at 2^-12 of a step of the top
+      have equal samples of 1.55 (1 + j)               24 bits
       steps of the 28-bit word, which the
       sample rounding raises to 2 and the
       first input stage (shift 2) rounds half
@@ -661,10 +666,10 @@ IL-13 N = M = 2,048, rectangular window,      low      Not fixed. The limit hold
       entry 0 an error of its own at bin 0
       (3.1e-5 P). The error at bin 0 is
       3.86e-5 P, 0.687 of the allowed error
-IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Not fixed. The limit holds.          ``test-dtf-budget_product_scale``
-      Entries 0 and 4 at codes -4 and -9               Components of 32 bits bring the case passes with 0.430
-      nearly cancel in the sum, and the                to 0.068 in the model
-      others are substituted. The rounding of
+IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Fixed by the 36-bit buffer           ``test-dtf-budget_product_scale``
+      Entries 0 and 4 at codes -4 and -9               components and the 22-bit H          passes with 0.044
+      nearly cancel in the sum, and the                coefficients, which round Y x H 2^8
+      others are substituted. The rounding of          times finer in the product stage
       the kernel pass at b = 0 leaves entry 0
       an error at bin 0 that the cancellation
       does not remove (2.2e-5 P), and Y x H
@@ -673,11 +678,11 @@ IL-14 N = 2,048, M = 1,500, chirp words 0.    low      Not fixed. The limit hold
       it at a coarse step. The error at bin 0
       is 2.42e-5 P, 0.430 of the allowed
       error
-IL-15 N = M = 2,048, rectangular window,      high     Not fixed, and listed as a known     ``test-dtf-budget_kernel_bias``
-      chirp words 0. Entries 0 and 3 at codes          miss. Components of 32 bits bring    fails with 1.315, the figure of
-      -4 and -22 and phase codes 5,136 and             the case to 0.162 in the model       the model. Its first job, without
-      37,900 nearly cancel at bin 0, entry 1                                                the weak entries, passes with
-      is substituted, and the other 2,045                                                   0.840
+IL-15 N = M = 2,048, rectangular window,      high     Fixed by the 36-bit buffer           ``test-dtf-budget_kernel_bias``
+      chirp words 0. Entries 0 and 3 at codes          components and the 22-bit H          passes with 0.072, and its first
+      -4 and -22 and phase codes 5,136 and             coefficients. The kernel pass, the   job, without the weak entries,
+      37,900 nearly cancel at bin 0, entry 1           product stage and the first input    with 0.072
+      is substituted, and the other 2,045              stage carry at most 7e-8 P at bin 0
       entries at code -159,556 and phase code
       8,378 tie in the first input stage as
       in IL-13. At bin 0 the kernel pass
@@ -687,4 +692,3 @@ IL-15 N = M = 2,048, rectangular window,      high     Not fixed, and listed as 
       error is 7.41e-5 P, 1.315 of the
       allowed error
 ===== ======================================= ======== ==================================== ================================
-
