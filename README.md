@@ -319,13 +319,14 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Quantity | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles from start to the last write response, N = 1,601, M = 2,048, reads answered after 64 cycles | 100,000 | 76,554 (RESULT_CYCLES), 76,551 from the submit's response at the ports | `test-dtf-throughput` |
-| Bins within 40 dB of P, worst over the 347 jobs of the top-level cases other than the window edge cases (`il_`) | 0.05 dB, 0.3 degree | 0.0073 dB, 0.0393 degree | `test-dtf-floor_chirp_shallow`, `test-dtf-floor_chirp_deep` (worst cases) |
-| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.687 of the limit over the 380 jobs of the 113 passing top-level cases, and `test-dtf-budget_kernel_bias` misses with 1.315 (see known issues) | `test-dtf-budget_stage_bias` (worst passing case), `test-dtf-budget_kernel_bias` |
-| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 124.1 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
-| Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 84.8 dB or more at bins within 40 dB of P, where the output rounding term applies, and 119.2 dB or more at the others, 0.397 of the allowed error at worst | `test-dtf-input_level_floor` |
+| Bins within 40 dB of P, worst over the 352 jobs of the top-level cases other than the window edge cases (`il_`) | 0.05 dB, 0.3 degree | 0.0047 dB, 0.0558 degree | `test-dtf-budget_twiddle`, `test-dtf-budget_search` (worst cases) |
+| Complex error of every bin, worst share of the allowed error | 85 dB below P plus output rounding | 0.573 of the limit over the 385 jobs of the 115 top-level cases, at a bin near P where the rounding of the output codes leads, and 0.072 in `test-dtf-budget_kernel_bias` | `test-dtf-floor_one_strong` (worst case), `test-dtf-budget_kernel_bias` |
+| Complex error in the model of the datapath, every legal job | 85 dB below P plus output rounding | not shown: the bounds of every step but the twiddles sum to 1.68 times the limit, and with the largest errors found for the twiddles, H coefficients and Y words in place of their bounds to 0.72. The worst searched job takes 0.261 where its entries cancel, 0.258 on the block (see known issues) | `make dtf-budget`, `test-dtf-budget_search` |
+| Single reflections at -20, -40 and -60 dB, complex error below P | 85 dB | 122.6 dB in the bins more than 40 dB below P and 88.1 dB over all bins, at each level | `test-dtf-level_20db`, `test-dtf-level_40db`, `test-dtf-level_60db` |
+| Entries at -100 and -110 dB, a -80 dB reflection and the most negative code, complex error below P | 85 dB plus output rounding | 84.8 dB or more at bins within 40 dB of P, where the output rounding term applies, and 121.6 dB or more at the others, 0.397 of the allowed error at worst | `test-dtf-input_level_floor` |
 | Entry 0 kept alone, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 0.145 (Hann) and 0.260 (Kaiser beta 13) of the allowed error, every bin within 0.0004 dB of P | `test-dtf-il_edge_alone` |
 | Entry 0 at 0 dB and the others at -80 or -90 dB, Hann, N = 2,048, M = 2,048, complex error below P | 85 dB plus output rounding | 107.1 dB at -80 dB and 105.4 dB at -90 dB, bins within 40 dB of P within 0.0008 dB and 0.0042 degree | `test-dtf-il_edge_high` |
-| Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.615 of the limit, and 0.295 in the first of its two jobs | `test-dtf-input_rounding` |
+| Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.012 of the limit, and 0.004 in the first of its two jobs | `test-dtf-input_rounding` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run
@@ -617,34 +618,27 @@ as a known issue and does not fail the run.
   product of the twiddle multiplier. That stage holds a larger multiply than the one
   16x16-class multiply per stage of the same section's stage rules.
 - The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
-  Design Description, section 7.13) does not close, so the complex error
-  limit of 85 dB below P (5.62e-5 P, Tayberry-NEXT Engine Interface
-  Specification, section 14.4.3) is not shown for every legal job. At a bin
-  where strong entries cancel, the bounded rows of the budget sum to
-  7.0e-5 P, and the rounding of the kernel pass, of the input stages after
-  the first and of the product stage and inverse pass is not bounded. With
-  chirp words 0 the kernel pass and the product stage round repeated values
-  the same way. A job found by a search in the NumPy model of the budget
-  (N = M = 2,048, two entries that nearly cancel at bin 0 and 2,045 weak
-  entries that tie in the first input stage) misses the limit with 1.315 of
-  the allowed error, -82.6 dB relative to P, and
-  ``test-dtf-budget_kernel_bias`` runs it on the block and fails with the
-  same figure (Tayberry-NEXT Design Review Results, section 8, IL-15). The
-  other budget cases pass: `test-dtf-budget_stage_bias` with 0.687 (IL-13),
-  `test-dtf-budget_product_scale` with 0.430 (IL-14), and
-  `test-dtf-budget_twiddle` and `test-dtf-budget_stage_loss` with 0.554 and
-  0.540 at bins within 0.4 dB of P, where the output rounding leads. In the
-  model, buffer components of 32 bits, which the 2,048 x 39 macros hold,
-  bring the failing job to 0.162 of the allowed error. They are not built.
-- The distance-to-fault engine's accuracy margin is also thin at chirp word
-  b = 0. The transform unit's bench reaches an error floor 89.6 dB below P
-  in `test-dtf-fft-concentrated`, in its job with b = 0 and an impulse,
-  where the rounding of the kernel pass leaves an error at the impulse's own
-  bin, against the 85 dB of the specification. Near impulses it reaches
-  98.1 dB (`test-dtf-fft-tones`). The Kaiser beta 13 table of the window sum
-  meets its 2^-17 error limit with 0.3 % to spare (`test-dtf-prep-tables`),
-  and the first kernel stage always shifts by two bits because it cannot
-  measure its stream ahead, so H loses about one bit there.
+  Design Description, section 7.13) closes only on searched figures, so the
+  complex error limit of 85 dB below P (5.62e-5 P, Tayberry-NEXT Engine
+  Interface Specification, section 14.4.3) is not shown for every legal
+  job. With 36-bit buffer components and 22-bit H coefficients the bounds
+  of every step but the twiddles sum to 1.68 times the limit (`make
+  dtf-budget`). The twiddles have no bound below the limit, and the bounds
+  of the H coefficients (4.3e-5 P) and of the Y words of the product stage
+  (1.5e-5 P) grow with the norm of the kernel transform. With the largest
+  errors found for these three steps in place of their bounds, the budget
+  takes 0.72 of the limit. The worst job of the search takes 0.261 of the
+  allowed error at the bin where its strong entries cancel, and 0.258 on
+  the block in `test-dtf-budget_search`. The largest steps are the tables of
+  the sample path and the kernel (the sine generator, the 2^f table and the
+  log window), up to 7.6e-6 P each, which wider transform words do not
+  reduce. The gain of every bin, -2.10e-5 to -1.05e-5, and the rounding of
+  the output codes with the post unit's own error, 8.5e-5 abs(X_m), exceed
+  the 1.05e-4 abs(X_m) term of the limit by 1.0e-6 abs(X_m), which the
+  first term takes. The Kaiser beta 13 table of the window sum meets its
+  2^-17 error limit with 0.3 % to spare (`test-dtf-prep-tables`), and the
+  first kernel stage always shifts by two bits because it cannot measure
+  its stream ahead, so H loses about one bit there.
 - Distance-to-Fault Engine Architecture, section 6, asks that the reported
   peak bin of a job lie within 0.05 dB of the reference maximum. For a
   profile whose every bin lies more than 40 dB below P, the bins are bounded
