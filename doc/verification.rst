@@ -3330,8 +3330,8 @@ The transform unit's bench also checks the kernel and input transforms,
 read from the buffers after their passes, against NumPy. Its limit for
 them, 105 dB below full scale, belongs to the bench and not to the
 specification, and so does its floor limit for the bins, 100 dB below P.
-The worst transform value seen is 112.2 dB below full scale. Its case ``concentrated`` runs
-kernels with b of -1/2, 1/4, 0 and 2^-32, whose transforms hold a few large
+The worst transform value seen is 112.2 dB below full scale. Its case
+``concentrated`` runs kernels with b of -1/2, 1/4, 0 and 2^-32, whose transforms hold a few large
 bins and the rest 60 to 70 dB lower, with N = 2, N = 21 and an impulse
 (Tayberry-NEXT Design Review Results, section 5, DTF-6).
 
@@ -3349,24 +3349,25 @@ bins, printed as ``error``, also takes the bins of the band.
 | 1,601, M = 2,048, reads      |                | response at the ports    |                                |
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0073 dB, 0.0393 degree | ``test-dtf-floor_chirp_deep``, |
-| worst over the 347 jobs of   | degree         |                          | and floor_chirp_shallow by     |
-| the top-level cases other    |                |                          | the same target (worst cases)  |
+| Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0047 dB, 0.0558 degree | ``test-dtf-budget_twiddle``,   |
+| worst over the 352 jobs of   | degree         |                          | ``test-dtf-budget_search``     |
+| the top-level cases other    |                |                          | (worst cases)                  |
 | than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Complex error of every bin,  | 85 dB below P  | 0.687 of the limit in    | ``test-dtf-budget_stage_bias`` |
-| worst share of the allowed   | plus output    | the passing cases, and   | (worst passing case),          |
-| error, cases other than the  | rounding       | 1.315 in the failing one | ``test-dtf-budget_kernel_bias``|
-| window edge cases            |                |                          |                                |
+| Complex error of every bin,  | 85 dB below P  | 0.573 of the limit, at a | ``test-dtf-floor_one_strong``  |
+| worst share of the allowed   | plus output    | bin near P where the     | (worst case),                  |
+| error, cases other than the  | rounding       | rounding of the output   | ``test-dtf-budget_kernel_bias``|
+| window edge cases            |                | codes leads, and 0.072 in|                                |
+|                              |                | budget_kernel_bias       |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Single reflections at -20,   | 85 dB          | 124.1 dB in the bins     | ``test-dtf-level_20db``,       |
+| Single reflections at -20,   | 85 dB          | 122.6 dB in the bins     | ``test-dtf-level_20db``,       |
 | -40 and -60 dB, complex      |                | more than 40 dB below P  | ``test-dtf-level_40db``,       |
 | error below P                |                | and 88.1 dB over all     | ``test-dtf-level_60db``        |
 |                              |                | bins, at each level      |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| One entry kept alone at a    | 85 dB below P  | 0.599 of the limit, and  | ``test-dtf-il_edge_codes``     |
-| window edge, at entry 10 and | plus output    | 0.0056 dB and 0.0432     | (worst case),                  |
-| in the middle, extreme codes | rounding,      | degree in the band       | ``test-dtf-il_lone_middle``,   |
+| One entry kept alone at a    | 85 dB below P  | 0.555 of the limit, and  | ``test-dtf-il_lone_middle``    |
+| window edge, at entry 10 and | plus output    | 0.0030 dB and 0.0158     | (worst case),                  |
+| in the middle, extreme codes | rounding,      | degree in the band       | ``test-dtf-il_edge_codes``,    |
 | at an edge, worst share of   | 0.05 dB, 0.3   |                          | ``test-dtf-il_lone_edge``,     |
 | the allowed complex error    | degree         |                          | ``test-dtf-il_edge_alone``,    |
 |                              |                |                          | ``test-dtf-il_edge_high``      |
@@ -3376,12 +3377,12 @@ bins, printed as ``error``, also takes the bins of the band.
 | most negative code, complex  | rounding       |                          |                                |
 | error                        |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| -40 dB at bin 300 with -80   | 85 dB floor,   | 122.5 dB floor outside   | ``test-dtf-level_40_80db``     |
+| -40 dB at bin 300 with -80   | 85 dB floor,   | 123.0 dB floor outside   | ``test-dtf-level_40_80db``     |
 | dB at bin 900                | 0.05 dB, 0.3   | the band, band bins      |                                |
 |                              | degree         | within 0.0006 dB and     |                                |
 |                              |                | 0.0016 degree            |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Zoomed span, open end        | 85 dB floor,   | 122.4 dB floor           | ``test-dtf-zoom_open_end``     |
+| Zoomed span, open end        | 85 dB floor,   | 123.1 dB floor           | ``test-dtf-zoom_open_end``     |
 | outside it, faults at 0.001  | 0.05 dB, 0.3   |                          |                                |
 | and 0.0003                   | degree         |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
@@ -3403,7 +3404,7 @@ bins, printed as ``error``, also takes the bins of the band.
 |                              |                |                          | ``test-dtf-fft-rate``,         |
 |                              |                |                          | ``test-dtf-fft-concentrated``  |
 +------------------------------+----------------+--------------------------+--------------------------------+
-| Reference model, direct sum  |                | within 2.2e-10 of P      | every ``test-dtf-*`` case      |
+| Reference model, direct sum  |                | within 1.1e-9 of P       | every ``test-dtf-*`` case      |
 | against SciPy's chirp-Z      |                |                          |                                |
 | transform                    |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
@@ -3945,7 +3946,11 @@ budget_kernel_bias   two entries that nearly cancel at bin 0 with chirp words
                      0, alone and then with 2,045 equal weak entries, so that
                      the rounding of the kernel pass, the product stage and
                      the first input stage err the same way at bin 0
-                     (section 14.4.3). It fails with 1.315 of the limit
+                     (section 14.4.3)
+budget_search        the two worst full-size jobs and a short one of the
+                     search of the error budget (``make dtf-budget``), each
+                     with two strong entries that cancel at one bin
+                     (section 14.4.3)
 ==================== ==========================================================
 
 end_cycle_read, end_cycle_write and abort_end_cycle reach their cycles by
