@@ -3782,13 +3782,13 @@ with the job and bin where they occur.
 ======================= ========== ====== =====
 Case                    Worst      Job    Bin
 ======================= ========== ====== =====
-floor_sweep_shallow     0.428      5      1
-floor_sweep_middle      0.605      2      0
-floor_sweep_deep        0.407      5      1
-floor_chirp_shallow     0.549      0      1,720
-floor_chirp_deep        0.543      1      1,879
+floor_sweep_shallow     0.013      3      0
+floor_sweep_middle      0.012      0      0
+floor_sweep_deep        0.016      0      0
+floor_chirp_shallow     0.549      0      1,005
+floor_chirp_deep        0.530      2      1,325
 floor_window_m1         0.252      7      0
-floor_one_strong        0.613      1      987
+floor_one_strong        0.573      1      657
 ======================= ========== ====== =====
 
 The nine ``acc_`` cases place a job's fixed-point errors where they can add
@@ -3798,21 +3798,20 @@ others use weak entries at one phase, clipped and most negative codes, the
 shortest lengths and a strong entry at one end of the input. Their worst
 shares of the complex error limit, each measured by ``make
 test-dtf-<case>``, are listed in the following table with the bin where each
-occurs, for each of the two jobs. acc_const_kernel_rest fails in its first
-job, with 1.087 of the limit at bin 0, and the others pass.
+occurs, for each of the two jobs. All nine pass.
 
 ======================= ====== ===== ====== =====
 Case                    Job 0  Bin   Job 1  Bin
 ======================= ====== ===== ====== =====
-acc_slow_chirp_end      0.215  2,047 0.327  1
-acc_slow_chirp_short    0.137  0     0.361  2
-acc_half_turn_offset    0.387  2,045 0.327  0
-acc_eighth_turn         0.186  2,047 0.479  1
-acc_const_kernel_rest   1.087  0     0.619  2,047
-acc_window_rest         0.435  0     0.414  0
-acc_full_scale_45       0.274  1     0.037  2,047
-acc_tiny_lengths        0.132  1     0.010  0
-acc_strong_end          0.389  1,766 0.426  2,047
+acc_slow_chirp_end      0.137  157   0.105  307
+acc_slow_chirp_short    0.000  0     0.092  1,952
+acc_half_turn_offset    0.118  734   0.154  2,047
+acc_eighth_turn         0.090  1,326 0.471  809
+acc_const_kernel_rest   0.076  1     0.070  0
+acc_window_rest         0.031  0     0.003  0
+acc_full_scale_45       0.012  1     0.006  5
+acc_tiny_lengths        0.090  1,916 0.018  0
+acc_strong_end          0.385  1,069 0.426  2,047
 ======================= ====== ===== ====== =====
 
 The 25 cases listed in the following table are written by hand for the
