@@ -21,8 +21,10 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "rtl", "gen"))
+sys.path.insert(0, HERE)
 import gen_dtf_tables as gen_tables  # noqa: E402
 import gen_sincos_rom  # noqa: E402
+import dtf_model  # noqa: E402
 
 # =============================================================================
 # Formats
@@ -260,17 +262,6 @@ def job_from_entries(n, m, window, a, b, g0, g1, mask, words, note=""):
                codes, phases, flags, note)
 
 
-def window_formula(code, n):
-    k = np.arange(n, dtype=float)
-    u = 2.0 * (k + 1.0) / (n + 1.0) - 1.0
-    if code == 0:
-        return np.ones(n)
-    if code == 1:
-        return np.cos(np.pi * u / 2.0) ** 2
-    beta = 6.0 if code == 2 else 13.0
-    return np.i0(beta * np.sqrt(np.clip(1.0 - u * u, 0.0, None))) / np.i0(beta)
-
-
 # =============================================================================
 # Decisions of a run
 # =============================================================================
@@ -372,7 +363,7 @@ class Datapath:
         # Exponent and mantissa
         exponent = code * gen_tables.EXP_K_HIGH + ((code * gen_tables.EXP_K_LOW) >> 12)
         if self.is_exact("logwin"):
-            log_window = -np.log2(np.maximum(window_formula(job.window, n), 1e-300))
+            log_window = -np.log2(np.maximum(dtf_model.window(n, job.window), 1e-300))
         else:
             log_window = wlog / float(1 << 20)
         if self.is_exact("db"):
@@ -703,7 +694,7 @@ def reference(job):
     used = np.where(job.codes > MAG_CLIP, MAG_CLIP, job.codes)
     subst = (job.flags & job.mask) != 0
     g = np.where(subst, 0.0, 10.0 ** (used / 20480.0) * np.exp(2j * np.pi * job.phases / 65536.0))
-    w = window_formula(job.window, n)
+    w = dtf_model.window(n, job.window)
     x = w * g
     chirp_in = ((job.a << 1) * k + job.b_signed * k * k) & ((1 << 33) - 1)
     y = x * np.exp(2j * np.pi * chirp_in / float(1 << 33))
@@ -723,7 +714,7 @@ def direct_reference(job):
     used = np.where(job.codes > MAG_CLIP, MAG_CLIP, job.codes)
     subst = (job.flags & job.mask) != 0
     g = np.where(subst, 0.0, 10.0 ** (used / 20480.0) * np.exp(2j * np.pi * job.phases / 65536.0))
-    x = window_formula(job.window, job.n) * g
+    x = dtf_model.window(job.n, job.window) * g
     out = np.zeros(job.m, dtype=complex)
     for m0 in range(0, job.m, 256):
         m = np.arange(m0, min(m0 + 256, job.m), dtype=np.int64)[None, :]
@@ -1027,7 +1018,7 @@ def table_figures():
             total = int(values.sum())
             if total >= (1 << 23):
                 total = (total + 32) >> 6 << 6
-            formula = window_formula(code_w, n)
+            formula = dtf_model.window(n, code_w)
             gain = formula.sum() * (1 << 17) / total - 1.0
             gain_low, gain_high = min(gain_low, gain), max(gain_high, gain)
             if code_w:
@@ -1301,7 +1292,7 @@ def aligned_job(rng, n, m, window, b, weak=None):
     k = np.arange(n, dtype=np.int64)
     step = probe.window_step
     wlog = gen_tables.log_window_rtl(window, np.minimum(k + 1, n - k) * step, t.log_window)
-    window_error = np.exp2(-wlog / float(1 << 20)) / window_formula(window, n) - 1.0
+    window_error = np.exp2(-wlog / float(1 << 20)) / dtf_model.window(n, window) - 1.0
     attenuation = ((wlog >> 4) * 6165) >> 16
     usable = attenuation < 20000
 
