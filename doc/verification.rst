@@ -4004,10 +4004,14 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). A run of ``make coverage-dtf`` merged all 113 cases and measured
-99.70 % of lines (331 of 332) and 100.00 % of branches (430 of 430), with 27
-of 27 cover points. The line not reached is the empty default of the staging
-register write decode in ``tnx_dtf_regs.v``.
+15.1). A run of ``make coverage-dtf`` merged all 114 cases and measured
+99.40 % of lines (333 of 335) and 100.00 % of branches (432 of 432), with 27
+of 27 cover points. The two lines not reached are the empty default of the
+staging register write decode in ``tnx_dtf_regs.v`` and the positive clip of
+the 22-bit coefficients in ``tnx_dtf_bfly.v``. No top-level case has a
+kernel word that rounds above the largest coefficient. The impulses and
+tones of ``test-dtf-fft-tones`` have such words, because mutant m130, which
+removes the clip, fails that bench (section 16.5).
 
 16.5 Mutants
 ------------
