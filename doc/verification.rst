@@ -3229,8 +3229,8 @@ minutes that CI allows, and the README lists this.
 model self-test included, and 27 of the distance-to-fault engine) and 264
 top-level cases (150 of the engine, of which 21 run on the four-instance
 build, and 114 of the distance-to-fault engine). ``make formal`` holds 32
-entries, and ``dv/mutants/mutants.tsv`` holds 121 rows, 90 of the engine and
-31 of the distance-to-fault engine.
+entries, and ``dv/mutants/mutants.tsv`` holds 126 rows, 90 of the engine and
+36 of the distance-to-fault engine.
 
 15.1 Shared Runs and Builds
 ---------------------------
@@ -4025,27 +4025,48 @@ tnx-dtf-2. Row m75 left the table when the twiddle gain term of its line was
 removed with the 22-bit twiddle table, and row m128, a datapath row in the
 butterfly, was drawn in its place with seed tnx-dtf-3. A draw of one row
 always gives a datapath row, because the control share is half the count
-rounded down. Row m127 was picked by hand on the preparation unit's sample
-register. It clears the four bits of each component below the former 24-bit
-sample word, and ``test-dtf-input_rounding`` kills it, because all 2,048 bins
-of its first job and 2,047 of its second then exceed the error limit, by up to
-1.68 times.
+rounded down.
 
-Twenty-eight rows are killed by the test in their row. Twelve rows were first
-run against top-level cases and then moved to the unit bench of their unit,
-where each was run again and killed. m91 and m93 are proved equivalent
-(``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment that the submit
-checks keep, and ``dv/dtf/formal/m93.eqy``). m128 leaves the first stage of
-the butterfly's write address delay unloaded, so the words take the address
-left in that stage by the random initial state, and ``test-dtf-fft-random``
-stops on the transform checker's saturation assertion. m76 is waived: it
-resets the preparation unit's active flag to one, which changes that unit's
-idle ready, and its stored flag where the N field reads 0, with no store read
-issued. The read side offers no entry before the first job starts. These
-outcomes come from a run of ``make mutants MUTANT_UNITS=dtf MUTANT_JOBS=2`` on
-the committed RTL, which ended with 28 killed, 2 proved equivalent, 1 waived
-and 0 survived in 27 minutes. A row took 18 to 109 s with its build on a unit
-bench and 136 to 151 s on a top-level case.
+Row m127 was picked by hand on the preparation unit's sample register, and
+rows m129 to m133 on the code of the 36-bit buffer components. They are
+listed in the following table.
+
+====== ==================== ============================================ ========================
+Row    File                 Fault                                        Test
+====== ==================== ============================================ ========================
+m127   ``tnx_dtf_prep.v``   the four lowest bits of both sample          ``test-dtf-prep-random``
+                            components cleared
+m129   ``tnx_dtf_cmul.v``   second low partial product shifted           ``test-dtf-fft-random``
+                            FLOOR_W bits too far
+m130   ``tnx_dtf_bfly.v``   positive clip of the 22-bit coefficients     ``test-dtf-fft-tones``
+                            removed
+m131   ``tnx_dtf_bfly.v``   back shift of the first word's coefficient   ``test-dtf-fft-random``
+                            product without the bit that H holds
+                            above the twiddles
+m132   ``tnx_dtf_prep.v``   sample shift not held at 63                  ``test-dtf-prep-edge``
+m133   ``tnx_dtf_prep.v``   logical instead of arithmetic sample shift   ``test-dtf-prep-random``
+                            of the real component
+====== ==================== ============================================ ========================
+
+Thirty-three rows are killed by the test in their row. Thirteen rows were
+first run against top-level cases and then moved to the unit bench of their
+unit, where each was run again and killed. Among them is m127. It moves a
+36-bit sample component by up to 15 LSB, which is far inside the accuracy
+limits, so ``test-dtf-input_rounding`` passes with it. The preparation bench
+holds every sample to 2^-14.5 of its size plus one LSB and fails it. m130
+passes ``test-dtf-fft-random`` and was moved to ``test-dtf-fft-tones``. m91 and m93 are proved
+equivalent (``dv/dtf/formal/m91.sby``, which assumes the 8-byte alignment
+that the submit checks keep, and ``dv/dtf/formal/m93.eqy``). m128 leaves the
+first stage of the butterfly's write address delay unloaded, so the words
+take the address left in that stage by the random initial state, and
+``test-dtf-fft-random`` stops on the transform checker's saturation
+assertion. m69 and m74 are killed by the transform bench's cycle watchdog.
+m76 is waived: it resets the preparation unit's active flag to one, which
+changes that unit's idle ready, and its stored flag where the N field reads
+0, with no store read issued. The read side offers no entry before the
+first job starts. These outcomes come from a run of ``make mutants
+MUTANT_UNITS=dtf MUTANT_JOBS=2`` on the committed RTL, which ended with 33
+killed, 2 proved equivalent, 1 waived and 0 survived.
 
 16.6 Gate-Level Simulation
 --------------------------
