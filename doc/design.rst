@@ -1518,50 +1518,60 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. On the committed RTL it gives 182,966 cells and 67,288.4 um2,
-of which 17,518 cells are flip-flops. Its thirteen ``fakeram7_2048x39``
-macros are the twelve buffer macros and the entry store of the prep unit
-(section 7.5), one above the twelve of Distance-to-Fault Engine
-Architecture, section 6. No path fails. The worst setup slack before
-placement is +597.5 ps, in the FFT unit. The path runs from the product
-select of the sequencer into a 15 x 22-bit partial product of the
-butterfly's twiddle multiplier (section 7.4). A 15 x 22 multiply in one
-stage is above the stage rule of Distance-to-Fault Engine Architecture,
-section 6, which allows one multiply of the 16x16 class. Before placement
-it meets timing with this margin. The units of the run are listed in the
-following table. A unit's slack is that of the worst path that ends in it.
+pins only. On the RTL of commit 1768501 it gives 197,621 cells and
+69,046.7 um2, of which 18,502 cells are flip-flops. Its thirteen
+``fakeram7_2048x39`` macros are the twelve buffer macros and the entry store
+of the prep unit (section 7.5), one above the twelve of Distance-to-Fault
+Engine Architecture, section 6. No path fails. The worst setup slack before
+placement is +536.2 ps, in the FFT unit. The path runs from the product
+select of the sequencer through the factor select of the butterfly's twiddle
+multiplier into a 15 x 22-bit partial product of that multiplier's first
+stage (section 7.4). A 15 x 22 multiply in one stage is above the stage rule
+of Distance-to-Fault Engine Architecture, section 6, which allows one
+multiply of the 16x16 class. Before placement it meets timing with this
+margin. The units of the run are listed in the following table. A unit's
+slack is that of the worst path that ends in it.
 
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= =======================================
-``tnx_dtf_prep``  68,610  11,714.0  823.9
-``tnx_dtf_fft``   53,661  47,034.6  597.5
-``tnx_dtf_post``  33,835  4,638.0   927.2
-``tnx_dtf_wr``    14,308  2,087.2   715.2
+``tnx_dtf_prep``  70,022  11,916.0  791.7
+``tnx_dtf_fft``   66,460  48,551.9  536.2
+``tnx_dtf_post``  34,300  4,678.1   917.0
+``tnx_dtf_wr``    14,308  2,087.2   710.0
 ``tnx_dtf_regs``  7,876   1,189.2   830.7
-``tnx_dtf_fetch`` 4,738   625.4     674.8
+``tnx_dtf_fetch`` 4,717   624.3     729.0
 ports                               1,065.6
 ================= ======= ========= =======================================
 
 The FFT unit's area includes its twelve macros and the prep unit's the
 entry store macro (3,353.9 um2 each). In the FFT unit the butterfly takes
-41,630 cells, with both complex multipliers, and the twiddle generator
-6,612. The largest
-submodules outside the butterfly are the kernel generator (24,484 cells,
-with two sine generators for one pair per cycle), the CORDIC (19,831), the
-write side's beat buffer (12,926, 20 beats of 129 bits in flip-flops), the
-log window of the prep unit (11,398) and the linear window of the window
-sum (7,770). The log window table is written as one ROM per window, because
-a single case over window, octave and segment is inferred as a memory of
-112,640 bits, above the limit of 69,632 bits that the synthesis
-configuration sets for the block.
+54,051 cells, of which 24,782 are its twiddle multiplier and 15,168 the
+multiplier of the product stage, and the twiddle generator 6,667. The
+largest submodules outside the butterfly are the kernel generator (24,484
+cells, with two sine generators for one pair per cycle), the CORDIC
+(20,296), the write side's beat buffer (12,926, 20 beats of 129 bits in
+flip-flops), the log window of the prep unit (11,398) and the linear window
+of the window sum (7,770). The log window table is written as one ROM per
+window, because a single case over window, octave and segment is inferred
+as a memory of 112,640 bits, above the limit of 69,632 bits that the
+synthesis configuration sets for the block.
+
+The post, write, register and fetch units have the same RTL as at commit
+e270d30, where this target gave 33,835, 14,308, 7,876 and 4,738 cells and
+slacks of 927.2, 715.2, 830.7 and 674.8 ps. Each of the four elaborates in
+Yosys to the same netlist at both commits, and the target run again at
+commit e270d30 gave its figures exactly, so the changes in the post and
+fetch units come from the synthesis of the block as a whole. Their slacks
+and that of the write unit change also because paths from the FFT unit end
+in them.
 
 7.11 Known Limits
 -----------------
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 182,966 cells (section 7.10), and the
+- Area. ``make synth-dtf`` gives 197,621 cells (section 7.10), and the
   block is far above the 40,000 cells up to which a layout takes a whole
   block. It is laid out unit by unit, and the preparation stage and the
   transform, each above 40,000 cells, have not been laid out (section

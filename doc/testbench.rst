@@ -677,27 +677,27 @@ AXI4                ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
 Interrupt           ``irq``
 =================== ========================================================
 
-The results on the netlist from ``make synth-dtf`` on the committed RTL
-(182,966 cells, of which 17,518 are flip-flops and 13 are
+The results on the netlist from ``make synth-dtf`` on the RTL of commit
+1768501 (197,621 cells, of which 18,502 are flip-flops and 13 are
 ``fakeram7_2048x39`` macros) are listed in the following table. Times are
 wall-clock times on a shared machine.
 
 ======================= ============================ ======= ==================
 Target                  Result                       Cycles  Time
 ======================= ============================ ======= ==================
-``make gate-reset-dtf`` pass, no unknown control     286     simulation 33 s
+``make gate-reset-dtf`` pass, no unknown control     286     simulation 24 s
                         output, all low in reset
-``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 41 s,
-                        pass, trace identical to the         build 676 s,
-                        RTL run (6,746 lines)                simulation 5 s
+``make gate-case-dtf``  ``subst_clip`` pass, checker 15,668  conversion 39 s,
+                        pass, trace identical to the         build 594 s,
+                        RTL run (6,746 lines)                simulation 3 s
 ======================= ============================ ======= ==================
 
-The converted netlist holds 17,518 ``always @(posedge clk)`` blocks, one per
-flip-flop, counted on this netlist. On the netlist before the log-domain
-window of the prep unit (171,663 cells) each Yosys run of the conversion
-peaked at 0.56 GB, and the Verilator build with two C++ jobs peaked at about
-4.4 GB, summed over its processes and sampled every three seconds. These
-were not measured again.
+The converted netlist holds 18,502 ``always @(posedge clk)`` blocks, one per
+flip-flop, counted on this netlist. The largest single process of ``make
+gate-case-dtf`` on it held 2.9 GB, as ``/usr/bin/time -v`` gives it. On the
+netlist before the log-domain window of the prep unit (171,663 cells) each
+Yosys run of the conversion peaked at 0.56 GB, and the Verilator build peaked
+at about 4.4 GB, summed over its processes and sampled every three seconds.
 
 The comparison with the RTL run was tried once outside the make targets on
 a deliberate test fault, applied to a copy of the netlist: the flip-flop of
@@ -707,7 +707,8 @@ limits, and ``gate-case-dtf`` failed with 212 trace lines that differ.
 
 The cases in the following table were also run with ``GATE_DTF_CASE`` set,
 on the same netlist and bench. Each passed its checker, and its trace was
-identical to that of its RTL run.
+identical to that of its RTL run. Each took as many cycles as on the
+netlist of commit e270d30.
 
 ===================== ============================================== =======
 Case                  Adds                                           Cycles

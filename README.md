@@ -270,11 +270,11 @@ models, conversion and reset bench. `make gate-case-dtf` runs the case
 `subst_clip` on the netlist, judges it with the block's trace checker, runs
 it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
 traces are identical, cycles included (Tayberry-NEXT Testbench, section
-8.1). On the netlist of the committed RTL (182,966 cells, 17,518 flip-flops
-and 13 `fakeram7_2048x39` macros), `make gate-reset-dtf` passed with no
-unknown control output in 286 cycles, and `make gate-case-dtf` passed in
-15,668 cycles with a trace identical to that of the RTL run (6,746 lines).
-The case bench's build took 11 minutes beside other work.
+8.1). On the netlist of the RTL of commit 1768501 (197,621 cells, 18,502
+flip-flops and 13 `fakeram7_2048x39` macros), `make gate-reset-dtf` passed
+with no unknown control output in 286 cycles, and `make gate-case-dtf`
+passed in 15,668 cycles with a trace identical to that of the RTL run
+(6,746 lines). The case bench's build took 10 minutes beside other work.
 
 ## Distance-to-fault engine
 
@@ -329,13 +329,12 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.012 of the limit, and 0.004 in the first of its two jobs | `test-dtf-input_rounding` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
-times it before placement at 450 MHz on the slow-corner libraries. The run
-on the committed RTL gave 182,966 cells and 67,288 um2 for its six units,
-with 17,518 flip-flops and thirteen `fakeram7_2048x39` macros (one above
-the twelve of the plan, for the entry store of the prep unit), a worst
-setup slack of +597.5 ps before placement and no failing path. The figures
-of each unit are given in the Tayberry-NEXT Engine Design Description,
-section 7.10.
+times it before placement at 450 MHz on the slow-corner libraries. The run on
+the RTL of commit 1768501 gave 197,621 cells and 69,047 um2 for its six units,
+with 18,502 flip-flops and thirteen `fakeram7_2048x39` macros (one above the
+twelve of the plan, for the entry store of the prep unit), a worst setup slack
+of +536.2 ps before placement and no failing path. The figures of each unit
+are given in the Tayberry-NEXT Engine Design Description, section 7.10.
 
 ## Release status
 
@@ -590,33 +589,33 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 182,966 cells (`make
-  synth-dtf`), well above the estimate of 40,000 to 60,000 in
-  Distance-to-Fault Engine Architecture, section 6. The kernel generator
+- The distance-to-fault engine synthesizes to 197,621 cells (`make synth-dtf`
+  on the RTL of commit 1768501), well above the estimate of 40,000 to 60,000
+  in Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
   built at full width. It is laid out unit by unit, and its fetch, register,
   write and post units pass (section Layout). Its preparation stage and
-  transform are above 40,000 cells and have neither a layout size nor a
-  split, so `make pnr-dtf` fails and the block cannot be part of a release.
-  On the RTL of commit 7008c25, laying out the kernel generator (21,855
-  cells) and the butterfly (37,794) as blocks of their parents, as the
-  vector unit does with its multiply-add, would have left parents of 31,944
-  and 12,006 cells, by the flow's synthesis step run outside the make
-  targets. On the committed RTL the prep unit with the kernel generator as
-  a block keeps 44,063 cells, and 32,436 with its log-domain window as a
-  second block, by the same step. `make synth-dtf` gives the butterfly
-  41,630 cells, and it has not been synthesized alone. The unit layouts time the
-  paths between the units only through the port budgets of the constraint
-  file, and each unit has paths from an input to an output with no register
-  between (for example `i_job_stop` to `m_axi_rready` in the fetch unit), so
-  no timing of the assembled block after placement exists. It has thirteen
-  `fakeram7_2048x39` macros, because the entry store of the prep unit adds
-  one to the twelve of the same section. Its worst setup slack before
-  placement is +597.5 ps, on the product select into a 15 x 22 partial
-  product of the twiddle multiplier. That stage holds a larger multiply than the one
-  16x16-class multiply per stage of the same section's stage rules.
+  transform are above 40,000 cells and have neither a layout size nor a split,
+  so `make pnr-dtf` fails and the block cannot be part of a release. On the
+  RTL of commit 7008c25, laying out the kernel generator (21,855 cells) and
+  the butterfly (37,794) as blocks of their parents, as the vector unit does
+  with its multiply-add, would have left parents of 31,944 and 12,006 cells,
+  by the flow's synthesis step run outside the make targets. On the committed
+  RTL the prep unit with the kernel generator as a block keeps 44,063 cells,
+  and 32,436 with its log-domain window as a second block, by the same step.
+  `make synth-dtf` gives the butterfly 54,051 cells, and it has not been
+  synthesized alone. The unit layouts time the paths between the units only
+  through the port budgets of the constraint file, and each unit has paths
+  from an input to an output with no register between (for example
+  `i_job_stop` to `m_axi_rready` in the fetch unit), so no timing of the
+  assembled block after placement exists. It has thirteen `fakeram7_2048x39`
+  macros, because the entry store of the prep unit adds one to the twelve of
+  the same section. Its worst setup slack before placement is +536.2 ps, on
+  the product select into a 15 x 22 partial product of the twiddle multiplier.
+  That stage holds a larger multiply than the one 16x16-class multiply per
+  stage of the same section's stage rules.
 - The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
   Design Description, section 7.13) closes only on searched figures, so the
   complex error limit of 85 dB below P (5.62e-5 P, Tayberry-NEXT Engine
