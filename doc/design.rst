@@ -1664,48 +1664,58 @@ The preparation stage and the transform are above 40,000 cells at full size
 and have not been laid out. No layout size is set for them in
 ``syn/config.mk``, so ``make pnr-dtf_prep`` and ``make pnr-dtf_fft`` stop
 before the flow starts, and ``make pnr-dtf`` and ``make pnr`` fail. Their
-flat syntheses are given in the following table. The rows of the committed
-RTL come from ``make pnr-synth-dtf_prep`` and ``make pnr-synth-dtf_fft``.
-The rows of commit 7008c25 are older. That RTL had neither the log-domain
-window and 28-bit samples of the prep unit nor the twiddle table of the
-butterfly. Its full units came from the same targets, and its other rows
-from the flow's synthesis step called directly with ``UNIT`` and its file
-list, or with ``SYNTH_BLACKBOXES``, set on the command line. No make target
-of the repository runs them. The cell counts and areas include
+flat syntheses are given in the following table. The full units of commit
+1768501 come from ``make pnr-synth-dtf_prep`` and ``make
+pnr-synth-dtf_fft``. Its other rows come from the flow's synthesis step
+called directly with ``UNIT`` and its file list, or with
+``SYNTH_BLACKBOXES``, set on the command line, and no make target of the
+repository runs them. The multiplier of the twiddles is ``tnx_dtf_cmul`` at
+its default parameters, and that of the product stage is built with
+``X_W=25 DROP_W=6`` in ``UNIT_PARAMETERS_dtf_cmul``. The rows of commit
+7008c25 are older and were made in the same way. That RTL had neither the
+log-domain window and wider samples of the prep unit nor the twiddle table
+and 36-bit components of the butterfly. The cell counts and areas include
 the SRAM macros, of 3,350 um2 each. A black box counts as one cell of no
 area.
 
-==================================== ========= ====== ======== =======================
-Netlist                              RTL       Cells  Area um2 SRAM macros
-==================================== ========= ====== ======== =======================
-``tnx_dtf_prep``                     committed 64,995 11,199.3 one fakeram7_2048x39
-``tnx_dtf_kernel`` alone             committed 21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box   committed 44,063 8,574.3  one fakeram7_2048x39
-``tnx_dtf_prep``, two black boxes    committed 32,436 7,296.6  one fakeram7_2048x39
-``tnx_dtf_fft``                      committed 51,826 46,822.5 twelve fakeram7_2048x39
-``tnx_dtf_prep``                     7008c25   53,555 9,884.3  one fakeram7_2048x39
-``tnx_dtf_kernel`` alone             7008c25   21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box   7008c25   31,944 7,193.7  one fakeram7_2048x39
-``tnx_dtf_fft``                      7008c25   49,751 46,628.9 twelve fakeram7_2048x39
-``tnx_dtf_bfly`` alone               7008c25   37,794 4,913.0  none
-``tnx_dtf_fft``, butterfly black box 7008c25   12,006 41,721.6 twelve fakeram7_2048x39
-==================================== ========= ====== ======== =======================
+======================================== ======= ====== ======== =======================
+Netlist                                  RTL     Cells  Area um2 SRAM macros
+======================================== ======= ====== ======== =======================
+``tnx_dtf_prep``                         1768501 66,731 11,428.2 one fakeram7_2048x39
+``tnx_dtf_kernel`` alone                 1768501 21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box       1768501 44,863 8,720.3  one fakeram7_2048x39
+``tnx_dtf_prep``, two black boxes        1768501 34,112 7,513.0  one fakeram7_2048x39
+``tnx_dtf_fft``                          1768501 62,968 48,206.1 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone                   1768501 51,177 6,579.1  none
+``tnx_dtf_fft``, butterfly black box     1768501 12,059 41,675.4 twelve fakeram7_2048x39
+``tnx_dtf_bfly``, two black boxes        1768501 13,770 1,978.9  none
+``tnx_dtf_cmul`` of the twiddles alone   1768501 24,782 2,957.4  none
+``tnx_dtf_cmul`` of the product alone    1768501 15,564 1,909.9  none
+``tnx_dtf_prep``                         7008c25 53,555 9,884.3  one fakeram7_2048x39
+``tnx_dtf_kernel`` alone                 7008c25 21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box       7008c25 31,944 7,193.7  one fakeram7_2048x39
+``tnx_dtf_fft``                          7008c25 49,751 46,628.9 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone                   7008c25 37,794 4,913.0  none
+``tnx_dtf_fft``, butterfly black box     7008c25 12,006 41,721.6 twelve fakeram7_2048x39
+======================================== ======= ====== ======== =======================
 
-The row with two black boxes takes both the kernel generator and the log
-window as black boxes. The black-box runs of the committed RTL end in an
-error of the flow after Yosys has written its statistics, because OpenROAD
-cannot read the parameters that the black box instance keeps, and the
-figures are taken from those statistics.
+The prep unit's row with two black boxes takes both the kernel generator and
+the log window as black boxes, and the butterfly's its two complex
+multipliers. The black-box runs end in an error of the flow after Yosys has
+written its statistics, because OpenROAD cannot read the parameters that
+the black box instance keeps, and the figures are taken from those
+statistics.
 
 Both units would fit a split like that of the vector unit (section 6.1).
 At commit 7008c25 the kernel generator and the butterfly were each below
 40,000 cells at full size and could be laid out first as blocks, then
-placed as hard blocks in their parents. On the committed RTL the prep unit
+placed as hard blocks in their parents. At commit 1768501 the prep unit
 with only its kernel generator as a block stays above 40,000 cells, so its
-log window would have to become a block as well. The butterfly
-takes 41,630 cells in ``make synth-dtf`` (section 7.10). It has not been
-synthesized alone, so whether it still fits below 40,000 cells is not known.
-No split has been tried.
+log window would have to become a block as well. The butterfly alone is
+above 40,000 cells, so it can no longer be a block of its own. Its two
+complex multipliers are each below, and with both as blocks the transform
+would keep about 25,800 cells, the sum of the rows of the transform and of
+the butterfly with black boxes. No split has been tried.
 
 7.13 Error Budget
 -----------------
