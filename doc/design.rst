@@ -1648,17 +1648,26 @@ dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0   
 
 Each unit ran with four threads, one at a time beside other work on the
 machine, at the flow's 40 % utilization and with the repair margins of the
-engine's units (20 ps for setup and 10 ps for hold). The fetch unit ran
-from commit ea75245, the register and write units from commit 7008c25 and
-the post-processor from commit 90ead1c, which differs only in the summary
-script, and none of their RTL has changed since. Detailed routing reached no
-violation in its fourth iteration in the write unit, from 3,153 after the
-first, in its fifth in the register unit and the post-processor, from 1,781
-and 5,697, and in its sixth in the fetch unit, from 747. The first run of the post-processor
-was ended by the kernel's out-of-memory killer in detailed routing at
-7.4 GiB, while other work held most of the memory. Its worst slack after
-global routing was +198.6 ps for setup and +22.2 ps for hold, as the flow's
-metrics give it. The table gives the second run, with the same settings.
+engine's units (20 ps for setup and 10 ps for hold). The fetch unit ran from
+commit ea75245, the register and write units from commit 7008c25 and the
+post-processor from commit 90ead1c, which differs only in the summary
+script, and none of their RTL files has changed since. Detailed routing
+reached no violation in its fourth iteration in the write unit, from 3,153
+after the first, in its fifth in the register unit and the post-processor,
+from 1,781 and 5,697, and in its sixth in the fetch unit, from 747. The
+first run of the post-processor was ended by the kernel's out-of-memory
+killer in detailed routing at 7.4 GiB, while other work held most of the
+memory. Its worst slack after global routing was +198.6 ps for setup
+and +22.2 ps for hold, as the flow's metrics give it. The table gives the
+second run, with the same settings.
+
+The header ``rtl/tnx_dtf_defs.vh`` that the four units include has changed
+since their runs in the sample, twiddle and buffer widths, which none of
+them uses. Each unit elaborates in Yosys to the same netlist at its layout
+commit and at commit 1768501, compared outside the make targets.
+``syn/pnr_report.py`` checks the header's checksum as well, so it refuses
+these four layouts until they are run again. This was derived by reading
+``syn/pnr.mk`` and the script, and the report was not run on these layouts.
 
 The preparation stage and the transform are above 40,000 cells at full size
 and have not been laid out. No layout size is set for them in

@@ -215,16 +215,22 @@ others, so no single report lists all eight.
 
 The distance-to-fault engine is laid out unit by unit from the same
 `syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
-whole at its default parameters, and `make pnr-dtf` runs its six units. On
-the RTL of commit 1768501 its preparation stage (66,731 cells by `make
+whole at its default parameters, and `make pnr-dtf` runs its six units. On the
+RTL of commit 1768501 its preparation stage (66,731 cells by `make
 pnr-synth-dtf_prep`) and its transform (62,968 cells by `make
-pnr-synth-dtf_fft`) have no layout size or split yet, so `make
-pnr-dtf_prep` and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf`
-fails (Tayberry-NEXT Engine Design Description, section 7.12). The other
-four units passed, as listed in the following table, the fetch unit from
-commit ea75245, the register and write units from commit 7008c25 and the
-post-processor from commit 90ead1c, each with four threads, and their RTL
-is unchanged since.
+pnr-synth-dtf_fft`) have no layout size or split yet, so `make pnr-dtf_prep`
+and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf` fails
+(Tayberry-NEXT Engine Design Description, section 7.12). The other four units
+passed, as listed in the following table, the fetch unit from commit ea75245,
+the register and write units from commit 7008c25 and the post-processor from
+commit 90ead1c, each with four threads. Their source files are unchanged
+since. The header `rtl/tnx_dtf_defs.vh` that they include has since changed in
+the sample, twiddle and buffer widths, which none of the four uses, and each
+of them elaborates in Yosys to the same netlist at its layout commit and at
+commit 1768501, compared outside the make targets. `syn/pnr_report.py` checks
+the header's checksum as well, so it refuses these four layouts until they are
+run again (section Known issues), which was derived by reading `syn/pnr.mk`
+and the script.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -597,26 +603,28 @@ as a known issue and does not fail the run.
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
   built at full width. It is laid out unit by unit, and its fetch, register,
-  write and post units pass (section Layout). Its preparation stage and
-  transform are above 40,000 cells and have neither a layout size nor a split,
-  so `make pnr-dtf` fails and the block cannot be part of a release. On the
-  RTL of commit 7008c25, laying out the kernel generator (21,855 cells) and
-  the butterfly (37,794) as blocks of their parents, as the vector unit does
-  with its multiply-add, would have left parents of 31,944 and 12,006 cells,
-  by the flow's synthesis step run outside the make targets. On the RTL of
-  commit 1768501 the prep unit with the kernel generator as a block keeps
-  44,863 cells, and 34,112 with its log-domain window as a second block, by
-  the same step. The butterfly alone takes 51,177 cells by the same step, so
-  it cannot be a block below 40,000 cells, and its twiddle and product
-  multipliers alone take 24,782 and 15,564. The unit layouts time the paths
-  between the units only through the port budgets of the constraint file, and
-  each unit has paths from an input to an output with no register between (for
-  example `i_job_stop` to `m_axi_rready` in the fetch unit), so no timing of
-  the assembled block after placement exists. It has thirteen
-  `fakeram7_2048x39` macros, because the entry store of the prep unit adds one
-  to the twelve of the same section. Its worst setup slack before placement is
-  +536.2 ps, on the product select into a 15 x 22 partial product of the
-  twiddle multiplier. That stage holds a larger multiply than the one
+  write and post units pass (section Layout), although `syn/pnr_report.py`
+  refuses those four layouts, because it checks every header they include and
+  the widths in `rtl/tnx_dtf_defs.vh` have changed since their runs. Its
+  preparation stage and transform are above 40,000 cells and have neither a
+  layout size nor a split, so `make pnr-dtf` fails and the block cannot be
+  part of a release. On the RTL of commit 7008c25, laying out the kernel
+  generator (21,855 cells) and the butterfly (37,794) as blocks of their
+  parents, as the vector unit does with its multiply-add, would have left
+  parents of 31,944 and 12,006 cells, by the flow's synthesis step run outside
+  the make targets. On the RTL of commit 1768501 the prep unit with the kernel
+  generator as a block keeps 44,863 cells, and 34,112 with its log-domain
+  window as a second block, by the same step. The butterfly alone takes 51,177
+  cells by the same step, so it cannot be a block below 40,000 cells, and its
+  twiddle and product multipliers alone take 24,782 and 15,564. The unit
+  layouts time the paths between the units only through the port budgets of
+  the constraint file, and each unit has paths from an input to an output with
+  no register between (for example `i_job_stop` to `m_axi_rready` in the fetch
+  unit), so no timing of the assembled block after placement exists. It has
+  thirteen `fakeram7_2048x39` macros, because the entry store of the prep unit
+  adds one to the twelve of the same section. Its worst setup slack before
+  placement is +536.2 ps, on the product select into a 15 x 22 partial product
+  of the twiddle multiplier. That stage holds a larger multiply than the one
   16x16-class multiply per stage of the same section's stage rules.
 - The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
   Design Description, section 7.13) closes only on searched figures, so the
