@@ -2400,6 +2400,14 @@ ctx-late-reach         cover of late first points on both contexts and  smtbmc y
                        of one meeting a first point of the other
 ====================== ================================================ =============== ==================
 
+The ``abc pdr`` proofs run PDR without the anytime schedule that SymbiYosys
+selects, and their engine line gives ``-l`` a second time to turn it off. That
+schedule gives each property a time slice and starts a new pass when one runs
+out, so its run time, and with it a verdict within the limit, depended on the
+load of the machine. Without it PDR takes the same steps on every machine.
+Every entry of ``make formal`` is stopped after 600 s (``FORMAL_TIMEOUT``),
+which counts as a failure.
+
 The claim and pair proofs run at a reduced size (6-bit tones and guards, two
 contexts, four slots), and the claim proofs use four tones, two guard widths,
 a synthesizer that starts within three cycles and tones of at most seven
@@ -3267,9 +3275,9 @@ Verilator's flags, under which their longer cases run several times faster.
 Jobs that take longest start first, so that none of them is left running
 alone at the end of a target. ``make test`` starts the top-level cases
 before the unit benches, the four-instance cases first, because their
-build and runs are the longest. ``make formal`` runs its proofs in
-parallel, starting with the scheduler pair proof and the other proofs that
-took longest. ``make mutants`` starts the rows whose test is a top-level
+build and runs are the longest. ``make formal`` runs the proofs of both
+blocks in one parallel run, starting with ``ctx-late-reach``,
+``sched-defer`` and the other proofs that took longest. ``make mutants`` starts the rows whose test is a top-level
 case, because each rebuilds the whole testbench.
 
 15.3 Make Targets

@@ -30,12 +30,14 @@ FORMAL_sched-issue-reach     := $(FORMAL_SCHED)/issue.sby reach     cover, issue
 # Proofs of the other units, one proofs.mk per folder adding to FORMAL_PROOFS
 -include $(wildcard dv/formal/*/proofs.mk)
 
-# The proofs run in parallel, the longest first so that they do not start
-# last. FORMAL_RUN holds the engine's proofs. A block included later runs its
-# own and only adds them to the summary.
-FORMAL_LONG := sched-pair dma-drain demod-queue sched-defer dma-order sched-claim-safety3 \
-               db-limit dds-lane sched-issue
-FORMAL_RUN  := $(foreach p,$(FORMAL_LONG),$(filter $(p),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
+# Every proof of both blocks runs in one parallel run, the longest first so
+# that none is left running alone at the end. The order follows the times of
+# a two-core run. FORMAL_RUN is expanded late because a block included after
+# this file adds its proofs to FORMAL_PROOFS.
+FORMAL_LONG := ctx-late-reach sched-defer dtf-fft-reach dma-drain sched-pair dtf-fft-progress \
+               dtf-regs-reach demod-queue ctx-prep-reach sched-issue sched-defer-reach dds-lane \
+               dma-order sched-claim-safety3 sched-claim-safety
+FORMAL_RUN   = $(foreach p,$(FORMAL_LONG),$(filter $(p),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS))
 
 .PHONY: formal formal-run $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -56,8 +58,9 @@ endef
 
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call FORMAL_PROOF,$(p))))
 
+# A failed proof leaves its verdict to the summary below
 formal-run:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUN))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUN))
 
 # ----------------------------------------------------------------------------
 # Summary

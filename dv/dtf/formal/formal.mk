@@ -15,7 +15,6 @@ FORMAL_TIMEOUT ?= 600
 # ----------------------------------------------------------------------------
 DTF_FORMAL := dv/dtf/formal
 
-# Longest first, so that they do not start last under make -j
 DTF_PROOFS := dtf-fft-roles dtf-fft-progress dtf-fft-reach dtf-regs-reach dtf-regs-queue
 
 FORMAL_dtf-regs-queue   := $(DTF_FORMAL)/queue.sby prove    unbounded (k-induction, depth 4), full size, register port and job end free
@@ -27,8 +26,6 @@ FORMAL_dtf-fft-reach    := $(DTF_FORMAL)/fft.sby   reach    cover, second kernel
 FORMAL_PROOFS += $(DTF_PROOFS)
 
 .PHONY: formal-dtf formal-dtf-run $(addprefix formal-,$(DTF_PROOFS))
-
-formal: formal-dtf-run
 
 # A proof passes only when sby leaves its PASS marker. A failure, an error,
 # an undecided engine or a time-out leaves none, counts as FAIL and fails
@@ -53,8 +50,8 @@ $(foreach p,$(DTF_PROOFS),$(eval $(call DTF_FORMAL_PROOF,$(p))))
 # ----------------------------------------------------------------------------
 # Runs and summary
 # ----------------------------------------------------------------------------
-# formal-dtf-run runs every proof and leaves the verdicts to a summary, the
-# engine's under make formal and the block's own under make formal-dtf.
+# make formal runs these proofs among the engine's and counts them in its
+# summary. formal-dtf-run runs them alone for the block's own summary.
 formal-dtf-run:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(DTF_PROOFS))
 

@@ -8,7 +8,11 @@ progress3
 mode prove
 
 [engines]
-abc pdr
+# sby starts pdr with its anytime schedule (-l), which gives each property a
+# time slice and starts a new pass when one runs out. How often that happens
+# depends on the load of the machine, so the second -l turns the schedule off
+# and the run takes the same steps on every machine.
+abc pdr -l
 
 [script]
 safety:    read_slang --single-unit -D SAFETY tnx_sched_formal.vh tnx_sched_tone_cmp.v tnx_sched_claim.v tnx_sched_claim_formal.sv --top tnx_sched_claim_formal

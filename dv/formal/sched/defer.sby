@@ -8,7 +8,11 @@ reach: mode cover
 reach: depth 40
 
 [engines]
-prove: abc pdr
+# sby starts pdr with its anytime schedule (-l), which gives each property a
+# time slice and starts a new pass when one runs out. How often that happens
+# depends on the load of the machine, so the second -l turns the schedule off
+# and the run takes the same steps on every machine.
+prove: abc pdr -l
 reach: smtbmc yices
 
 [script]
