@@ -1098,9 +1098,10 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-The 114 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
-section 16.2. Of them, 89 are written by ``gen_dtf_cases.py`` and 25 by hand,
-among them the end-cycle, address-width, JOB_COUNT wrap and error budget cases.
+The 124 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
+section 16.2. Of them, 98 are written by ``gen_dtf_cases.py``, one
+(``budget_search``) by the search of the budget model ``dtf_fxp.py``, and 25
+by hand, among them the end-cycle, address-width, JOB_COUNT wrap and error budget cases.
 
 The generated cases of the memory and register ports and of resets in
 mid-traffic are listed in the following table. The sections named are those

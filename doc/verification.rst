@@ -3233,10 +3233,10 @@ its 600 s limit beside another proof, and passed in 78 s when run alone
 afterwards. The mutants did not run. The two-core time is above the 90
 minutes that CI allows, and the README lists this.
 
-``make test`` holds 353 tests: 89 unit-bench targets (62 of the engine, the
-model self-test included, and 27 of the distance-to-fault engine) and 264
+``make test`` holds 363 tests: 89 unit-bench targets (62 of the engine, the
+model self-test included, and 27 of the distance-to-fault engine) and 274
 top-level cases (150 of the engine, of which 21 run on the four-instance
-build, and 114 of the distance-to-fault engine). ``make formal`` holds 32
+build, and 124 of the distance-to-fault engine). ``make formal`` holds 32
 entries, and ``dv/mutants/mutants.tsv`` holds 126 rows, 90 of the engine and
 36 of the distance-to-fault engine.
 
