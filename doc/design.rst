@@ -1518,7 +1518,7 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. On the RTL of commit 1768501 it gives 197,621 cells and
+pins only. On the RTL of commit 6a3947b it gives 197,621 cells and
 69,046.7 um2, of which 18,502 cells are flip-flops. Its thirteen
 ``fakeram7_2048x39`` macros are the twelve buffer macros and the entry store
 of the prep unit (section 7.5), one above the twelve of Distance-to-Fault
@@ -1640,41 +1640,25 @@ the run, taken with ``/usr/bin/time -v`` around the make target.
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 Unit      Layout size Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
-dtf_fetch full        5,263  662.6    +453.6   +91.2   +808.5   +46.7   0   0        15.1    3.6
-dtf_regs  full        6,619  1,022.4  +418.6   +102.0  +667.9   +50.2   0   0        10.0    3.4
-dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        22.9    5.7
-dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        26.3    9.0
+dtf_fetch full        5,263  662.6    +453.6   +91.2   +808.5   +46.7   0   0        20.9    3.6
+dtf_regs  full        6,619  1,022.4  +418.6   +102.0  +667.9   +50.2   0   0        22.7    3.4
+dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        41.5    5.8
+dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        60.5    9.2
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 
-Each unit ran with four threads, one at a time beside other work on the
-machine, at the flow's 40 % utilization and with the repair margins of the
-engine's units (20 ps for setup and 10 ps for hold). The fetch unit ran from
-commit ea75245, the register and write units from commit 7008c25 and the
-post-processor from commit 90ead1c, which differs only in the summary
-script, and none of their RTL files has changed since. Detailed routing
-reached no violation in its fourth iteration in the write unit, from 3,153
-after the first, in its fifth in the register unit and the post-processor,
-from 1,781 and 5,697, and in its sixth in the fetch unit, from 747. The
-first run of the post-processor was ended by the kernel's out-of-memory
-killer in detailed routing at 7.4 GiB, while other work held most of the
-memory. Its worst slack after global routing was +198.6 ps for setup
-and +22.2 ps for hold, as the flow's metrics give it. The table gives the
-second run, with the same settings.
-
-The header ``rtl/tnx_dtf_defs.vh`` that the four units include has changed
-since their runs in the sample, twiddle and buffer widths, which none of
-them uses. Each unit elaborates in Yosys to the same netlist at its layout
-commit and at commit 1768501, compared outside the make targets.
-``syn/pnr_report.py`` checks the header's checksum as well, so it refuses
-these four layouts until they are run again. This was derived by reading
-``syn/pnr.mk`` and the script, and the report was not run on these layouts.
+Each unit ran from commit eee6ffb with four threads, two at a time beside
+other work on the machine, at the flow's 40 % utilization and with the
+repair margins of the engine's units (20 ps for setup and 10 ps for hold),
+and ``syn/pnr_report.py`` accepts each against the committed tree. The
+post-processor and the fetch unit ran one after the other beside the
+register and write units.
 
 The preparation stage and the transform are above 40,000 cells at full size
 and have not been laid out. No layout size is set for them in
 ``syn/config.mk``, so ``make pnr-dtf_prep`` and ``make pnr-dtf_fft`` stop
 before the flow starts, and ``make pnr-dtf`` and ``make pnr`` fail. Their
 flat syntheses are given in the following table. The full units of commit
-1768501 come from ``make pnr-synth-dtf_prep`` and ``make
+6a3947b come from ``make pnr-synth-dtf_prep`` and ``make
 pnr-synth-dtf_fft``. Its other rows come from the flow's synthesis step
 called directly with ``UNIT`` and its file list, or with
 ``SYNTH_BLACKBOXES``, set on the command line, and no make target of the
@@ -1690,16 +1674,16 @@ area.
 ======================================== ======= ====== ======== =======================
 Netlist                                  RTL     Cells  Area um2 SRAM macros
 ======================================== ======= ====== ======== =======================
-``tnx_dtf_prep``                         1768501 66,731 11,428.2 one fakeram7_2048x39
-``tnx_dtf_kernel`` alone                 1768501 21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box       1768501 44,863 8,720.3  one fakeram7_2048x39
-``tnx_dtf_prep``, two black boxes        1768501 34,112 7,513.0  one fakeram7_2048x39
-``tnx_dtf_fft``                          1768501 62,968 48,206.1 twelve fakeram7_2048x39
-``tnx_dtf_bfly`` alone                   1768501 51,177 6,579.1  none
-``tnx_dtf_fft``, butterfly black box     1768501 12,059 41,675.4 twelve fakeram7_2048x39
-``tnx_dtf_bfly``, two black boxes        1768501 13,770 1,978.9  none
-``tnx_dtf_cmul`` of the twiddles alone   1768501 24,782 2,957.4  none
-``tnx_dtf_cmul`` of the product alone    1768501 15,564 1,909.9  none
+``tnx_dtf_prep``                         6a3947b 66,731 11,428.2 one fakeram7_2048x39
+``tnx_dtf_kernel`` alone                 6a3947b 21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box       6a3947b 44,863 8,720.3  one fakeram7_2048x39
+``tnx_dtf_prep``, two black boxes        6a3947b 34,112 7,513.0  one fakeram7_2048x39
+``tnx_dtf_fft``                          6a3947b 62,968 48,206.1 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone                   6a3947b 51,177 6,579.1  none
+``tnx_dtf_fft``, butterfly black box     6a3947b 12,059 41,675.4 twelve fakeram7_2048x39
+``tnx_dtf_bfly``, two black boxes        6a3947b 13,770 1,978.9  none
+``tnx_dtf_cmul`` of the twiddles alone   6a3947b 24,782 2,957.4  none
+``tnx_dtf_cmul`` of the product alone    6a3947b 15,564 1,909.9  none
 ``tnx_dtf_prep``                         7008c25 53,555 9,884.3  one fakeram7_2048x39
 ``tnx_dtf_kernel`` alone                 7008c25 21,855 2,712.0  none
 ``tnx_dtf_prep``, kernel black box       7008c25 31,944 7,193.7  one fakeram7_2048x39
@@ -1718,7 +1702,7 @@ statistics.
 Both units would fit a split like that of the vector unit (section 6.1).
 At commit 7008c25 the kernel generator and the butterfly were each below
 40,000 cells at full size and could be laid out first as blocks, then
-placed as hard blocks in their parents. At commit 1768501 the prep unit
+placed as hard blocks in their parents. At commit 6a3947b the prep unit
 with only its kernel generator as a block stays above 40,000 cells, so its
 log window would have to become a block as well. The butterfly alone is
 above 40,000 cells, so it can no longer be a block of its own. Its two

@@ -678,7 +678,7 @@ Interrupt           ``irq``
 =================== ========================================================
 
 The results on the netlist from ``make synth-dtf`` on the RTL of commit
-1768501 (197,621 cells, of which 18,502 are flip-flops and 13 are
+6a3947b (197,621 cells, of which 18,502 are flip-flops and 13 are
 ``fakeram7_2048x39`` macros) are listed in the following table. Times are
 wall-clock times on a shared machine.
 

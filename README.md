@@ -216,28 +216,21 @@ others, so no single report lists all eight.
 The distance-to-fault engine is laid out unit by unit from the same
 `syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
 whole at its default parameters, and `make pnr-dtf` runs its six units. On the
-RTL of commit 1768501 its preparation stage (66,731 cells by `make
+RTL of commit 6a3947b its preparation stage (66,731 cells by `make
 pnr-synth-dtf_prep`) and its transform (62,968 cells by `make
 pnr-synth-dtf_fft`) have no layout size or split yet, so `make pnr-dtf_prep`
 and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf` fails
 (Tayberry-NEXT Engine Design Description, section 7.12). The other four units
-passed, as listed in the following table, the fetch unit from commit ea75245,
-the register and write units from commit 7008c25 and the post-processor from
-commit 90ead1c, each with four threads. Their source files are unchanged
-since. The header `rtl/tnx_dtf_defs.vh` that they include has since changed in
-the sample, twiddle and buffer widths, which none of the four uses, and each
-of them elaborates in Yosys to the same netlist at its layout commit and at
-commit 1768501, compared outside the make targets. `syn/pnr_report.py` checks
-the header's checksum as well, so it refuses these four layouts until they are
-run again (section Known issues), which was derived by reading `syn/pnr.mk`
-and the script.
+passed, as listed in the following table, each from commit eee6ffb with four
+threads, two at a time beside other work on the machine, and
+`syn/pnr_report.py` accepts each against the committed tree.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 15.1 |
-| tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 10.0 |
-| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 22.9 |
-| tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 26.3 |
+| tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 20.9 |
+| tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 22.7 |
+| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 41.5 |
+| tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 60.5 |
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -277,7 +270,7 @@ models, conversion and reset bench. `make gate-case-dtf` runs the case
 `subst_clip` on the netlist, judges it with the block's trace checker, runs
 it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
 traces are identical, cycles included (Tayberry-NEXT Testbench, section
-8.1). On the netlist of the RTL of commit 1768501 (197,621 cells, 18,502
+8.1). On the netlist of the RTL of commit 6a3947b (197,621 cells, 18,502
 flip-flops and 13 `fakeram7_2048x39` macros), `make gate-reset-dtf` passed
 with no unknown control output in 286 cycles, and `make gate-case-dtf`
 passed in 15,668 cycles with a trace identical to that of the RTL run
@@ -337,7 +330,7 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries. The run on
-the RTL of commit 1768501 gave 197,621 cells and 69,047 um2 for its six units,
+the RTL of commit 6a3947b gave 197,621 cells and 69,047 um2 for its six units,
 with 18,502 flip-flops and thirteen `fakeram7_2048x39` macros (one above the
 twelve of the plan, for the entry store of the prep unit), a worst setup slack
 of +536.2 ps before placement and no failing path. The figures of each unit
@@ -597,22 +590,20 @@ as a known issue and does not fail the run.
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
 - The distance-to-fault engine synthesizes to 197,621 cells (`make synth-dtf`
-  on the RTL of commit 1768501), well above the estimate of 40,000 to 60,000
+  on the RTL of commit 6a3947b), well above the estimate of 40,000 to 60,000
   in Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
   built at full width. It is laid out unit by unit, and its fetch, register,
-  write and post units pass (section Layout), although `syn/pnr_report.py`
-  refuses those four layouts, because it checks every header they include and
-  the widths in `rtl/tnx_dtf_defs.vh` have changed since their runs. Its
+  write and post units pass (section Layout). Its
   preparation stage and transform are above 40,000 cells and have neither a
   layout size nor a split, so `make pnr-dtf` fails and the block cannot be
   part of a release. On the RTL of commit 7008c25, laying out the kernel
   generator (21,855 cells) and the butterfly (37,794) as blocks of their
   parents, as the vector unit does with its multiply-add, would have left
   parents of 31,944 and 12,006 cells, by the flow's synthesis step run outside
-  the make targets. On the RTL of commit 1768501 the prep unit with the kernel
+  the make targets. On the RTL of commit 6a3947b the prep unit with the kernel
   generator as a block keeps 44,863 cells, and 34,112 with its log-domain
   window as a second block, by the same step. The butterfly alone takes 51,177
   cells by the same step, so it cannot be a block below 40,000 cells, and its
