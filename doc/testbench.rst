@@ -818,7 +818,7 @@ Specification, section 14.4.1, as a direct double-precision sum. The phase
 word of every term, (CHIRP_A k + CHIRP_B k m) mod 2^32, is formed in integers,
 so the direct sum carries no phase rounding beyond the final conversion. A
 second evaluation uses ``scipy.signal.czt``, and a job whose two evaluations
-differ by more than 1e-8 P fails. The largest difference over the 114 cases
+differ by more than 1e-8 P fails. The largest difference over the 124 cases
 is 1.1e-9 P (``make test-dtf-il_edge_codes``).
 
 From X_m the model derives the reference codes, flags, peak bin and first bin

@@ -3358,7 +3358,7 @@ bins, printed as ``error``, also takes the bins of the band.
 | answered after 64 cycles     |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
 | Bins within 40 dB of P,      | 0.05 dB, 0.3   | 0.0047 dB, 0.0558 degree | ``test-dtf-budget_twiddle``,   |
-| worst over the 352 jobs of   | degree         |                          | ``test-dtf-budget_search``     |
+| worst over the 403 jobs of   | degree         |                          | ``test-dtf-budget_search``     |
 | the top-level cases other    |                |                          | (worst cases)                  |
 | than the window edge cases   |                |                          |                                |
 +------------------------------+----------------+--------------------------+--------------------------------+
@@ -4012,7 +4012,7 @@ over its top-level cases on a coverage build of its bench, with the
 generated tables excluded. The engine cells that the block instantiates are
 reported in a row of their own and not counted. The block's cases run once
 for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). A run of ``make coverage-dtf`` merged all 114 cases and measured
+15.1). A run of ``make coverage-dtf`` merged all 124 cases and measured
 99.40 % of lines (333 of 335) and 100.00 % of branches (432 of 432), with 27
 of 27 cover points. The two lines not reached are the empty default of the
 staging register write decode in ``tnx_dtf_regs.v`` and the positive clip of
