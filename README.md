@@ -383,18 +383,15 @@ as a known issue and does not fail the run.
   window coefficients also leave rounding spurs of up to -114 dB
   (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
-- CI on two cores now misses its 90 minutes. `taskset -c 0,1 bash .ci/run`
-  on a clean clone with an empty HOME took 6,083 s (101 minutes) at commit
-  c0dd57b, with a layout, a synthesis and gate-level builds on the machine
-  for its first 35 minutes, and ended with exit 0. About 44 minutes went to
-  lint, elab, test and coverage and 56 to the mutants, whose 121 rows each
-  rebuild their bench. A second run at commit cf81c46, alone on the
-  machine, failed after 54 minutes in `make formal`: `formal-sched-defer`
-  reached its 600 s limit beside another proof on the two cores, although
-  it passes in 78 s alone, so the mutants did not run. The abc pdr engine
-  gives up on single outputs by time and retries them, so its run time
-  grows steeply with load. Its `make test` printed 352 passed and 1 failed
-  (`test-dtf-budget_kernel_bias`, listed), and both coverage reports passed.
+- CI on two cores is at its 90-minute limit and was not measured on the
+  committed tree. `taskset -c 0,1 bash .ci/run` on a clean clone with an
+  empty HOME took 5,318 s (88.6 minutes) at commit e270d30, with other
+  builds and tests on the remaining cores, and ended with exit 0: about 34
+  minutes went to lint, elab and test, 8 to coverage, 8 to formal and 47 to
+  the mutants, whose rows each rebuild their bench. The committed tree adds
+  ten distance-to-fault cases, five mutant rows and wider transform builds,
+  so it is estimated to take a few minutes more than that run, above the 90
+  minutes. The mutants are the part to cut.
 - `make pnr` has not been run as a whole, and it now fails, because it
   takes the distance-to-fault engine's units too and that engine's
   preparation stage and transform have no layout (below). Every unit of the
