@@ -471,13 +471,13 @@ IL-4  The conversion as written, with raised  low      Fixed in the text. It now
       1.995 x 2^22 = 8.37 million. For a
       raised code of -524,288, I is -86 and
       11 - I is 97, not at most 63 as stated
-IL-5  N = M = 2,048, rectangular window,      medium   Fixed. The sample word carries 28    ``test-dtf-input_rounding``
-      CHIRP_A, CHIRP_B and the phase words 0.          bits per component with 1.0 at 2^26, passes at 0.295 and 0.615 of the
+IL-5  N = M = 2,048, rectangular window,      medium   Fixed. The sample word carries 36    ``test-dtf-input_rounding``
+      CHIRP_A, CHIRP_B and the phase words 0.          bits per component with 1.0 at 2^34, passes at 0.004 and 0.012 of the
       Entries 0 and 1 at code 0 with phases 0          and the load pass writes it to       allowed error.
       and 32,768 cancel, and entries 2 to              buffer C whole. The summed rounding  ``test-dtf-prep-window`` runs
       2,047 at code -145,039 and phase 8,192           of N samples is then at most N x     the same entries and checks the
-      give sample components of 0.49 LSB,              0.707 x 2^-4 of a step of the top 24 summed error of their weak
-      which round to zero. In the review's             bits, 99.3 dB below a full-scale     samples
+      give sample components of 0.49 LSB,              0.707 x 2^-12 of a step of the top   summed error of their weak
+      which round to zero. In the review's             24 bits, 147.5 dB below a full-scale samples
       model every bin is a zero result, where          sample at N = 2,048 (Tayberry-NEXT
       the reference is 81.4 dB below P, 1.51           Engine Design Description, section
       of the allowed error, and with                   7.5)
