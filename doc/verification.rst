@@ -3214,24 +3214,22 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
-``.ci/run`` was run on a clean clone of main at commit c0dd57b, which held
-352 tests, 32 proofs and 121 mutant rows, with an empty HOME, restricted to
-two cores (``taskset -c 0,1``), while a layout, synthesis and gate-level
-builds ran on the machine for its first 35 minutes. It took 6,083 s and
-ended with exit 0. It printed 352 passed and 0 failed in ``make test``,
-passed both coverage reports (the engine 100.00 % of lines and branches
-with 22 of 22 cover points, the distance-to-fault engine 99.70 % and
-100.00 % with 27 of 27 over 113 cases) and 32 of 32 proofs, and killed
-every mutant row or proved it equivalent, with m76 waived (113 killed, 7
-proved equivalent). About 44 minutes went to lint, elab, test and coverage
-and 56 to the mutants. A second run at commit cf81c46, which adds the case
-``budget_kernel_bias`` and documents, alone on the machine, printed 352
-passed and 1 failed (that case, listed as a known issue), passed both
-coverage reports (the distance-to-fault engine over 114 cases), and then
-failed in ``make formal`` after 54 minutes: ``formal-sched-defer`` reached
-its 600 s limit beside another proof, and passed in 78 s when run alone
-afterwards. The mutants did not run. The two-core time is above the 90
-minutes that CI allows, and the README lists this.
+``.ci/run`` was run on a clean clone of main at commit 97e4108, which holds
+363 tests, 32 proofs and 126 mutant rows, with an empty HOME on all eight
+cores, beside one layout for its first 20 minutes and other builds. It took
+2,437 s and ended with exit 0. It printed 363 passed and 0 failed in ``make
+test``, passed both coverage reports (the engine 100.00 % of lines and
+branches with 22 of 22 cover points over 150 cases, the distance-to-fault
+engine 99.40 % and 100.00 % with 27 of 27 over 124 cases) and 32 of 32
+proofs, and killed every mutant row or proved it equivalent, with m76
+waived (118 killed, 7 proved equivalent). Later commits change documents
+only. On two cores (``taskset -c 0,1``) the run was not made on this tree.
+At commit e270d30, with ten fewer distance-to-fault cases and five fewer
+mutant rows, it took 5,318 s beside other builds on the remaining cores and
+ended with exit 0, about 34 minutes in lint, elab and test, 8 in coverage,
+8 in formal and 47 in the mutants. The committed tree is estimated to take
+a few minutes more, above the 90 minutes that CI allows, and the README
+lists this.
 
 ``make test`` holds 363 tests: 89 unit-bench targets (62 of the engine, the
 model self-test included, and 27 of the distance-to-fault engine) and 274
