@@ -392,6 +392,16 @@ as a known issue and does not fail the run.
   ten distance-to-fault cases, five mutant rows and wider transform builds,
   so it is estimated to take a few minutes more than that run, above the 90
   minutes. The mutants are the part to cut.
+- Some mutant kills depend on the random initial state of the mutated
+  bench. A fault usually changes which signals Verilator keeps, so the
+  mutated model starts from other random values than the unmutated one. m121
+  is killed by `test-ctx-bounds` at seeds 7 and 8 but survives at seeds 9 and
+  10, run by hand outside the make targets, so its kill at the table's seed
+  is chance. m58 leaves a pipeline stage unwritten and probably depends on
+  the initial state too; that was not confirmed. Of the mutant time on two
+  cores at commit e270d30, 3,247 of 4,840 s of the rows went to building,
+  most in the context and scheduler benches, whose faults usually change the
+  model's class header so that the compiler cache serves no file.
 - `make pnr` has not been run as a whole, and it now fails, because it
   takes the distance-to-fault engine's units too and that engine's
   preparation stage and transform have no layout (below). Every unit of the
