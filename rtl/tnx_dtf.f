@@ -24,6 +24,8 @@ rtl/tnx_dtf_buffer.v
 rtl/tnx_dtf_twiddle_rom.v
 rtl/tnx_dtf_twiddle.v
 rtl/tnx_dtf_cmul.v
+rtl/tnx_dtf_twiddle_mul.v
+rtl/tnx_dtf_product_mul.v
 rtl/tnx_dtf_bfly.v
 rtl/tnx_dtf_seq.v
 rtl/tnx_dtf_fft.v

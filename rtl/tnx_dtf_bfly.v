@@ -38,7 +38,7 @@ module tnx_dtf_bfly #(
     input wire [  WORD_W-1:0] i_coef_data1,
     input wire [2*WORD_W-1:0] i_stream_data,
 
-    // Twiddle, three cycles after the read words
+    // Twiddle, two cycles after the read words
     input wire signed [`TNX_DTF_TWIDDLE_W-1:0] i_cos,
     input wire signed [`TNX_DTF_TWIDDLE_W-1:0] i_sin,
 
@@ -68,14 +68,8 @@ module tnx_dtf_bfly #(
     localparam V_W       = T_W + 1;
     localparam R_W       = V_W + 1;
     localparam FRAC      = 2;
-    localparam LOW_W     = 14;
     localparam TAG_W     = ADDR_W;
     localparam DELAY     = 10;
-
-    // Twiddles hold 1.0 at 2^20, so the twiddle multiplier drops all but
-    // FRAC of those bits. The second multiplier takes Y EXTRA_W bits lower.
-    localparam TW_DROP   = TW_W - 2 - FRAC;
-    localparam Y_DROP    = TW_DROP - EXTRA_W;
 
     // H fills the twiddle port. The product stage divides Y x H by 2^21 in
     // units of H against 2^20 for a twiddle, so products of H are shifted
@@ -292,77 +286,63 @@ module tnx_dtf_bfly #(
     // ------------------------------------------------------------------------
     // Stage 3: 22-bit coefficients
     // ------------------------------------------------------------------------
-    reg signed [  SUM_W-1:0] mul_s_re_reg;
-    reg signed [  SUM_W-1:0] mul_s_im_reg;
-    reg signed [  SUM_W-1:0] mul_x_re_reg;
-    reg signed [  SUM_W-1:0] mul_x_im_reg;
-    reg signed [  SUM_W-1:0] mul_a_re_reg;
-    reg signed [  SUM_W-1:0] mul_a_im_reg;
-    reg signed [    H_W-1:0] mul_h0_re_reg;
-    reg signed [    H_W-1:0] mul_h0_im_reg;
-    reg signed [    H_W-1:0] mul_h1_re_reg;
-    reg signed [    H_W-1:0] mul_h1_im_reg;
-    reg        [SCALE_W-1:0] mul_scale0_reg;
-    reg        [SCALE_W-1:0] mul_scale1_reg;
+    // The multipliers register their operands, these coefficients among them
+    wire signed [    H_W-1:0] coef_h0_re = coef_round(pre_h0_re_reg);
+    wire signed [    H_W-1:0] coef_h0_im = coef_round(pre_h0_im_reg);
+    wire signed [    H_W-1:0] coef_h1_re = coef_round(pre_h1_re_reg);
+    wire signed [    H_W-1:0] coef_h1_im = coef_round(pre_h1_im_reg);
+
+    reg signed  [  SUM_W-1:0] mul_s_re_reg;
+    reg signed  [  SUM_W-1:0] mul_s_im_reg;
+    reg signed  [  SUM_W-1:0] mul_a_re_reg;
+    reg signed  [  SUM_W-1:0] mul_a_im_reg;
+    reg         [SCALE_W-1:0] mul_scale0_reg;
+    reg         [SCALE_W-1:0] mul_scale1_reg;
 
     always @(posedge clk) begin
         mul_s_re_reg   <= pre_s_re_reg;
         mul_s_im_reg   <= pre_s_im_reg;
-        mul_x_re_reg   <= pre_x_re_reg;
-        mul_x_im_reg   <= pre_x_im_reg;
         mul_a_re_reg   <= pre_a_re_reg;
         mul_a_im_reg   <= pre_a_im_reg;
-        mul_h0_re_reg  <= coef_round(pre_h0_re_reg);
-        mul_h0_im_reg  <= coef_round(pre_h0_im_reg);
-        mul_h1_re_reg  <= coef_round(pre_h1_re_reg);
-        mul_h1_im_reg  <= coef_round(pre_h1_im_reg);
         mul_scale0_reg <= pre_scale0_reg;
         mul_scale1_reg <= pre_scale1_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Stages 4 to 6: complex products
+    // Stages 3 to 6: complex products
     // ------------------------------------------------------------------------
     // The butterfly multiplier takes the twiddle, or H of the second word in
     // the product stage. The second multiplier forms Y x H of the first word.
+    // Both are laid out as blocks, so each takes its operands one stage
+    // ahead of its product into registers of its own.
     wire signed [T_W-1:0] twiddle_re;
     wire signed [T_W-1:0] twiddle_im;
     wire signed [T_W-1:0] coef_re;
     wire signed [T_W-1:0] coef_im;
 
-    tnx_dtf_cmul #(
-        .X_W   (SUM_W),
-        .W_W   (TW_W),
-        .T_W   (T_W),
-        .LOW_W (LOW_W),
-        .DROP_W(TW_DROP)
-    ) u_twiddle_mul (
+    tnx_dtf_twiddle_mul u_twiddle_mul (
         .clk        (clk),
-        .i_x_re     (mul_x_re_reg),
-        .i_x_im     (mul_x_im_reg),
-        .i_w_re     (i_product ? mul_h1_re_reg : i_cos),
-        .i_w_im     (i_product ? mul_h1_im_reg : i_sin),
+        .i_x_re     (pre_x_re_reg),
+        .i_x_im     (pre_x_im_reg),
+        .i_h_re     (coef_h1_re),
+        .i_h_im     (coef_h1_im),
+        .i_cos      (i_cos),
+        .i_sin      (i_sin),
+        .i_product  (i_product),
         .i_conjugate(i_forward),
         .o_re       (twiddle_re),
         .o_im       (twiddle_im)
     );
 
     // Y enters the second multiplier at its top 24 bits, enough for the product
-    tnx_dtf_cmul #(
-        .X_W   (SUM_W - EXTRA_W),
-        .W_W   (H_W),
-        .T_W   (T_W),
-        .LOW_W (LOW_W),
-        .DROP_W(Y_DROP)
-    ) u_product_mul (
-        .clk        (clk),
-        .i_x_re     (mul_a_re_reg[SUM_W-1:EXTRA_W]),
-        .i_x_im     (mul_a_im_reg[SUM_W-1:EXTRA_W]),
-        .i_w_re     (mul_h0_re_reg),
-        .i_w_im     (mul_h0_im_reg),
-        .i_conjugate(1'b0),
-        .o_re       (coef_re),
-        .o_im       (coef_im)
+    tnx_dtf_product_mul u_product_mul (
+        .clk   (clk),
+        .i_y_re(pre_a_re_reg[SUM_W-1:EXTRA_W]),
+        .i_y_im(pre_a_im_reg[SUM_W-1:EXTRA_W]),
+        .i_h_re(coef_h0_re),
+        .i_h_im(coef_h0_im),
+        .o_re  (coef_re),
+        .o_im  (coef_im)
     );
 
     reg signed [SUM_W-1:0] side_s_re_reg[0:2];

@@ -30,7 +30,7 @@ module tnx_dtf_twiddle #(
     localparam RESID_W   = ANGLE_W - 2;
     localparam MAG_W     = TW_W - 1;
     localparam LATENCY   = `TNX_SC_LAT;
-    localparam DELAY     = LATENCY - 3;
+    localparam DELAY     = LATENCY - 4;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -111,8 +111,9 @@ module tnx_dtf_twiddle #(
     // ------------------------------------------------------------------------
     // Latency padding
     // ------------------------------------------------------------------------
-    // The butterfly expects the twiddle TNX_SC_LAT cycles after its index,
-    // the latency of the sine generator, so the table path is padded to it.
+    // The butterfly multiplier registers the twiddle one cycle before it
+    // multiplies, so the table path is padded to TNX_SC_LAT - 1 cycles from
+    // the index, one less than the latency of the sine generator.
     reg signed [TW_W-1:0] cos_delay_reg[0:DELAY-1];
     reg signed [TW_W-1:0] sin_delay_reg[0:DELAY-1];
     integer               stage;

@@ -57,9 +57,15 @@ UNIT_FILES_dtf_prep           = rtl/tnx_dtf_prep.v rtl/tnx_dtf_window.v rtl/tnx_
                                 rtl/tnx_dtf_window_log.v rtl/tnx_dtf_window_log_rom.v \
                                 rtl/tnx_dtf_exp_rom.v rtl/tnx_dtf_kernel.v rtl/tnx_sincos.v \
                                 rtl/tnx_sincos_rom.v
-UNIT_FILES_dtf_fft            = rtl/tnx_dtf_fft.v rtl/tnx_dtf_bfly.v rtl/tnx_dtf_cmul.v \
-                                rtl/tnx_dtf_buffer.v rtl/tnx_dtf_seq.v rtl/tnx_dtf_twiddle.v \
-                                rtl/tnx_dtf_twiddle_rom.v
+UNIT_FILES_dtf_fft            = rtl/tnx_dtf_fft.v rtl/tnx_dtf_bfly.v rtl/tnx_dtf_twiddle_mul.v \
+                                rtl/tnx_dtf_product_mul.v rtl/tnx_dtf_cmul.v rtl/tnx_dtf_buffer.v \
+                                rtl/tnx_dtf_seq.v rtl/tnx_dtf_twiddle.v rtl/tnx_dtf_twiddle_rom.v
+
+# Blocks of the preparation stage and the transform
+UNIT_FILES_dtf_kernel         = rtl/tnx_dtf_kernel.v rtl/tnx_sincos.v rtl/tnx_sincos_rom.v
+UNIT_FILES_dtf_window_log     = rtl/tnx_dtf_window_log.v rtl/tnx_dtf_window_log_rom.v
+UNIT_FILES_dtf_twiddle_mul    = rtl/tnx_dtf_twiddle_mul.v rtl/tnx_dtf_cmul.v
+UNIT_FILES_dtf_product_mul    = rtl/tnx_dtf_product_mul.v rtl/tnx_dtf_cmul.v
 
 # SRAM macros per unit
 MACROS_ctx                    = fakeram7_64x256
@@ -77,6 +83,10 @@ MACROS_dtf_wr                 =
 MACROS_dtf_post               =
 MACROS_dtf_prep               = fakeram7_2048x39
 MACROS_dtf_fft                = fakeram7_2048x39
+MACROS_dtf_kernel             =
+MACROS_dtf_window_log         =
+MACROS_dtf_twiddle_mul        =
+MACROS_dtf_product_mul        =
 
 ifneq ($(UNIT),)
 export VERILOG_FILES          = $(addprefix $(REPO_ROOT)/,$(UNIT_FILE_LIST) $(UNIT_EXTRA_$(UNIT)) $(UNIT_SHARED))
@@ -114,62 +124,76 @@ export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 400
 endif
 
-# Vector unit by submodules
+# Units by blocks
+# A unit above 40,000 cells at its layout size places some of its submodules
+# as hard blocks, each laid out first on its own (UNIT=<block>) with signals
+# on M2 to M5 and power pins on M5, so that the parent's M6 straps can cross
+# it. The parent places it from the abstract views the flow writes of it: a
+# LEF and a timing model per corner. Every block has registers at its ports
+# or only short logic behind them, and the same ports as its instance.
+#
 # At one slot the vector unit is still about 53,000 cells, because its
-# complex multiply-add, grid and interpolation pipelines are built once. Its
-# complex multiply-add (UNIT=vec_cmac, about 20,000 cells) is laid out first
-# as a block with signals on M2 to M5 and power pins on M5, so that the
-# parent's M6 straps can cross it. The vector unit then places it as a hard
-# block from the abstract views the flow writes of it: a LEF and a timing
-# model per corner. At one slot the multiply-add's tag is 8 bits, its default,
-# so the block and the instance have the same ports.
-BLOCK_DIR_vec                 = $(abspath $(WORK_HOME)/../vec_cmac)/results/$(PLATFORM)/tnx_vec_cmac/base
-BLOCK_LEF_vec                 = $(BLOCK_DIR_vec)/tnx_vec_cmac.lef
-BLOCK_LIB_WC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_WC.lib
-BLOCK_LIB_BC_vec              = $(BLOCK_DIR_vec)/tnx_vec_cmac_BC.lib
-BLOCK_GDS_vec                 = $(BLOCK_DIR_vec)/6_final.gds
-# The vector unit's grid also connects its SRAM macros, whose power pins are
-# on M4, to the M5 straps (syn/pnr_pdn_vec.tcl).
-PDN_TCL_vec                   = $(SYN_ROOT)pnr_pdn_vec.tcl
-PDN_TCL_vec_cmac              = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-ifeq ($(UNIT),vec_cmac)
+# complex multiply-add, grid and interpolation pipelines are built once, so
+# its complex multiply-add (about 20,000 cells) is a block, whose tag is then
+# 8 bits, its default. The preparation stage places its kernel generator
+# and log window, and the transform its two complex multipliers, as blocks.
+BLOCKS_vec                    = vec_cmac
+BLOCKS_dtf_prep               = dtf_kernel dtf_window_log
+BLOCKS_dtf_fft                = dtf_twiddle_mul dtf_product_mul
+BLOCK_UNITS                   = vec_cmac dtf_kernel dtf_window_log dtf_twiddle_mul dtf_product_mul
+BLOCKS                        = $(BLOCKS_$(UNIT))
+
+BLOCK_DIR                     = $(abspath $(WORK_HOME)/../$(1))/results/$(PLATFORM)/tnx_$(1)/base
+BLOCK_LEFS                    = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block).lef)
+BLOCK_LIBS_WC                 = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_WC.lib)
+BLOCK_LIBS_BC                 = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_BC.lib)
+BLOCK_GDS                     = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/6_final.gds)
+
+ifneq ($(filter $(UNIT),$(BLOCK_UNITS)),)
 export MAX_ROUTING_LAYER      = M5
+export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
+
+# The parents' grids also connect their SRAM macros, whose power pins are on
+# M4, to the M5 straps. The vector unit's script names its block, and
+# syn/pnr_pdn_blocks.tcl takes the blocks of the distance-to-fault units from
+# the black boxes of their synthesis.
+PDN_TCL_vec                   = $(SYN_ROOT)pnr_pdn_vec.tcl
+PDN_TCL_dtf_prep              = $(SYN_ROOT)pnr_pdn_blocks.tcl
+PDN_TCL_dtf_fft               = $(SYN_ROOT)pnr_pdn_blocks.tcl
 ifneq ($(PDN_TCL_$(UNIT)),)
 export PDN_TCL                = $(PDN_TCL_$(UNIT))
 endif
+
 # The parent's power ring on M5 and M6 needs about 1.7 um beside the core,
 # more than the flow's default margin of 1 um
-CORE_MARGIN_vec               = 4
-ifneq ($(CORE_MARGIN_$(UNIT)),)
-export CORE_MARGIN            = $(CORE_MARGIN_$(UNIT))
-endif
-ifneq ($(BLOCK_GDS_$(UNIT)),)
-export ADDITIONAL_GDS         = $(BLOCK_GDS_$(UNIT))
+ifneq ($(BLOCKS),)
+export CORE_MARGIN            = 4
+export ADDITIONAL_GDS         = $(BLOCK_GDS)
 endif
 
-# Synthesis takes the block as a black box from its source and removes the
+# Synthesis takes each block as a black box from its source and removes the
 # source's parameters from its instance, because the block's timing model has
 # none, and its timing models are read by the layout steps only.
-ifneq ($(BLOCK_LEF_$(UNIT)),)
-export SYNTH_BLACKBOXES       = tnx_vec_cmac
+ifneq ($(BLOCKS),)
+export SYNTH_BLACKBOXES       = $(addprefix tnx_,$(BLOCKS))
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/pnr_block.tcl
 endif
 
-export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEF_$(UNIT))
+export ADDITIONAL_LEFS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEFS)
 export ADDITIONAL_LIBS        = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER                 = WC
 export CORNERS                = WC BC
-export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIB_WC_$(UNIT))
-export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIB_BC_$(UNIT))
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIBS_WC)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_LIBS_BC)
 
 # The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
 # core at 40 %, so that unit gets a lower utilization
 CORE_UTILIZATION_db           = 30
-# The multiply-add block routes on four layers only
-CORE_UTILIZATION_vec_cmac     = 30
-export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),40)
+# The blocks route on four layers only
+CORE_UTILIZATION_BLOCK        = $(if $(filter $(UNIT),$(BLOCK_UNITS)),30)
+export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),$(CORE_UTILIZATION_BLOCK),40)
 export PLACE_DENSITY          = 0.55
 export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*
@@ -183,6 +207,8 @@ export GDS_ALLOW_EMPTY        = fake.*
 # laid out after it repair hold to 40 ps.
 HOLD_SLACK_MARGIN_ctx         = 40
 HOLD_SLACK_MARGIN_vec         = 40
+HOLD_SLACK_MARGIN_dtf_prep    = 40
+HOLD_SLACK_MARGIN_dtf_fft     = 40
 export SETUP_SLACK_MARGIN     = 20
 export HOLD_SLACK_MARGIN      = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),10)
 

@@ -4,10 +4,13 @@
 # ============================================================================
 
 PNR_UNITS     := sched dma db dds ctx demod vec_cmac vec
-PNR_DTF_UNITS := dtf_fetch dtf_regs dtf_wr dtf_post dtf_prep dtf_fft
+PNR_DTF_UNITS := dtf_fetch dtf_regs dtf_wr dtf_post dtf_kernel dtf_window_log dtf_prep \
+                 dtf_twiddle_mul dtf_product_mul dtf_fft
 PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_DTF_UNITS)
 PNR_WORK      := $(abspath $(BUILD)/pnr)
-PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+
+# The flow's own makefile fails under -k, so a unit's flow never inherits it
+PNR_FLOW   = $(MAKE) -S -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
 
 .PHONY: pnr pnr-dtf pnr-report pnr-dtf-report $(addprefix pnr-,$(PNR_ALL_UNITS)) \
@@ -16,13 +19,20 @@ PNR_FLOW   = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
 # Full flow, then the summary of every unit
 # make pnr lays out the engine and the distance-to-fault engine, and
 # make pnr-dtf the distance-to-fault engine alone.
-# A detailed route holds 8 to 12 GB whatever its thread count, so two
-# units run at a time, each on half the cores. A unit whose flow fails still
-# lets the others run, and then fails the target.
-PNR_CORES ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+# A detailed route holds 3 to 12 GB with four threads, and up to 19 GB in
+# the units with the largest cores, so the other units run two at a time,
+# each on half the cores, and the largest then run one at a time on all of
+# them. A unit whose flow fails still lets the others run, and then fails
+# the target.
+PNR_LARGE     := db vec dtf_fft
+PNR_CORES     ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+PNR_ALL_CORES ?= $(shell nproc)
 
 PNR_RUN    = status=0; \
-             NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(1)) || status=1; \
+             NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -k -j2 \
+                 $(addprefix pnr-,$(filter-out $(PNR_LARGE),$(1))) || status=1; \
+             NUM_CORES=$(PNR_ALL_CORES) $(MAKE) --no-print-directory -k -j1 \
+                 $(addprefix pnr-,$(filter $(PNR_LARGE),$(1))) || status=1; \
              $(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(1) || status=1; \
              exit $$status
 
@@ -48,7 +58,7 @@ PNR_STAMP  = sources="$$($(call PNR_QUERY,$(1)))" && \
              headers="$$(sed -n 's/^ *`include "\(.*\)".*/rtl\/\1/p' $$sources | sort -u)" && \
              files="$$sources $$headers $(wildcard rtl/tnx_$(1).f) \
              $(abspath syn/constraint.sdc syn/pnr_block.tcl syn/pnr_corners.tcl $(PNR_TCL_$(1))) \
-             $(if $(PNR_BLOCK_$(1)),$(PNR_WORK)/$(PNR_BLOCK_$(1))/source.txt)" && \
+             $(foreach block,$(PNR_BLOCK_$(1)),$(PNR_WORK)/$(block)/source.txt)" && \
              config="$$($(PYTHON) syn/pnr_report.py --config-digest $(1))" && \
              { echo "commit $$(git rev-parse HEAD 2>/dev/null || echo unknown)$$(git diff --quiet HEAD -- rtl syn 2>/dev/null || echo ' with local changes')"; \
                echo "config $$config"; \
@@ -62,24 +72,22 @@ PNR_CLEAN  = mkdir -p $(PNR_WORK)/$(1) && \
              sed -n 's/^LAYOUT_SIZE: *//p' > $(PNR_WORK)/$(1)/size.txt
 
 # One unit to the finished layout
-# The vector unit places its multiply-add as a block, so that block's
-# layout and abstract views come first. Asked alone, the vector unit takes
-# the block's finished layout if it was made from the current sources.
-PNR_AFTER_vec_cmac := generate_abstract
-PNR_BLOCK_vec      := vec_cmac
-PNR_TCL_vec        := syn/pnr_pdn_vec.tcl
+# A unit laid out around blocks places them from their finished layouts and
+# abstract views, so those come first. Asked alone, such a unit takes the
+# blocks' layouts if they were made from the current sources.
+PNR_BLOCK_vec           := vec_cmac
+PNR_BLOCK_dtf_prep      := dtf_kernel dtf_window_log
+PNR_BLOCK_dtf_fft       := dtf_twiddle_mul dtf_product_mul
+PNR_PARENTS             := vec dtf_prep dtf_fft
+PNR_TCL_vec             := syn/pnr_pdn_vec.tcl
+PNR_TCL_dtf_prep        := syn/pnr_pdn_blocks.tcl
+PNR_TCL_dtf_fft         := syn/pnr_pdn_blocks.tcl
 
-ifneq ($(filter pnr-vec_cmac,$(MAKECMDGOALS)),)
-pnr-vec: pnr-vec_cmac
-endif
-
-# The preparation stage and the transform are above 40,000 cells and have
-# no layout size yet, so their layout fails before the flow starts.
-PNR_UNSIZED := dtf_prep dtf_fft
-PNR_UNSIZED_MESSAGE = pnr-$*: no layout size below 40,000 cells is set in syn/config.mk
+$(foreach parent,$(PNR_PARENTS),$(foreach block,$(PNR_BLOCK_$(parent)), \
+    $(eval PNR_AFTER_$(block) := generate_abstract) \
+    $(if $(filter pnr-$(block),$(MAKECMDGOALS)),$(eval pnr-$(parent): pnr-$(block)))))
 
 $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
-	@$(if $(filter $*,$(PNR_UNSIZED)),echo "$(PNR_UNSIZED_MESSAGE)"; exit 1)
 	@$(if $(PNR_BLOCK_$*),$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) $(PNR_BLOCK_$*) > /dev/null || \
 	    { echo "pnr-$*: no passing layout of $(PNR_BLOCK_$*) from the current sources"; exit 1; })
 	@$(call PNR_CLEAN,$*) && $(call PNR_STAMP,$*)

@@ -287,7 +287,7 @@ declare -A dtf_unit=(
     [tnx_dtf]=top [tnx_dtf_regs]=regs [tnx_dtf_regs_queue]=regs [tnx_dtf_fetch]=fetch
     [tnx_dtf_prep]=prep [tnx_dtf_window]=prep [tnx_dtf_window_log]=prep [tnx_dtf_kernel]=prep
     [tnx_dtf_fft]=fft [tnx_dtf_seq]=fft [tnx_dtf_buffer]=fft [tnx_dtf_bfly]=fft
-    [tnx_dtf_cmul]=fft [tnx_dtf_twiddle]=fft [tnx_dtf_post]=post [tnx_dtf_wr]=wr
+    [tnx_dtf_cmul]=fft [tnx_dtf_twiddle_mul]=fft [tnx_dtf_product_mul]=fft [tnx_dtf_twiddle]=fft [tnx_dtf_post]=post [tnx_dtf_wr]=wr
 )
 
 unit_of() {

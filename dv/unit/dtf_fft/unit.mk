@@ -6,7 +6,8 @@
 DTF_FFT_DIR     := $(BUILD)/dtf_fft
 DTF_FFT_SEED    ?= 7
 DTF_FFT_SOURCES := rtl/tnx_fifo.v rtl/tnx_ram_sp.v rtl/tnx_dtf_twiddle_rom.v \
-                   rtl/tnx_dtf_buffer.v rtl/tnx_dtf_twiddle.v rtl/tnx_dtf_cmul.v rtl/tnx_dtf_bfly.v \
+                   rtl/tnx_dtf_buffer.v rtl/tnx_dtf_twiddle.v rtl/tnx_dtf_cmul.v rtl/tnx_dtf_twiddle_mul.v \
+                   rtl/tnx_dtf_product_mul.v rtl/tnx_dtf_bfly.v \
                    rtl/tnx_dtf_seq.v rtl/tnx_dtf_fft.v dv/checkers/tnx_fifo_checker.sv \
                    dv/dtf/checkers/tnx_dtf_fft_checker.sv \
                    dv/unit/dtf_fft/tb_dtf_fft.sv
