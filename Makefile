@@ -159,7 +159,7 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    VERILOG_FILES="$(SYN_FILES)" WORK_HOME=$(SYN_WORK) synth
-	SYN_WORK=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) sta -no_init -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
+	set -o pipefail; SYN_WORK=$(SYN_WORK) FLOW_HOME=$(FLOW_HOME) sta -no_init -exit syn/sta.tcl | tee $(SYN_WORK)/timing.rpt
 	NETLIST=$(SYN_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v REPORT=$(SYN_WORK)/breakdown.rpt \
 	    FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -c syn/breakdown.tcl
 	sort -k2 -n -r $(SYN_WORK)/breakdown.rpt

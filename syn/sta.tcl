@@ -48,3 +48,10 @@ foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoi
 foreach unit [lsort [dict keys $worst]] {
     puts [format "unit %-10s worst slack %8.1f ps" $unit [dict get $worst $unit]]
 }
+
+# Any negative setup slack fails the run
+set worst_all [tcl::mathfunc::min {*}[dict values $worst]]
+if {$worst_all < 0.0} {
+    puts [format "negative setup slack %.1f ps" $worst_all]
+    exit 1
+}

@@ -15,6 +15,7 @@ DTF_MACROS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v
 
 lint: lint-dtf
 elab: elab-dtf
+synth: synth-dtf
 
 # ----------------------------------------------------------------------------
 # Lint: shipped build and synthesis build with the SRAM macros
@@ -47,7 +48,7 @@ synth-dtf:
 	@mkdir -p $(DTF_SYN_WORK)
 	$(MAKE) -C $(DTF_SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    UNIT=dtf SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=400 WORK_HOME=$(DTF_SYN_WORK) synth
-	TOP=$(DTF_TOP) SYN_WORK=$(DTF_SYN_WORK) FLOW_HOME=$(FLOW_HOME) sta -no_init -exit syn/sta.tcl \
+	set -o pipefail; TOP=$(DTF_TOP) SYN_WORK=$(DTF_SYN_WORK) FLOW_HOME=$(FLOW_HOME) sta -no_init -exit syn/sta.tcl \
 	    | tee $(DTF_SYN_WORK)/timing.rpt
 	TOP=$(DTF_TOP) NETLIST=$(DTF_SYN_WORK)/results/asap7/$(DTF_TOP)/base/1_2_yosys.v \
 	    REPORT=$(DTF_SYN_WORK)/breakdown.rpt FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -c syn/breakdown.tcl
