@@ -9,8 +9,10 @@ PNR_DTF_UNITS := dtf_fetch dtf_regs dtf_wr dtf_post dtf_kernel dtf_window_log dt
 PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_DTF_UNITS)
 PNR_WORK      := $(abspath $(BUILD)/pnr)
 
-# The flow's own makefile fails under -k, so a unit's flow never inherits it
-PNR_FLOW   = $(MAKE) -S -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+# The flow's own makefile makes some results as side effects of other steps
+# and fails under parallel make, so a unit's flow runs serially and stops at
+# its first failure, whatever -j and -k the layout targets run with
+PNR_FLOW   = $(MAKE) -j1 -S -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1)
 
 .PHONY: pnr pnr-dtf pnr-report pnr-dtf-report $(addprefix pnr-,$(PNR_ALL_UNITS)) \
