@@ -137,17 +137,19 @@ endif
 # its complex multiply-add (about 20,000 cells) is a block, whose tag is then
 # 8 bits, its default. The preparation stage places its kernel generator
 # and log window, and the transform its two complex multipliers, as blocks.
-BLOCKS_vec                    = vec_cmac
-BLOCKS_dtf_prep               = dtf_kernel dtf_window_log
-BLOCKS_dtf_fft                = dtf_twiddle_mul dtf_product_mul
+# The lists are not named BLOCKS, which the flow reads as sub-designs of its
+# own design tree.
+UNIT_BLOCKS_vec               = vec_cmac
+UNIT_BLOCKS_dtf_prep          = dtf_kernel dtf_window_log
+UNIT_BLOCKS_dtf_fft           = dtf_twiddle_mul dtf_product_mul
 BLOCK_UNITS                   = vec_cmac dtf_kernel dtf_window_log dtf_twiddle_mul dtf_product_mul
-BLOCKS                        = $(BLOCKS_$(UNIT))
+UNIT_BLOCKS                   = $(UNIT_BLOCKS_$(UNIT))
 
 BLOCK_DIR                     = $(abspath $(WORK_HOME)/../$(1))/results/$(PLATFORM)/tnx_$(1)/base
-BLOCK_LEFS                    = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block).lef)
-BLOCK_LIBS_WC                 = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_WC.lib)
-BLOCK_LIBS_BC                 = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_BC.lib)
-BLOCK_GDS                     = $(foreach block,$(BLOCKS),$(call BLOCK_DIR,$(block))/6_final.gds)
+BLOCK_LEFS                    = $(foreach block,$(UNIT_BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block).lef)
+BLOCK_LIBS_WC                 = $(foreach block,$(UNIT_BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_WC.lib)
+BLOCK_LIBS_BC                 = $(foreach block,$(UNIT_BLOCKS),$(call BLOCK_DIR,$(block))/tnx_$(block)_BC.lib)
+BLOCK_GDS                     = $(foreach block,$(UNIT_BLOCKS),$(call BLOCK_DIR,$(block))/6_final.gds)
 
 ifneq ($(filter $(UNIT),$(BLOCK_UNITS)),)
 export MAX_ROUTING_LAYER      = M5
@@ -167,7 +169,7 @@ endif
 
 # The parent's power ring on M5 and M6 needs about 1.7 um beside the core,
 # more than the flow's default margin of 1 um
-ifneq ($(BLOCKS),)
+ifneq ($(UNIT_BLOCKS),)
 export CORE_MARGIN            = 4
 export ADDITIONAL_GDS         = $(BLOCK_GDS)
 endif
@@ -175,8 +177,8 @@ endif
 # Synthesis takes each block as a black box from its source and removes the
 # source's parameters from its instance, because the block's timing model has
 # none, and its timing models are read by the layout steps only.
-ifneq ($(BLOCKS),)
-export SYNTH_BLACKBOXES       = $(addprefix tnx_,$(BLOCKS))
+ifneq ($(UNIT_BLOCKS),)
+export SYNTH_BLACKBOXES       = $(addprefix tnx_,$(UNIT_BLOCKS))
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/pnr_block.tcl
 endif
 
