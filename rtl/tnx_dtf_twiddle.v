@@ -29,8 +29,6 @@ module tnx_dtf_twiddle #(
     localparam ANGLE_W   = `TNX_DTF_ADDR_W;
     localparam RESID_W   = ANGLE_W - 2;
     localparam MAG_W     = TW_W - 1;
-    localparam LATENCY   = `TNX_SC_LAT;
-    localparam DELAY     = LATENCY - 4;
     // verilog_format: on
 
     // ------------------------------------------------------------------------
@@ -111,23 +109,18 @@ module tnx_dtf_twiddle #(
     // ------------------------------------------------------------------------
     // Latency padding
     // ------------------------------------------------------------------------
-    // The butterfly multiplier registers the twiddle one cycle before it
-    // multiplies, so the table path is padded to TNX_SC_LAT - 1 cycles from
-    // the index, one less than the latency of the sine generator.
-    reg signed [TW_W-1:0] cos_delay_reg[0:DELAY-1];
-    reg signed [TW_W-1:0] sin_delay_reg[0:DELAY-1];
-    integer               stage;
+    // The butterfly multiplier registers the twiddle a cycle before it
+    // multiplies, so the table path takes four cycles from the index, one
+    // less than the latency of the sine generator (TNX_SC_LAT).
+    reg signed [TW_W-1:0] cos_out_reg;
+    reg signed [TW_W-1:0] sin_out_reg;
 
     always @(posedge clk) begin
-        cos_delay_reg[0] <= cos_reg;
-        sin_delay_reg[0] <= sin_reg;
-        for (stage = 1; stage < DELAY; stage = stage + 1) begin
-            cos_delay_reg[stage] <= cos_delay_reg[stage-1];
-            sin_delay_reg[stage] <= sin_delay_reg[stage-1];
-        end
+        cos_out_reg <= cos_reg;
+        sin_out_reg <= sin_reg;
     end
 
-    assign o_cos = cos_delay_reg[DELAY-1];
-    assign o_sin = sin_delay_reg[DELAY-1];
+    assign o_cos = cos_out_reg;
+    assign o_sin = sin_out_reg;
 
 endmodule
