@@ -54,13 +54,17 @@ pnr-dtf-report:
 # The stamp names the commit and holds a checksum of the unit's flow
 # variables from syn/config.mk and of every file the layout reads, so the
 # report can refuse a layout whose sources have changed since.
+# A parent's stamp also holds the abstract views and GDS of its blocks, so
+# its layout fails the report once a block is laid out again or fails.
+PNR_VIEWS  = $(addprefix $(PNR_WORK)/$(1)/results/asap7/tnx_$(1)/base/, \
+             tnx_$(1).lef tnx_$(1)_WC.lib tnx_$(1)_BC.lib 6_final.gds)
 PNR_QUERY  = $(MAKE) --no-print-directory -s -f syn/config.mk UNIT=$(1) \
              --eval 'print-%: ; @echo $$($$*)' print-VERILOG_FILES
 PNR_STAMP  = sources="$$($(call PNR_QUERY,$(1)))" && \
              headers="$$(sed -n 's/^ *`include "\(.*\)".*/rtl\/\1/p' $$sources | sort -u)" && \
              files="$$sources $$headers $(wildcard rtl/tnx_$(1).f) \
              $(abspath syn/constraint.sdc syn/pnr_block.tcl syn/pnr_corners.tcl $(PNR_TCL_$(1))) \
-             $(foreach block,$(PNR_BLOCK_$(1)),$(PNR_WORK)/$(block)/source.txt)" && \
+             $(foreach block,$(PNR_BLOCK_$(1)),$(PNR_WORK)/$(block)/source.txt $(call PNR_VIEWS,$(block)))" && \
              config="$$($(PYTHON) syn/pnr_report.py --config-digest $(1))" && \
              { echo "commit $$(git rev-parse HEAD 2>/dev/null || echo unknown)$$(git diff --quiet HEAD -- rtl syn 2>/dev/null || echo ' with local changes')"; \
                echo "config $$config"; \
