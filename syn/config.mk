@@ -193,6 +193,11 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_
 # The 2048 x 39 macro is 166.6 um tall, more than the side of the dB unit's
 # core at 40 %, so that unit gets a lower utilization
 CORE_UTILIZATION_db           = 30
+# The transform's twelve SRAM macros and two blocks take two thirds of its
+# area, so at 40 % its core would be 390 um wide, larger than any other unit,
+# with a detailed route to match. At 55 % it is about as wide as the vector
+# unit's.
+CORE_UTILIZATION_dtf_fft      = 55
 # The blocks route on four layers only
 CORE_UTILIZATION_BLOCK        = $(if $(filter $(UNIT),$(BLOCK_UNITS)),30)
 export CORE_UTILIZATION       = $(or $(CORE_UTILIZATION_$(UNIT)),$(CORE_UTILIZATION_BLOCK),40)

@@ -28,31 +28,48 @@ add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
 
 # Blocks and SRAM macros
-# The blocks are the black boxes of the unit's synthesis, with power pins on
-# M5 under the parent's M6 straps. Every other macro is an SRAM, whose power
-# pins are on M4, so it takes the M5 straps that cross it. The platform's
-# block strategy connects every macro on M5 and M6 only, which leaves those
-# pins unconnected.
-set blocks $::env(SYNTH_BLACKBOXES)
+# The blocks have their power pins on M5, under the parent's M6 straps. The
+# SRAM macros have theirs on M4, so they take the M5 straps that cross them,
+# which the platform's block strategy leaves unconnected.
+proc power_pin_layers {master} {
+    set layers {}
+    foreach mpin [[$master findMTerm VDD] getMPins] {
+        foreach box [$mpin getGeometry] {
+            lappend layers [[$box getTechLayer] getName]
+        }
+    }
+    return [lsort -unique $layers]
+}
+
+set blocks {}
 set rams {}
 foreach inst [[ord::get_db_block] getInsts] {
     set master [$inst getMaster]
-    if {[$master isBlock] && [lsearch -exact $blocks [$master getName]] < 0} {
+    if {![$master isBlock]} {
+        continue
+    }
+    set layers [power_pin_layers $master]
+    if {$layers eq {M5}} {
+        lappend blocks [$master getName]
+    } elseif {$layers eq {M4}} {
         lappend rams [$master getName]
+    } else {
+        utl::error PDN 9000 "[$master getName]: power pins on $layers, neither M4 nor M5 alone"
     }
 }
+set blocks [lsort -unique $blocks]
 set rams [lsort -unique $rams]
 
 set halo_x $::env(MACRO_ROWS_HALO_X)
 set halo_y $::env(MACRO_ROWS_HALO_Y)
-define_pdn_grid -macro -cells $blocks \
-  -halo "$halo_x $halo_y $halo_x $halo_y" \
-  -voltage_domains {CORE} -name {block_grid}
-add_pdn_connect -grid {block_grid} -layers {M5 M6}
+set halo "$halo_x $halo_y $halo_x $halo_y"
+
+if {[llength $blocks] > 0} {
+    define_pdn_grid -macro -cells $blocks -halo $halo -voltage_domains {CORE} -name {block_grid}
+    add_pdn_connect -grid {block_grid} -layers {M5 M6}
+}
 
 if {[llength $rams] > 0} {
-    define_pdn_grid -macro -cells $rams \
-      -halo "$halo_x $halo_y $halo_x $halo_y" \
-      -voltage_domains {CORE} -name {ram_grid}
+    define_pdn_grid -macro -cells $rams -halo $halo -voltage_domains {CORE} -name {ram_grid}
     add_pdn_connect -grid {ram_grid} -layers {M4 M5}
 }
