@@ -638,21 +638,44 @@ arrays stay in flip-flops.
 Synthesis and layout use the stock OpenROAD flow on ASAP7, driven by one
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). ``make synth`` synthesizes the full instance
-``tnx_top`` with the units kept as hierarchy, for an area breakdown by module.
-The full instance is far above 40,000 cells, so ``make pnr`` lays it out unit
-by unit. The flow variable ``UNIT`` selects a unit (``UNIT=dma``), which is
-synthesized flat from its own file list with ``tnx_fifo``, ``tnx_ram_sp`` and
+``tnx_top`` with the units kept as hierarchy, for an area breakdown by module,
+after the distance-to-fault engine (section 7.10). The full instance is far
+above 40,000 cells, so ``make pnr`` lays it out unit by unit. The flow
+variable ``UNIT`` selects a unit (``UNIT=dma``), which is synthesized flat
+from its own file list with ``tnx_fifo``, ``tnx_ram_sp`` and
 ``tnx_ram_macro``, and with only the SRAM macros that unit contains. The
 demodulator's list is extended with the sine generator that it shares with the
 synthesizer.
 
-The vector unit is laid out in two steps. Its complex multiply-accumulate
-(``tnx_vec_cmac``, ``UNIT=vec_cmac``) is laid out first as a block of its own,
-with signals on M2 to M5 and power pins on M5 so that the straps of the parent
-on M6 can cross it. ``make pnr-vec`` synthesizes the block as a black box
-and places it as a hard block from the abstract views that ``make
-pnr-vec_cmac`` writes of it (a LEF and a timing model per corner). It refuses
-to start unless the block's layout passed from the current sources.
+A unit that stays above 40,000 cells at its layout size is laid out around
+blocks of its own. Each block is one of its submodules, laid out first as a
+unit of its own (``UNIT=vec_cmac``) with signals on M2 to M5 and power pins on
+M5, so that the parent's straps on M6 can cross it, at 30 % utilization. The
+parent synthesizes its blocks as black boxes, with their parameters removed
+from the instances (``syn/pnr_block.tcl``) because a block's timing model has
+none, and places them as hard blocks from the abstract views that the blocks'
+layouts write (a LEF and a timing model per corner). Every block has registers
+at its ports, or only short logic behind them, and the same ports as its
+instance. ``BLOCKS_<unit>`` in ``syn/config.mk`` names the blocks of each
+parent, which are listed in the following table.
+
+============ ================================================ ============================
+Parent       Blocks                                           Power grid of the parent
+============ ================================================ ============================
+``vec``      ``tnx_vec_cmac``                                 ``syn/pnr_pdn_vec.tcl``
+``dtf_prep`` ``tnx_dtf_kernel``, ``tnx_dtf_window_log``       ``syn/pnr_pdn_blocks.tcl``
+``dtf_fft``  ``tnx_dtf_twiddle_mul``, ``tnx_dtf_product_mul`` ``syn/pnr_pdn_blocks.tcl``
+============ ================================================ ============================
+
+The platform's block strategy connects every macro on M5 and M6 only, which
+leaves the M4 power pins of the SRAM macros unconnected, so each parent has a
+grid script of its own. ``syn/pnr_pdn_vec.tcl`` names the vector unit's
+block. ``syn/pnr_pdn_blocks.tcl`` takes the blocks of the distance-to-fault
+parents from the black boxes of their synthesis, connects them on M5 and M6,
+and connects every other macro, an SRAM, on M4 and M5. A parent keeps a core
+margin of 4 um for its power ring on M5 and M6, and ``make pnr-<parent>``
+refuses to start unless the layouts of its blocks passed from the current
+sources.
 
 The constraints apply to the instance and to every unit alike. They are
 listed in the following table.
@@ -676,13 +699,21 @@ inputs that are registered directly fail hold by close to the clock insertion
 delay once the tree is built (-198 ps worst hold slack in the first run of
 ``make pnr-sched``).
 
-The layouts carry no timing exception. ``make synth`` alone declares
-``rst_n`` a false path, because before placement the reset tree is
-unbuffered.
+The layouts carry no timing exception. Only the timing of ``make synth`` and
+``make synth-dtf`` declares ``rst_n`` a false path, because before placement
+the reset tree is unbuffered.
 
-``make pnr-<unit>`` runs one unit to the finished layout. ``make pnr`` runs
-the units two at a time, each on half the cores, because a detailed route
-holds 8 to 17 GB (section 6.3), and then ``syn/pnr_report.py``. The script
+``make pnr-<unit>`` runs one unit to the finished layout. The flow's own
+makefile makes some results as side effects of other steps and fails under
+parallel make, so every unit's flow is started with ``-j1`` and without
+``-k``, whatever options the layout targets run with, and stops at its first
+failure. ``make pnr`` lays out the units of both blocks and ``make pnr-dtf``
+those of the distance-to-fault engine alone. Each runs its units two at a
+time, each on half the cores, with every block ahead of its parent, and then
+the units with the largest cores (``db``, ``vec`` and ``dtf_fft``) one at a
+time on all cores, because a detailed route holds up to 16.3 GB with four
+threads and 18.9 GB with six (section 6.3). A unit whose flow fails lets the
+others run. Both targets end with ``syn/pnr_report.py``. The script
 reads the flow's reports of every unit and prints cells, area, the worst setup
 and hold slack at each corner, the router's DRC count and the number of
 unrouted nets. A unit passes with every net routed, no DRC violation and no
@@ -690,11 +721,11 @@ negative slack. A missing report or section fails the unit, and any failing
 unit makes the script exit non-zero.
 
 Every layout run of a unit starts from an empty work folder. It writes the
-commit and a checksum of every file the layout reads (``source.txt``, the
-block's own ``source.txt`` included for the vector unit) and the flow's exit
-status (``flow.status``) beside the reports. The script fails a unit whose
-flow failed or did not finish, or one of whose sources has changed since the
-run, and prints the commit of every unit. ``make pnr`` fails when any unit
+commit and a checksum of every file the layout reads (``source.txt``, which
+for a parent includes the ``source.txt`` of each of its blocks) and the flow's
+exit status (``flow.status``) beside the reports. The script fails a unit
+whose flow failed or did not finish, or one of whose sources has changed since
+the run, and prints the commit of every unit. ``make pnr`` fails when any unit
 flow or the script fails.
 
 6.2 Unit Sizes
@@ -808,23 +839,28 @@ cells at that level).
 6.3 Layout Results
 ------------------
 
-Every unit has passed ``make pnr-<unit>`` on the committed RTL,
+Every unit has passed ``make pnr-<unit>`` on the engine's committed RTL,
 configuration and SDC. The results are given in the following table, with
-the figures printed by ``syn/pnr_report.py``, slack in ps and the run time in
-minutes.
+the figures printed by ``syn/pnr_report.py``, slack in ps, the run time in
+minutes and the commit that each run was made from. No unit of the table was
+laid out again after commits 846f6df and 55c6a6e, which lay out the
+distance-to-fault engine's preparation stage and transform around blocks and
+run every unit's flow serially. That change leaves the sources of these
+units and the digest of their flow configuration that ``syn/pnr_report.py``
+checks as they were.
 
-============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
-Unit         Layout size                                  Cells  Area     WC setup WC hold BC setup BC hold DRC Unrouted Minutes
-============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
-sched        full                                         33,770 4,806.1  +263.7   +48.5   +611.4   +20.0   0   0        32.9
-dds          ``LANES=2``                                  26,447 3,213.8  +668.5   +65.1   +1,215.9 +30.7   0   0        27.6
-dma          full                                         37,417 5,600.1  +401.7   +87.1   +671.0   +42.5   0   0        37.2
-db           full                                         40,911 9,081.6  +466.8   +44.9   +693.2   +18.9   0   0        38.9
-demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5  +586.9   +49.9   +1,107.2 +23.2   0   0        31.3
-ctx          ``CONTEXTS=2``                               29,803 5,619.6  +511.9   +78.9   +670.2   +20.7   0   0        37.7
-vec_cmac     block of ``tnx_vec``                         21,403 2,850.4  +47.2    +53.7   +822.0   +20.4   0   0        26.9
-vec          ``SLOTS=1``, around its block                44,557 38,821.6 +202.6   +57.0   +656.8   +30.2   0   0        124.0
-============ ============================================ ====== ======== ======== ======= ======== ======= === ======== =======
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== ======= =======
+Unit         Layout size                                  Cells  Area     WC setup WC hold BC setup BC hold DRC Unrouted Minutes Commit
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== ======= =======
+sched        full                                         33,770 4,806.1  +263.7   +48.5   +611.4   +20.0   0   0        32.9    62a683d
+dds          ``LANES=2``                                  26,447 3,213.8  +668.5   +65.1   +1,215.9 +30.7   0   0        27.6    ab3c92e
+dma          full                                         37,417 5,600.1  +401.7   +87.1   +671.0   +42.5   0   0        37.2    ab3c92e
+db           full                                         40,911 9,081.6  +466.8   +44.9   +693.2   +18.9   0   0        38.9    47eb949
+demod        ``CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2`` 34,877 4,501.5  +586.9   +49.9   +1,107.2 +23.2   0   0        31.3    47eb949
+ctx          ``CONTEXTS=2``                               29,803 5,619.6  +511.9   +78.9   +670.2   +20.7   0   0        37.7    23f1409
+vec_cmac     block of ``tnx_vec``                         21,403 2,850.4  +47.2    +53.7   +822.0   +20.4   0   0        26.9    adb5cdb
+vec          ``SLOTS=1``, around its block                44,557 38,821.6 +202.6   +57.0   +656.8   +30.2   0   0        124.0   304d4ac
+============ ============================================ ====== ======== ======== ======= ======== ======= === ======== ======= =======
 
 The flow repairs setup to a margin of 20 ps and hold to 10 ps before
 routing, and hold to 40 ps in the context and vector units
@@ -832,8 +868,7 @@ routing, and hold to 40 ps in the context and vector units
 at BC by 1.4 ps after detailed routing on register-to-SRAM paths. Each run
 of the table ran in one piece, the vector unit's with six threads and the
 others with four. The vector unit's area includes its seven SRAM macros and
-the block. It has its own power grid script, because the platform's block
-strategy left the M4 power pins of its SRAM macros unconnected. A run of the
+the block, and its power grid is that of section 6.1. A run of the
 record writer at 30 % utilization left 8,262 violations after its first
 routing iteration, more than the 6,358 of a run at 40 %, and was stopped,
 so the unit stays at 40 %.
@@ -857,7 +892,8 @@ that unit now uses 30 %.
 
 A detailed route held 8.8 to 16.3 GB with four threads (10.7 GB for the
 context unit) and 18.9 GB with six, so no more than two run beside each
-other on 24 GB, and then with four threads each.
+other on 24 GB, and then with four threads each. ``make pnr`` therefore
+lays out the dB and vector units alone (section 6.1).
 
 6.4 Instance Synthesis
 ----------------------
@@ -867,15 +903,20 @@ the full instance. Every RAM array above 4,096 bits is mapped to an ASAP7
 SRAM macro, and the unit hierarchy is kept. OpenSTA then times the netlist
 before placement at 450 MHz on the slow-corner libraries, with data pins
 only, and the run ends with a breakdown of cells and area by unit and
-submodule.
+submodule. Any negative setup slack fails the target. ``make synth`` first
+runs ``make synth-dtf`` (section 7.10), so a failure of the
+distance-to-fault engine stops it before the instance is synthesized.
 
-The run on the committed RTL gave 499,579 cells, of which 55,197 are
-flip-flops, with eight ``fakeram7_2048x39`` and one ``fakeram7_64x256``. The
-area is 94,288 um2, of which 28,320 um2 are macros. No path fails. The worst
-setup slack before placement is +601.0 ps, from the demodulator's result
-FIFO into the vector unit's grid position. The hierarchy keeps logic behind
-an unused output of a kept module, such as the synthesizer's cosine path, so
-the unit figures are somewhat above those of a flat synthesis (section 5).
+The run on the committed RTL of the instance was made before ``make synth``
+took in the distance-to-fault engine and failed on negative slack, and the
+instance's sources and configuration are unchanged since. It gave 499,579
+cells, of which 55,197 are flip-flops, with eight ``fakeram7_2048x39`` and one
+``fakeram7_64x256``. The area is 94,288 um2, of which 28,320 um2 are macros.
+No path fails. The worst setup slack before placement is +601.0 ps, from the
+demodulator's result FIFO into the vector unit's grid position. The hierarchy
+keeps logic behind an unused output of a kept module, such as the
+synthesizer's cosine path, so the unit figures are somewhat above those of a
+flat synthesis (section 5).
 
 The cells and area of each unit are given in section 5. The worst setup
 slack of each unit before placement is listed in the following table.
@@ -942,8 +983,10 @@ Unit               Function
                    sum (``tnx_dtf_window``), substitution and clip counts,
                    chirp kernel pairs (``tnx_dtf_kernel``)
 ``tnx_dtf_fft``    pass sequencer and job end (``tnx_dtf_seq``), butterfly
-                   (``tnx_dtf_bfly``, ``tnx_dtf_cmul``), twiddles
-                   (``tnx_dtf_twiddle``), buffers (``tnx_dtf_buffer``)
+                   (``tnx_dtf_bfly``) with its multipliers
+                   (``tnx_dtf_twiddle_mul``, ``tnx_dtf_product_mul``, each
+                   around a ``tnx_dtf_cmul``), twiddles (``tnx_dtf_twiddle``),
+                   buffers (``tnx_dtf_buffer``)
 ``tnx_dtf_post``   output chirp, magnitude and angle, log, normalization,
                    input level and loss, threshold, peak and entry packing
 ``tnx_dtf_wr``     AXI4 writes, 256-byte bursts, responses, write errors
@@ -1116,11 +1159,25 @@ twiddle lies at a whole multiple a / 4,096 of a turn.
 ``tnx_dtf_twiddle`` reads W from ``tnx_dtf_twiddle_rom``, a generated
 quarter-wave table of cos(2 pi a / 4,096) for a from 0 to 1,023 in units of
 2^-20. It reads the table at a and at 1,024 - a, takes zero for the second
-read at a = 0, and sets both signs from the quadrant. The cosine and sine
-are 22 bits signed with 1.0 exactly at 2^20, so no gain correction follows
-the multiplier. Two delay stages keep the latency of the sine generator,
-five cycles after the index. The largest component error over all 4,096
-phases is 4.76e-7 (2^-21), checked by ``make test-dtf-prep-tables``.
+read at a = 0, and sets both signs from the quadrant. The cosine and sine are
+22 bits signed with 1.0 exactly at 2^20, so no gain correction follows the
+multiplier. One delay stage brings the twiddle out four cycles after the
+index, one cycle ahead of the latency of the sine generator, because the
+butterfly's multiplier registers it a stage before it multiplies. The largest
+component error over all 4,096 phases is 4.76e-7 (2^-21), checked by ``make
+test-dtf-prep-tables``.
+
+The butterfly holds two complex multipliers, and each is wrapped in a
+module of its own that is laid out as a block (section 7.12).
+``tnx_dtf_twiddle_mul`` multiplies the difference word of a forward
+butterfly, or b of an inverse one, by the twiddle, or by H of the second
+word in the product stage. ``tnx_dtf_product_mul`` multiplies the top 24
+bits of Y by H of the first word. Each registers its operands at its ports
+in stage 3, the twiddle multiplier after its select between the twiddle and
+H, so the butterfly hands them its stage 2 values, the twiddle arrives two
+cycles after the read words, and the 22-bit rounding of H ahead of those
+registers stays in the butterfly. Stages 4 to 6 are those of the
+``tnx_dtf_cmul`` inside each wrapper.
 
 The complex multiplier ``tnx_dtf_cmul`` splits each operand into unsigned
 low parts of 14 bits and a signed top part of at most 15 bits, so every
@@ -1518,19 +1575,30 @@ build adds ``tnx_ram_macro`` and the macro model and defines
 
 ``make synth-dtf`` synthesizes the block with its units kept as hierarchy and
 times it before placement at 450 MHz on the slow-corner libraries, with data
-pins only. On the RTL of commit 6a3947b it gives 197,621 cells and
-69,046.7 um2, of which 18,502 cells are flip-flops. Its thirteen
-``fakeram7_2048x39`` macros are the twelve buffer macros and the entry store
-of the prep unit (section 7.5), one above the twelve of Distance-to-Fault
-Engine Architecture, section 6. No path fails. The worst setup slack before
-placement is +536.2 ps, in the FFT unit. The path runs from the product
-select of the sequencer through the factor select of the butterfly's twiddle
-multiplier into a 15 x 22-bit partial product of that multiplier's first
-stage (section 7.4). A 15 x 22 multiply in one stage is above the stage rule
-of Distance-to-Fault Engine Architecture, section 6, which allows one
-multiply of the 16x16 class. Before placement it meets timing with this
-margin. The units of the run are listed in the following table. A unit's
-slack is that of the worst path that ends in it.
+pins only. Any negative setup slack fails the target, and ``make synth``
+runs it ahead of the instance (section 6.4). Every ``tnx_dtf_cmul`` in the
+butterfly forms 15 x 22-bit partial products in one stage (section 7.4),
+which is above the stage rule of Distance-to-Fault Engine Architecture,
+section 6, of one multiply of the 16x16 class per stage. The units of the
+run on the committed RTL are listed in the following table. A unit's slack
+is that of the worst path that ends in it.
+
+================= ======= ========= =======================================
+Unit              Cells   Area um2  Worst setup slack before placement (ps)
+================= ======= ========= =======================================
+================= ======= ========= =======================================
+
+The figures below come from the last run before the butterfly's
+multipliers became blocks of their own, on the RTL of commit 6a3947b. It
+gave 197,621 cells and 69,046.7 um2, of which 18,502 cells are
+flip-flops. Its thirteen ``fakeram7_2048x39`` macros are the twelve buffer
+macros and the entry store of the prep unit (section 7.5), one above the
+twelve of Distance-to-Fault Engine Architecture, section 6. No path failed.
+The worst setup slack before placement was +536.2 ps, in the FFT unit, on a
+path from the product select of the sequencer through the factor select of
+the butterfly's twiddle multiplier into a partial product of that
+multiplier's first stage. The twiddle multiplier now registers that select
+at its port. The units of that run are listed in the following table.
 
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
@@ -1571,16 +1639,15 @@ in them.
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gives 197,621 cells (section 7.10), and the
-  block is far above the 40,000 cells up to which a layout takes a whole
-  block. It is laid out unit by unit, and the preparation stage and the
-  transform, each above 40,000 cells, have not been laid out (section
-  7.12). The larger reductions would cost rate or change the engine's
-  cells. One multiplier for both words of the product stage would add about
-  2,050 cycles a job, and one sine generator for the
-  kernel would halve the kernel rate. The CORDIC and the sine generators are
-  the engine's cells at the engine's widths, and the FIFOs of the block sit
-  in flip-flops.
+- Area. ``make synth-dtf`` gave 197,621 cells on the RTL of commit 6a3947b
+  (section 7.10), and the block is far above the 40,000 cells up to which a
+  layout takes a whole block. It is laid out unit by unit, and the preparation
+  stage and the transform, each above 40,000 cells, are laid out around blocks
+  of their own (section 7.12). The larger reductions would cost rate or change
+  the engine's cells. One multiplier for both words of the product stage would
+  add about 2,050 cycles a job, and one sine generator for the kernel would
+  halve the kernel rate. The CORDIC and the sine generators are the engine's
+  cells at the engine's widths, and the FIFOs of the block sit in flip-flops.
 - Accuracy budget. The error budget of section 7.13 closes only on searched
   figures, so the limit of 85 dB below P (Interface Specification, section
   14.4.3) is not shown for every legal job. The bounds of every step but
@@ -1624,18 +1691,30 @@ variable ``UNIT=dtf_<unit>`` selects one unit (``UNIT=dtf_post`` builds
 ``tnx_dtf_post``), which is synthesized flat from its file list
 ``UNIT_FILES_dtf_<unit>`` in ``syn/config.mk`` together with ``tnx_fifo``,
 ``tnx_ram_sp`` and ``tnx_ram_macro``. The lists of the register unit, the
-post-processor, the preparation stage and the transform also name the
-engine's cells that these reuse (section 7.9). Every unit is built at its
-default parameters, which are those of the block, and with only the SRAM
-macros it contains. ``make pnr-dtf`` lays out the six units two at a time and then
-prints their summary with ``syn/pnr_report.py``, and ``make pnr`` does the
-same for the units of the engine and of the block together. ``make
-pnr-dtf-report`` prints the block's summary alone.
+post-processor, the preparation stage, the transform and the blocks below
+also name the engine's cells that these reuse (section 7.9). Every unit is
+built at its default parameters, which are those of the block, and with
+only the SRAM macros it contains.
 
-The units laid out are listed in the following table, with the figures
-printed by ``syn/pnr_report.py`` after ``make pnr-dtf_<unit>``, slack in ps
-and the run time in minutes. The peak memory is the largest resident set of
-the run, taken with ``/usr/bin/time -v`` around the make target.
+The preparation stage and the transform are above 40,000 cells at full
+size, so each is laid out around two blocks of its own (section 6.1). The
+preparation stage places its kernel generator (``UNIT=dtf_kernel``) and its
+log window (``UNIT=dtf_window_log``) as they are. The transform places the
+butterfly's two multipliers (``UNIT=dtf_twiddle_mul`` and
+``UNIT=dtf_product_mul``), whose wrappers register their operands at their
+ports (section 7.4). Each block is laid out on four layers at 30 %
+utilization and its parent at 40 %, and both parents repair hold to 40 ps
+like the engine's units with SRAM macros. ``make pnr-dtf`` lays out the ten
+units and blocks in the order of section 6.1 and then prints their summary
+with ``syn/pnr_report.py``, and ``make pnr`` does the same for the units of
+the engine and of the block together. ``make pnr-dtf-report`` prints the
+block's summary alone.
+
+The layouts of the block's other units are listed in the following table,
+with the figures printed by ``syn/pnr_report.py`` after ``make
+pnr-dtf_<unit>``, slack in ps and the run time in minutes. The peak memory
+is the largest resident set of the run, taken with ``/usr/bin/time -v``
+around the make target.
 
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 Unit      Layout size Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
@@ -1646,69 +1725,62 @@ dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0   
 dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        60.5    9.2
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 
-Each unit ran from commit eee6ffb with four threads, two at a time beside
-other work on the machine, at the flow's 40 % utilization and with the
-repair margins of the engine's units (20 ps for setup and 10 ps for hold),
-and ``syn/pnr_report.py`` accepts each against the committed tree. The
-post-processor and the fetch unit ran one after the other beside the
-register and write units.
+Each of the four ran from commit eee6ffb with four threads, two at a time
+beside other work on the machine, at the flow's 40 % utilization and with
+the repair margins of the engine's units (20 ps for setup and 10 ps for
+hold). The post-processor and the fetch unit ran one after the other beside
+the register and write units. None of the four was laid out again after
+commits 846f6df and 55c6a6e, which added the blocks and run every unit's
+flow serially. That change leaves the sources of the four units and the
+digest of their flow configuration that ``syn/pnr_report.py`` checks as
+they were.
 
-The preparation stage and the transform are above 40,000 cells at full size
-and have not been laid out. No layout size is set for them in
-``syn/config.mk``, so ``make pnr-dtf_prep`` and ``make pnr-dtf_fft`` stop
-before the flow starts, and ``make pnr-dtf`` and ``make pnr`` fail. Their
-flat syntheses are given in the following table. The full units of commit
-6a3947b come from ``make pnr-synth-dtf_prep`` and ``make
-pnr-synth-dtf_fft``. Its other rows come from the flow's synthesis step
-called directly with ``UNIT`` and its file list, or with
-``SYNTH_BLACKBOXES``, set on the command line, and no make target of the
-repository runs them. The multiplier of the twiddles is ``tnx_dtf_cmul`` at
-its default parameters, and that of the product stage is built with
-``X_W=25 DROP_W=6`` in ``UNIT_PARAMETERS_dtf_cmul``. The rows of commit
-7008c25 are older and were made in the same way. That RTL had neither the
-log-domain window and wider samples of the prep unit nor the twiddle table
-and 36-bit components of the butterfly. The cell counts and areas include
-the SRAM macros, of 3,350 um2 each. A black box counts as one cell of no
-area.
+The layouts of the four blocks and of the two units around them on the
+committed RTL are listed in the following table, in the same form.
 
-======================================== ======= ====== ======== =======================
-Netlist                                  RTL     Cells  Area um2 SRAM macros
-======================================== ======= ====== ======== =======================
-``tnx_dtf_prep``                         6a3947b 66,731 11,428.2 one fakeram7_2048x39
-``tnx_dtf_kernel`` alone                 6a3947b 21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box       6a3947b 44,863 8,720.3  one fakeram7_2048x39
-``tnx_dtf_prep``, two black boxes        6a3947b 34,112 7,513.0  one fakeram7_2048x39
-``tnx_dtf_fft``                          6a3947b 62,968 48,206.1 twelve fakeram7_2048x39
-``tnx_dtf_bfly`` alone                   6a3947b 51,177 6,579.1  none
-``tnx_dtf_fft``, butterfly black box     6a3947b 12,059 41,675.4 twelve fakeram7_2048x39
-``tnx_dtf_bfly``, two black boxes        6a3947b 13,770 1,978.9  none
-``tnx_dtf_cmul`` of the twiddles alone   6a3947b 24,782 2,957.4  none
-``tnx_dtf_cmul`` of the product alone    6a3947b 15,564 1,909.9  none
-``tnx_dtf_prep``                         7008c25 53,555 9,884.3  one fakeram7_2048x39
-``tnx_dtf_kernel`` alone                 7008c25 21,855 2,712.0  none
-``tnx_dtf_prep``, kernel black box       7008c25 31,944 7,193.7  one fakeram7_2048x39
-``tnx_dtf_fft``                          7008c25 49,751 46,628.9 twelve fakeram7_2048x39
-``tnx_dtf_bfly`` alone                   7008c25 37,794 4,913.0  none
-``tnx_dtf_fft``, butterfly black box     7008c25 12,006 41,721.6 twelve fakeram7_2048x39
-======================================== ======= ====== ======== =======================
+================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+Unit               Layout size          Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
+================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+
+The split was chosen from the flat syntheses on the RTL of commit 6a3947b
+that are listed in the following table. The full units come from ``make
+pnr-synth-dtf_prep`` and ``make pnr-synth-dtf_fft`` before either had
+blocks. The other rows come from the flow's synthesis step called directly
+with ``UNIT`` and its file list, or with ``SYNTH_BLACKBOXES``, set on the
+command line, and no make target of the repository runs them in that form.
+The multiplier of the twiddles is ``tnx_dtf_cmul`` at its default
+parameters, and that of the product stage is built with ``X_W=25
+DROP_W=6`` in ``UNIT_PARAMETERS_dtf_cmul``. That RTL had no wrappers
+around the two multipliers. The cell counts and areas include the SRAM
+macros, of 3,350 um2 each. A black box counts as one cell of no area.
+
+======================================== ====== ======== =======================
+Netlist                                  Cells  Area um2 SRAM macros
+======================================== ====== ======== =======================
+``tnx_dtf_prep``                         66,731 11,428.2 one fakeram7_2048x39
+``tnx_dtf_kernel`` alone                 21,855 2,712.0  none
+``tnx_dtf_prep``, kernel black box       44,863 8,720.3  one fakeram7_2048x39
+``tnx_dtf_prep``, two black boxes        34,112 7,513.0  one fakeram7_2048x39
+``tnx_dtf_fft``                          62,968 48,206.1 twelve fakeram7_2048x39
+``tnx_dtf_bfly`` alone                   51,177 6,579.1  none
+``tnx_dtf_fft``, butterfly black box     12,059 41,675.4 twelve fakeram7_2048x39
+``tnx_dtf_bfly``, two black boxes        13,770 1,978.9  none
+``tnx_dtf_cmul`` of the twiddles alone   24,782 2,957.4  none
+``tnx_dtf_cmul`` of the product alone    15,564 1,909.9  none
+======================================== ====== ======== =======================
 
 The prep unit's row with two black boxes takes both the kernel generator and
 the log window as black boxes, and the butterfly's its two complex
-multipliers. The black-box runs end in an error of the flow after Yosys has
-written its statistics, because OpenROAD cannot read the parameters that
-the black box instance keeps, and the figures are taken from those
-statistics.
-
-Both units would fit a split like that of the vector unit (section 6.1).
-At commit 7008c25 the kernel generator and the butterfly were each below
-40,000 cells at full size and could be laid out first as blocks, then
-placed as hard blocks in their parents. At commit 6a3947b the prep unit
-with only its kernel generator as a block stays above 40,000 cells, so its
-log window would have to become a block as well. The butterfly alone is
-above 40,000 cells, so it can no longer be a block of its own. Its two
-complex multipliers are each below, and with both as blocks the transform
-would keep about 25,800 cells, the sum of the rows of the transform and of
-the butterfly with black boxes. No split has been tried.
+multipliers. These black-box runs ended in an error of the flow after Yosys
+had written its statistics, because OpenROAD could not read the parameters
+that the black box instance kept, and the figures are taken from those
+statistics. The layout flow removes those parameters (section 6.1). With the
+kernel generator alone as a block the prep unit stays above 40,000 cells, so
+its log window is a block as well. The butterfly alone is above 40,000 cells,
+so its two multipliers are the blocks, and with both the transform keeps about
+25,800 cells, the sum of the rows of the transform and of the butterfly with
+black boxes.
 
 7.13 Error Budget
 -----------------

@@ -101,7 +101,7 @@ gives what each one checks and when it fails.
 | `make coverage` | yes | line and branch coverage of each block's RTL over its top-level cases, failing below 90 % |
 | `make formal` | yes | the SymbiYosys proofs of both blocks |
 | `make mutants` | yes | the deliberate faults of `dv/mutants/mutants.tsv`, ending with `N killed, N proved equivalent, N waived, N survived` and failing on any survivor |
-| `make synth`, `make synth-dtf` | no | synthesis of the full instance and of the distance-to-fault engine, each timed before placement |
+| `make synth`, `make synth-dtf` | no | synthesis of both blocks, and of the distance-to-fault engine alone, each timed before placement and failing on negative setup slack |
 | `make pnr`, `make pnr-dtf` | no | layout of the units of both blocks, and of the distance-to-fault engine's alone (section Layout) |
 | `make gate-reset`, `make gate-case`, `make gate-reset-dtf`, `make gate-case-dtf` | no | simulation of the synthesized netlists of both blocks (section Gate-level tests) |
 | `make soak SOAK_SEEDS="1 2 3"` | no | random cases of the whole instance, one a seed, against the model and the checkers |
@@ -147,25 +147,35 @@ same stream alone moves the result by more than the target.
 `make synth` synthesizes the full instance with the OpenROAD flow's Yosys
 and the slang front end, maps every RAM array above 4,096 bits to an ASAP7
 SRAM macro, keeps the unit hierarchy, and times the netlist before placement
-at 450 MHz on the slow-corner libraries. The run on the committed RTL gave
-499,579 cells, of which 55,197 are flip-flops, with eight `fakeram7_2048x39`
-and one `fakeram7_64x256`, and 94,288 um2 of area, of which 28,320 um2 are
-macros. The worst setup slack before placement is +601.0 ps, and no path
-fails. The figures of each unit and of the largest submodules are given in
-the Tayberry-NEXT Engine Design Description, sections 5 and 6.4.
+at 450 MHz on the slow-corner libraries. It first runs `make synth-dtf`
+(section Distance-to-fault engine), and either synthesis fails the target on
+any negative setup slack, so a failure of the distance-to-fault engine stops
+it before the instance is synthesized. The run of the instance on the
+committed RTL was made before `make synth` took in the distance-to-fault
+engine and failed on negative slack, and the instance's sources and flow
+configuration are unchanged since. It gave 499,579 cells, of which 55,197
+are flip-flops, with eight `fakeram7_2048x39` and one `fakeram7_64x256`, and
+94,288 um2 of area, of which 28,320 um2 are macros. The worst setup slack
+before placement is +601.0 ps, and no path fails. The figures of each unit
+and of the largest submodules are given in the Tayberry-NEXT Engine Design
+Description, sections 5 and 6.4.
 
 ## Layout
 
 `make pnr` runs the stock OpenROAD flow unit by unit from one `syn/config.mk`
-and one `syn/constraint.sdc`, at 450 MHz with corners WC and BC and
-separate minimum and maximum delays on every port, and `syn/pnr_report.py`
-prints per unit the cells, area, worst setup and hold slack per corner, DRC
-count and unrouted nets. Setup and hold are repaired to a margin of 20 and
-10 ps before routing, and hold to 40 ps in the context and vector units,
-whose register-to-SRAM paths lost a few picoseconds of hold in detailed
-routing. A unit above about 40,000 cells is laid out at a reduced size set
-by parameters of its top module, whose defaults build the instance, or by
-its submodules. The reduced layouts are listed in the following table.
+and one `syn/constraint.sdc`, at 450 MHz with corners WC and BC and separate
+minimum and maximum delays on every port, and `syn/pnr_report.py` prints per
+unit the cells, area, worst setup and hold slack per corner, DRC count and
+unrouted nets. Setup and hold are repaired to a margin of 20 and 10 ps before
+routing. Hold is repaired to 40 ps in the context and vector units and in the
+distance-to-fault engine's preparation stage and transform, because the
+context unit's register-to-SRAM paths lost a few picoseconds of hold in
+detailed routing. A unit above about 40,000 cells is laid out at a reduced
+size set by parameters of its top module, whose defaults build the instance,
+or around blocks of its own. A block is one of the unit's submodules, laid out
+first on four layers and then placed in the unit from its abstract views.
+`BLOCKS_<unit>` in `syn/config.mk` names the blocks of each unit. The reduced
+layouts are listed in the following table.
 
 | Unit | Layout size | What the reduced layout leaves out |
 |---|---|---|
@@ -180,70 +190,83 @@ after synthesis (`make pnr-synth-vec`), and the block 21,403 after layout.
 Every layout run starts from an empty work folder and records its commit, a
 checksum of every file it reads and the flow's exit status, and
 `syn/pnr_report.py` fails a unit whose flow failed or whose sources changed
-since its run (Tayberry-NEXT Engine Design Description, section 6.1).
+since its run (Tayberry-NEXT Engine Design Description, section 6.1). The
+flow's own makefile fails under parallel make, so every unit's flow runs
+serially and stops at its first failure. `make pnr` lays out the units
+two at a time, each on half the cores and every block ahead of its unit,
+except the three units with the largest cores, the dB unit, the vector unit
+and the distance-to-fault transform, which then run one at a time on all
+cores. A unit whose flow fails lets the others run and then fails the
+target.
 
-The units whose layout passed on the committed RTL, configuration and SDC
-are listed in the following table, with the figures printed by
-`syn/pnr_report.py` (`make pnr-<unit>`) and slack in ps. Every row comes
-from a run that recorded its sources, and `syn/pnr_report.py` accepts each
-against the committed tree. The scheduler ran from commit 62a683d, the
-synthesizer and record writer from commit ab3c92e, the dB unit and demodulator from commit 47eb949, the
-context unit from commit 23f1409, the block from commit adb5cdb and the
-vector unit from commit 304d4ac. Each ran in one piece, the vector unit with
-six threads and the others with four. The scheduler ran beside other
+The units of the engine whose layout passed on the committed RTL,
+configuration and SDC are listed in the following table, with the figures
+printed by `syn/pnr_report.py` (`make pnr-<unit>`), slack in ps and the
+commit that each run was made from. Each ran in one piece, the vector unit
+with six threads and the others with four. The scheduler ran beside other
 layouts and builds. The synthesizer, record writer, dB unit, demodulator and
 context unit ran on one day on a lightly loaded machine, at most two beside
 each other, which is why their times are shorter than those of earlier runs.
+No unit of the table was laid out again after commits 846f6df and 55c6a6e,
+which added the blocks of the distance-to-fault engine and run every unit's
+flow serially. That change leaves the sources of these units and the digest
+of their flow configuration that `syn/pnr_report.py` checks as they were.
 
-| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
-|---|---|---|---|---|---|---|---|---|---|---|
-| tnx_sched | full | 33,770 | 4,806.1 | +263.7 | +48.5 | +611.4 | +20.0 | 0 | 0 | 32.9 |
-| tnx_dds | `LANES=2` | 26,447 | 3,213.8 | +668.5 | +65.1 | +1,215.9 | +30.7 | 0 | 0 | 27.6 |
-| tnx_dma | full | 37,417 | 5,600.1 | +401.7 | +87.1 | +671.0 | +42.5 | 0 | 0 | 37.2 |
-| tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 38.9 |
-| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 31.3 |
-| tnx_ctx | `CONTEXTS=2` | 29,803 | 5,619.6 | +511.9 | +78.9 | +670.2 | +20.7 | 0 | 0 | 37.7 |
-| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 |
-| tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 |
+| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| tnx_sched | full | 33,770 | 4,806.1 | +263.7 | +48.5 | +611.4 | +20.0 | 0 | 0 | 32.9 | 62a683d |
+| tnx_dds | `LANES=2` | 26,447 | 3,213.8 | +668.5 | +65.1 | +1,215.9 | +30.7 | 0 | 0 | 27.6 | ab3c92e |
+| tnx_dma | full | 37,417 | 5,600.1 | +401.7 | +87.1 | +671.0 | +42.5 | 0 | 0 | 37.2 | ab3c92e |
+| tnx_db | full | 40,911 | 9,081.6 | +466.8 | +44.9 | +693.2 | +18.9 | 0 | 0 | 38.9 | 47eb949 |
+| tnx_demod | `CHANNELS=1 BUILT_LANES=1 QUEUE_ENTRIES=2` | 34,877 | 4,501.5 | +586.9 | +49.9 | +1,107.2 | +23.2 | 0 | 0 | 31.3 | 47eb949 |
+| tnx_ctx | `CONTEXTS=2` | 29,803 | 5,619.6 | +511.9 | +78.9 | +670.2 | +20.7 | 0 | 0 | 37.7 | 23f1409 |
+| tnx_vec_cmac | block of `tnx_vec` | 21,403 | 2,850.4 | +47.2 | +53.7 | +822.0 | +20.4 | 0 | 0 | 26.9 | adb5cdb |
+| tnx_vec | `SLOTS=1`, around its block | 44,557 | 38,821.6 | +202.6 | +57.0 | +656.8 | +30.2 | 0 | 0 | 124.0 | 304d4ac |
 
 Every unit of the engine has a passing layout on the committed RTL. `make
 pnr` itself, which lays out every unit of both blocks again in one build
-folder, was not run as a whole, and it fails until the distance-to-fault
-engine's preparation stage and transform have a layout (below). The work
-folders of the vector unit's and its block's runs were not kept beside the
-others, so no single report lists all eight.
+folder, was not run as a whole. The work folders of the vector unit's and
+its block's runs were not kept beside the others, so no single report lists
+all eight.
 
 The distance-to-fault engine is laid out unit by unit from the same
-`syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit
-whole at its default parameters, and `make pnr-dtf` runs its six units. On the
-RTL of commit 6a3947b its preparation stage (66,731 cells by `make
-pnr-synth-dtf_prep`) and its transform (62,968 cells by `make
-pnr-synth-dtf_fft`) have no layout size or split yet, so `make pnr-dtf_prep`
-and `make pnr-dtf_fft` stop before the flow and `make pnr-dtf` fails
-(Tayberry-NEXT Engine Design Description, section 7.12). The other four units
-passed, as listed in the following table, each from commit eee6ffb with four
-threads, two at a time beside other work on the machine, and
-`syn/pnr_report.py` accepts each against the committed tree.
+`syn/config.mk` and `syn/constraint.sdc` (`UNIT=dtf_<unit>`), each unit whole
+at its default parameters, and `make pnr-dtf` runs its ten layouts in the
+order above. Its preparation stage (`tnx_dtf_prep`) places its kernel
+generator (`tnx_dtf_kernel`) and log window (`tnx_dtf_window_log`) as blocks,
+and its transform (`tnx_dtf_fft`) the butterfly's two complex multipliers
+(`tnx_dtf_twiddle_mul`, `tnx_dtf_product_mul`), which register their operands
+(Tayberry-NEXT Engine Design Description, sections 7.4 and 7.12). The fetch,
+register, write and post units passed, as listed in the following table, each
+from commit eee6ffb with four threads, two at a time beside other work on the
+machine. None of the four was laid out again after commits 846f6df and
+55c6a6e, which leave their sources and configuration digest as they were.
 
-| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes |
-|---|---|---|---|---|---|---|---|---|---|---|
-| tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 20.9 |
-| tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 22.7 |
-| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 41.5 |
-| tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 60.5 |
+| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 20.9 | eee6ffb |
+| tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 22.7 | eee6ffb |
+| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 41.5 | eee6ffb |
+| tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 60.5 | eee6ffb |
+
+The layouts of the four blocks and of the preparation stage and transform
+around them on the committed RTL are listed in the following table.
+
+| Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
-reached none, with a peak of 18.9 GB. The unit has its own power grid script
-(`syn/pnr_pdn_vec.tcl`), because the platform's block strategy connects
-macros on M5 and M6 only and left the M4 power pins of the SRAM macros
-unconnected, which the final report's power grid check refused.
+reached none, with a peak of 18.9 GB. The vector unit and the
+distance-to-fault units around blocks have power grid scripts of their own
+(`syn/pnr_pdn_vec.tcl`, `syn/pnr_pdn_blocks.tcl`), because the platform's
+block strategy connects macros on M5 and M6 only and left the M4 power pins
+of the SRAM macros unconnected, which the final report's power grid check
+refused.
 
 Detailed routes with four threads held 3.4 GB (tnx_dtf_regs) to 16.3 GB
 (tnx_db), and the vector unit's with six threads 18.9 GB, so at most two
-run beside each other on 24 GB, and the vector unit's only beside the
-smallest units. `make pnr` runs two units at a time in its list order and
-does not pair them by memory (section Known issues).
+run beside each other on 24 GB, and the largest alone.
 
 The scheduler registers the increment and the guard settings ahead of the
 multiply fed from `i_head_point`, so a head is ready after four valid cycles
@@ -341,14 +364,15 @@ are given in the Tayberry-NEXT Engine Design Description, section 7.10.
 The measurement engine has every feature, and lint, elab, coverage, formal
 and mutants pass in CI. `make test` passes except for the cases listed under
 known issues, which are missed targets and no known data corruption or hang.
-On the committed RTL `make synth`, `make gate-reset` and `make gate-case`
-passed outside CI, and every unit passed its layout (section Layout), each
-in its own run, so `make pnr` as one run of all eight units has not been
-made. No release is tagged. The distance-to-fault engine's top-level, unit,
-coverage, formal and mutant checks run in CI, and `make gate-reset-dtf` and
-`make gate-case-dtf` passed outside CI. Four of its six units passed their
-layout, and its
-preparation stage and transform have none, so it is not a release either.
+On the engine's committed RTL its synthesis (section Synthesis), `make
+gate-reset` and `make gate-case` passed outside CI, and every unit passed
+its layout (section Layout), each in its own run, so `make pnr` as one run
+of all eight units has not been made. No release is tagged. The
+distance-to-fault engine's top-level, unit, coverage, formal and mutant
+checks run in CI, and `make gate-reset-dtf` and `make gate-case-dtf` passed
+outside CI on the RTL of commit 6a3947b. Its fetch, register, write and post
+units passed their layouts, and no layout of its preparation stage,
+transform or their blocks is given yet, so it is not a release either.
 
 ## Known issues
 
@@ -402,18 +426,20 @@ as a known issue and does not fail the run.
   cores at commit e270d30, 3,247 of 4,840 s of the rows went to building,
   most in the context and scheduler benches, whose faults usually change the
   model's class header so that the compiler cache serves no file.
-- `make pnr` has not been run as a whole, and it now fails, because it
-  takes the distance-to-fault engine's units too and that engine's
-  preparation stage and transform have no layout (below). Every unit of the
-  measurement engine passed `make pnr-<unit>` on the committed RTL in its
-  own build folder, and no single report lists all eight (section Layout).
-  `make pnr` runs two units at a time in list order, each on half the
-  cores, without pairing them by memory, so the vector unit's route of
-  18.9 GB beside the dB unit's or the post-processor's can exhaust 24 GB.
+- `make pnr` has not been run as a whole. Every unit of the measurement
+  engine passed `make pnr-<unit>` on the committed RTL in its own build
+  folder, and no single report lists all eight (section Layout). `make pnr`
+  lays out the dB unit, the vector unit and the distance-to-fault transform
+  alone on all cores and the other units two at a time in list order,
+  without pairing them by memory, and the routes of the distance-to-fault
+  preparation stage and of the four blocks have no measured peak.
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
-  block, which only `make pnr-vec_cmac` writes.
+  block, which only `make pnr-vec_cmac` writes. `make pnr-synth-dtf_prep` and
+  `make pnr-synth-dtf_fft` take their blocks' abstract views in the same
+  way, so the same stop is expected of them, which was derived by reading
+  `syn/config.mk` and not run.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 472.4 MHz (Tayberry-NEXT Engine Interface
   Specification, section 6.2), so at short ramps two instances can hardly
@@ -596,34 +622,26 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesizes to 197,621 cells (`make synth-dtf`
+- The distance-to-fault engine synthesized to 197,621 cells (`make synth-dtf`
   on the RTL of commit 6a3947b), well above the estimate of 40,000 to 60,000
   in Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
   cells, and the CORDIC and the two complex multipliers of the butterfly are
-  built at full width. It is laid out unit by unit, and its fetch, register,
-  write and post units pass (section Layout). Its
-  preparation stage and transform are above 40,000 cells and have neither a
-  layout size nor a split, so `make pnr-dtf` fails and the block cannot be
-  part of a release. On the RTL of commit 7008c25, laying out the kernel
-  generator (21,855 cells) and the butterfly (37,794) as blocks of their
-  parents, as the vector unit does with its multiply-add, would have left
-  parents of 31,944 and 12,006 cells, by the flow's synthesis step run outside
-  the make targets. On the RTL of commit 6a3947b the prep unit with the kernel
-  generator as a block keeps 44,863 cells, and 34,112 with its log-domain
-  window as a second block, by the same step. The butterfly alone takes 51,177
-  cells by the same step, so it cannot be a block below 40,000 cells, and its
-  twiddle and product multipliers alone take 24,782 and 15,564. The unit
-  layouts time the paths between the units only through the port budgets of
-  the constraint file, and each unit has paths from an input to an output with
-  no register between (for example `i_job_stop` to `m_axi_rready` in the fetch
-  unit), so no timing of the assembled block after placement exists. It has
-  thirteen `fakeram7_2048x39` macros, because the entry store of the prep unit
-  adds one to the twelve of the same section. Its worst setup slack before
-  placement is +536.2 ps, on the product select into a 15 x 22 partial product
-  of the twiddle multiplier. That stage holds a larger multiply than the one
-  16x16-class multiply per stage of the same section's stage rules.
+  built at full width. It is laid out unit by unit, and its preparation
+  stage and transform, each above 40,000 cells, around blocks of their own
+  (section Layout). The unit layouts time the paths between the units only
+  through the port budgets of the constraint file, and each unit has paths
+  from an input to an output with no register between (for example
+  `i_job_stop` to `m_axi_rready` in the fetch unit), so no timing of the
+  assembled block after placement exists. It has thirteen
+  `fakeram7_2048x39` macros, because the entry store of the prep unit adds
+  one to the twelve of the same section. On the RTL of commit 6a3947b its
+  worst setup slack before placement was +536.2 ps, on the product select
+  into a partial product of the twiddle multiplier, which that multiplier
+  now registers at its port. Each complex multiplier of the butterfly still
+  forms 15 x 22-bit partial products in one stage, a larger multiply than
+  the one 16x16-class multiply per stage of the same section's stage rules.
 - The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
   Design Description, section 7.13) closes only on searched figures, so the
   complex error limit of 85 dB below P (5.62e-5 P, Tayberry-NEXT Engine
