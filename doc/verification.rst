@@ -3999,25 +3999,28 @@ own cycles, so waits on the kernel stream, the samples, the bin room and
 the read and write sides are left out, and the kernel rate of the
 preparation unit is not proved. The two proofs each assume the start and
 end behaviour that the other proves. A run of ``make formal-dtf`` on the
-committed RTL passed all five entries, and ``formal-dtf-fft-reach`` reached
-its last cover at step 57 of 80.
+RTL of commit 6a3947b passed all five entries, and ``formal-dtf-fft-reach``
+reached its last cover at step 57 of 80. The transform proofs read the
+butterfly with its two multipliers in wrappers of their own since commit
+846f6df, and ``make formal-dtf`` was not run again after that change.
 
 16.4 Coverage
 -------------
 
-``make coverage`` also measures the block's own RTL (``rtl/tnx_dtf*.v``)
-over its top-level cases on a coverage build of its bench, with the
-generated tables excluded. The engine cells that the block instantiates are
-reported in a row of their own and not counted. The block's cases run once
-for both ``make test`` and ``make coverage``, as the engine's do (section
-15.1). A run of ``make coverage-dtf`` merged all 124 cases and measured
-99.40 % of lines (333 of 335) and 100.00 % of branches (432 of 432), with 27
-of 27 cover points. The two lines not reached are the empty default of the
-staging register write decode in ``tnx_dtf_regs.v`` and the positive clip of
-the 22-bit coefficients in ``tnx_dtf_bfly.v``. No top-level case has a
-kernel word that rounds above the largest coefficient. The impulses and
-tones of ``test-dtf-fft-tones`` have such words, because mutant m130, which
-removes the clip, fails that bench (section 16.5).
+``make coverage`` also measures the block's own RTL (``rtl/tnx_dtf*.v``) over
+its top-level cases on a coverage build of its bench, with the generated
+tables excluded. The engine cells that the block instantiates are reported in
+a row of their own and not counted. The block's cases run once for both ``make
+test`` and ``make coverage``, as the engine's do (section 15.1). A run of
+``make coverage-dtf`` on the RTL of commit 6a3947b, before the butterfly's
+multipliers had wrappers of their own, merged all 124 cases and measured 99.40
+% of lines (333 of 335) and 100.00 % of branches (432 of 432), with 27 of 27
+cover points. The two lines not reached are the empty default of the staging
+register write decode in ``tnx_dtf_regs.v`` and the positive clip of the
+22-bit coefficients in ``tnx_dtf_bfly.v``. No top-level case has a kernel word
+that rounds above the largest coefficient. The impulses and tones of
+``test-dtf-fft-tones`` have such words, because mutant m130, which removes the
+clip, fails that bench (section 16.5).
 
 16.5 Mutants
 ------------
@@ -4071,21 +4074,26 @@ m76 is waived: it resets the preparation unit's active flag to one, which
 changes that unit's idle ready, and its stored flag where the N field reads
 0, with no store read issued. The read side offers no entry before the
 first job starts. These outcomes come from a run of ``make mutants
-MUTANT_UNITS=dtf MUTANT_JOBS=2`` on the committed RTL, which ended with 33
-killed, 2 proved equivalent, 1 waived and 0 survived.
+MUTANT_UNITS=dtf MUTANT_JOBS=2`` on the RTL of commit 6a3947b, which ended
+with 33 killed, 2 proved equivalent, 1 waived and 0 survived. Commit 846f6df
+moved rows m77, m86, m128, m130 and m131 to the new lines of their unchanged
+text in ``tnx_dtf_bfly.v``, and put the multipliers of rows m81 and m129
+inside the wrappers ``tnx_dtf_twiddle_mul`` and ``tnx_dtf_product_mul``. No
+row was run again after that change.
 
 16.6 Gate-Level Simulation
 --------------------------
 
-The gate-level checks of the release are made on the block's netlist by
-``make gate-case-dtf`` and ``make gate-reset-dtf`` outside CI
-(Tayberry-NEXT Testbench, section 8.1). On the netlist from ``make
-synth-dtf`` on the committed RTL, ``make gate-case-dtf`` ran ``subst_clip``
-on the netlist, its checker passed, and its trace was identical to that of
-the same case on the RTL. ``make gate-reset-dtf`` passed, with every control
-output of the Interface Specification, section 14.2, known after reset and
-low during it. Both targets simulate the netlist of whatever RTL was last
-synthesized, so a result holds only for the RTL of its run.
+The gate-level checks of the release are made on the block's netlist by ``make
+gate-case-dtf`` and ``make gate-reset-dtf`` outside CI (Tayberry-NEXT
+Testbench, section 8.1). On the netlist from ``make synth-dtf`` on the RTL of
+commit 6a3947b, ``make gate-case-dtf`` ran ``subst_clip`` on the netlist, its
+checker passed, and its trace was identical to that of the same case on the
+RTL. ``make gate-reset-dtf`` passed, with every control output of the
+Interface Specification, section 14.2, known after reset and low during it.
+Neither was run again after commit 846f6df changed the transform. Both targets
+simulate the netlist of whatever RTL was last synthesized, so a result holds
+only for the RTL of its run.
 
 17 Random Soak
 ==============
