@@ -656,7 +656,7 @@ from the instances (``syn/pnr_block.tcl``) because a block's timing model has
 none, and places them as hard blocks from the abstract views that the blocks'
 layouts write (a LEF and a timing model per corner). Every block has registers
 at its ports, or only short logic behind them, and the same ports as its
-instance. ``BLOCKS_<unit>`` in ``syn/config.mk`` names the blocks of each
+instance. ``UNIT_BLOCKS_<unit>`` in ``syn/config.mk`` names the blocks of each
 parent, which are listed in the following table.
 
 ============ ================================================ ============================

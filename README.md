@@ -174,7 +174,7 @@ detailed routing. A unit above about 40,000 cells is laid out at a reduced
 size set by parameters of its top module, whose defaults build the instance,
 or around blocks of its own. A block is one of the unit's submodules, laid out
 first on four layers and then placed in the unit from its abstract views.
-`BLOCKS_<unit>` in `syn/config.mk` names the blocks of each unit. The reduced
+`UNIT_BLOCKS_<unit>` in `syn/config.mk` names the blocks of each unit. The reduced
 layouts are listed in the following table.
 
 | Unit | Layout size | What the reduced layout leaves out |
