@@ -2031,6 +2031,190 @@ def case_accuracy_adversary():
                     3209, jobs)
 
 
+# =============================================================================
+# Pass and job transitions
+# =============================================================================
+def transition_job(case, index, n, m, window, irq=False):
+    """Random chirp words, with random coefficients for odd indices and two
+    reflections for even ones, in the input and output areas of the index."""
+    rng = case.rng
+    a, b, g0, g1 = (int(rng.integers(0, 1 << 32)) for _ in range(4))
+    values = fields(n, m, window, a=a, b=b, g=(g0, g1), in_addr=IN_BASE + index * 0x10000,
+                    out_addr=OUT_BASE + index * OUT_STEP, irq=irq, threshold=-30 * 1024)
+    if index % 2:
+        gains = random_gains(rng, n, -40, 6)
+    else:
+        gains = reflections(n, a, b, [(rng.uniform(0.1, 1.0), rng.uniform(0, m)),
+                                      (rng.uniform(0.001, 0.05), rng.uniform(0, m))])
+    case.entries(values, [pack_entry(gain) for gain in gains])
+    return values
+
+
+def transform_cycles(n, m):
+    """Butterfly cycles of one transform pass."""
+    length = dm.Job.from_staging(fields(n, m), 0).length
+    return (length // 2) * int(math.log2(length))
+
+
+def case_queue_length_swing():
+    # L alternates between its ends, and log2 L meets every parity pair
+    jobs = [
+        # N     M     window  L
+        (1601,  2048, 1),   # 4096
+        (2,     1,    3),   # 64
+        (1025,  1000, 2),   # 2048
+        (64,    65,   0),   # 128
+        (2,     2048, 3),   # 4096
+        (33,    32,   1),   # 64
+        (2048,  1,    2),   # 2048
+        (2048,  2048, 0),   # 4096
+        (40,    25,   1),   # 64
+        (100,   29,   3),   # 128
+        (1000,  1049, 2),   # 2048
+    ]
+    limits = [4 * job_cycles(n, m) for n, m, _ in jobs]
+    case = Case("queue_length_swing", "Queued jobs back to back, L and window changing every job",
+                seed=3301, timeout=sum(limits) + 20000)
+    staged = [transition_job(case, index, n, m, window) for index, (n, m, window) in enumerate(jobs)]
+
+    # Each job is staged while the two before it are queued, and submitted
+    # as soon as the older one ends
+    case.stage(staged[0])
+    case.submit()
+    case.stage(staged[1])
+    case.submit()
+    case.rd(dm.REG_STATUS, 0x3, 0x3)
+    for index in range(2, len(jobs)):
+        case.stage(staged[index])
+        case.waitend(index - 2, limits[index - 2])
+        case.submit()
+    case.waitend(len(jobs) - 2, limits[-2])
+    case.waitend(len(jobs) - 1, limits[-1])
+    case.rd(dm.REG_JOB_COUNT, len(jobs))
+    case.save()
+
+
+def case_abort_transform_queued():
+    # The next job is staged before the abort and submitted right after it,
+    # so that its submit meets the end of the aborted job, just before or
+    # just after it. Delays run from the first cycle of the pass to stage
+    # boundaries and into the last stage, and in pass 1 they fall in the
+    # kernel transform after the load has ended.
+    rounds = [
+        # aborted job        pass  delay   next job
+        ((1025, 1000, 1),    2,    0,      (2,    1,    3)),
+        ((1025, 1000, 1),    3,    0,      (64,   65,   0)),
+        ((600,  425,  2),    2,    1,      (2,    2048, 1)),
+        ((600,  425,  2),    3,    2,      (33,   32,   3)),
+        ((1025, 1000, 3),    2,    1023,   (40,   25,   0)),
+        ((1025, 1000, 3),    3,    1024,   (100,  29,   2)),
+        ((1025, 1000, 0),    2,    1027,   (2048, 1,    1)),
+        ((1025, 1000, 0),    3,    5000,   (64,   1,    3)),
+        ((600,  425,  1),    2,    5100,   (129,  1920, 0)),
+        ((600,  425,  1),    3,    4600,   (2,    63,   2)),
+        ((2,    63,   2),    2,    20,     (1601, 2048, 3)),
+        ((40,   25,   3),    3,    100,    (1025, 1000, 0)),
+        ((1601, 2048, 0),    3,    23000,  (2,    1,    1)),
+        ((1601, 2048, 3),    2,    12288,  (1000, 1049, 2)),
+        ((1025, 1000, 2),    1,    6000,   (2,    1,    0)),
+        ((1601, 2048, 1),    1,    20000,  (64,   65,   3)),
+        ((600,  425,  0),    1,    5000,   (2,    2048, 2)),
+        ((2,    63,   3),    1,    150,    (1025, 1000, 1)),
+    ]
+
+    # Random rounds, each delay anywhere in its pass
+    rng = np.random.default_rng(3302)
+    sizes = [(2, 1), (40, 25), (100, 29), (600, 425), (1025, 1000), (1601, 2048), (2, 2048)]
+    for _ in range(12):
+        aborted = sizes[int(rng.integers(0, len(sizes)))] + (int(rng.integers(0, 4)),)
+        after = sizes[int(rng.integers(0, len(sizes)))] + (int(rng.integers(0, 4)),)
+        delay = int(rng.integers(0, transform_cycles(*aborted[:2])))
+        rounds.append((aborted, int(rng.integers(1, 4)), delay, after))
+
+    timeout = sum(job_cycles(*job[:2]) + 4 * job_cycles(*after[:2]) for job, _, _, after in rounds)
+    case = Case("abort_transform_queued", "Aborts in the transform with the next job submitted "
+                "behind them", seed=3302, timeout=timeout + 20000)
+    case.wr(dm.REG_IRQ_ENABLE, 0x7)
+    index = 0
+    for aborted, number, delay, after in rounds:
+        first = transition_job(case, index, *aborted)
+        second = transition_job(case, index + 1, *after)
+        case.comment(f"Abort {delay} cycles into pass {number} of L {dm.Job.from_staging(first, 0).length}, "
+                     f"then L {dm.Job.from_staging(second, 0).length}")
+        case.stage(first)
+        case.submit()
+        case.stage(second)
+        case.add(f"waitpass {number} {2 * job_cycles(*aborted[:2])}")
+        case.add(f"wait {delay}")
+        case.wr(dm.REG_CTRL, 2)
+        case.submit()
+        case.add(f"expect end {index} 2")
+        case.waitend(index, 2000)
+        case.waitend(index + 1, 4 * job_cycles(*after[:2]))
+        case.rd(dm.REG_IRQ_STATUS, 0x4)
+        case.wr(dm.REG_IRQ_STATUS, 0x7)
+        index += 2
+    case.rd(dm.REG_JOB_COUNT, index)
+    case.save()
+
+
+def case_queue_submit_transform():
+    # Each job is staged and submitted while the one before it is in pass 2
+    # or 3, and a full-queue submit, staging writes, STATUS reads and an
+    # IRQ_STATUS clear follow while memory applies backpressure.
+    jobs = [
+        # N     M     window  pass  share of the pass before the staging
+        (1025,  1000, 1,      None, None),
+        (64,    65,   2,      2,    0.0),
+        (1601,  2048, 0,      2,    0.0),
+        (2,     1,    3,      2,    0.5),
+        (600,   425,  1,      3,    0.0),
+        (100,   29,   0,      3,    0.3),
+        (1025,  1000, 2,      3,    0.9),
+        (40,    25,   3,      2,    0.97),
+        (2,     2048, 1,      3,    0.5),
+        (33,    32,   2,      2,    0.999),
+        (1000,  1049, 0,      2,    0.2),
+        (600,   425,  3,      3,    0.98),
+    ]
+    limits = [6 * job_cycles(n, m) + 20000 for n, m, _, _, _ in jobs]
+    case = Case("queue_submit_transform", "Submits, staging writes and reads during the transform "
+                "under backpressure", seed=3303, timeout=sum(limits) + 20000)
+    case.add("axilat 4 60")
+    for channel, percent in (("aw", 30), ("w", 40), ("b", 30), ("ar", 30), ("r", 40)):
+        case.add(f"axibp {channel} {percent}")
+    case.wr(dm.REG_IRQ_ENABLE, 0x7)
+    staged = [transition_job(case, index, n, m, window, irq=index % 3 == 0)
+              for index, (n, m, window, _, _) in enumerate(jobs)]
+    case.stage(staged[0])
+    case.submit()
+    for index in range(1, len(jobs)):
+        n, m = jobs[index - 1][:2]
+        number, share = jobs[index][3:]
+        large = transform_cycles(n, m) > 2000
+        case.comment(f"Job {index} staged {share} of the way into pass {number} of job {index - 1}")
+        case.add(f"waitpass {number} {limits[index - 1]}")
+        case.add(f"wait {int(share * transform_cycles(n, m))}")
+        case.stage(staged[index])
+        case.submit()
+        if large:
+            case.rd(dm.REG_STATUS, 0x3, 0x3)
+            case.submit(code=dm.ERR_FULL)
+        else:
+            case.add(f"rdlog 0x{dm.REG_STATUS:03X}")
+        case.comment("Staging writes after the submit belong to no job")
+        case.wr(dm.REG_OUT_COUNT, 7)
+        case.wr(dm.REG_IN_COUNT, 3)
+        case.wr(dm.REG_CHIRP_B, 0x12345678)
+        case.wr(dm.REG_JOB_CTRL, 0x102)
+        case.wr(dm.REG_IRQ_STATUS, 0x7)
+        case.add(f"rdlog 0x{dm.REG_STATUS:03X}")
+        case.waitend(index - 1, limits[index - 1])
+    case.waitend(len(jobs) - 1, limits[-1])
+    case.rd(dm.REG_JOB_COUNT, len(jobs))
+    case.save()
+
+
 def main():
     case_registers()
     case_submit_errors()
@@ -2059,6 +2243,9 @@ def main():
     case_threshold_deep()
     case_floor_rounding()
     case_accuracy_adversary()
+    case_queue_length_swing()
+    case_abort_transform_queued()
+    case_queue_submit_transform()
 
 
 if __name__ == "__main__":
