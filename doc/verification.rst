@@ -3231,10 +3231,10 @@ ended with exit 0, about 34 minutes in lint, elab and test, 8 in coverage,
 a few minutes more, above the 90 minutes that CI allows, and the README
 lists this.
 
-``make test`` holds 363 tests: 89 unit-bench targets (62 of the engine, the
-model self-test included, and 27 of the distance-to-fault engine) and 274
+``make test`` holds 366 tests: 89 unit-bench targets (62 of the engine, the
+model self-test included, and 27 of the distance-to-fault engine) and 277
 top-level cases (150 of the engine, of which 21 run on the four-instance
-build, and 124 of the distance-to-fault engine). ``make formal`` holds 32
+build, and 127 of the distance-to-fault engine). ``make formal`` holds 32
 entries, and ``dv/mutants/mutants.tsv`` holds 126 rows, 90 of the engine and
 36 of the distance-to-fault engine.
 
@@ -3419,14 +3419,14 @@ bins, printed as ``error``, also takes the bins of the band.
 16.2 Cases
 ----------
 
-The block has 123 top-level cases. Each is run by ``make test-dtf-<case>``
+The block has 127 top-level cases. Each is run by ``make test-dtf-<case>``
 and judged by the bench's checker (Tayberry-NEXT Testbench, section 10.5),
 and the sections named in the tables below are those of the Interface
 Specification. Window codes 0 to 3 select the rectangular, Hann, Kaiser beta
 6 and Kaiser beta 13 windows, and reflection positions are given in bins of
 the output spacing.
 
-The 98 cases listed in the following table are written by
+The 101 cases listed in the following table are written by
 ``dv/dtf/model/gen_dtf_cases.py`` on fixed seeds.
 
 ======================= ==========================================================
@@ -3670,6 +3670,28 @@ queue_end_race          with a job running and one waiting, 300 back-to-back
                         submits of a third job across the end of the first,
                         refused as full until one is accepted, and JOB_COUNT 3 at
                         the end (section 14.8)
+queue_length_swing      eleven jobs with random chirp and phase words and random
+                        coefficients or two reflections. From the third job on,
+                        each is staged while two jobs are queued and submitted
+                        once the older of them has ended. L swings between 64,
+                        128, 2,048 and 4,096, so consecutive jobs meet every
+                        pair of parities of log2 L in the buffer roles, and the
+                        window changes at every job. STATUS shows a running and
+                        a waiting job after the second submit, and JOB_COUNT
+                        reads 11 at the end (section 14.6.2)
+queue_submit_transform  twelve jobs under read and write latency of 4 to 60
+                        cycles and backpressure of 30 to 40 % on all five
+                        channels. Each is staged and submitted while the job
+                        before it is in pass 2 or 3, from the first cycle of
+                        the pass to 0.999 of the way through. Behind each of
+                        the six jobs of L 1,024 or more, STATUS shows a running
+                        and a waiting job and a further submit is refused with
+                        code 1, and behind a short job, which may have ended,
+                        STATUS is logged only. Writes to OUT_COUNT, IN_COUNT,
+                        CHIRP_B and JOB_CTRL and an IRQ_STATUS clear follow
+                        each submit, and the staging writes belong to no job.
+                        Jobs 0, 3, 6 and 9 set JOB_CTRL[8], and JOB_COUNT reads
+                        12 at the end (section 14.8)
 abort_pass1             an abort in pass 1 with a job waiting, reads answered
                         after 200 to 300 cycles. The running job ends aborted, the
                         waiting job is discarded, IRQ_STATUS shows the aborted
@@ -3692,6 +3714,19 @@ abort_read_stream       40 aborts of a stride-24 job of N 2,000 while its
                         backpressure
 abort_submit_same_write a CTRL write that sets submit and abort while a job runs,
                         refused with code 2, and the running job ends aborted
+abort_transform_queued  30 rounds, each an abort of a running job in pass 1, 2 or
+                        3 with the next job staged before the abort and
+                        submitted right after it, so that the submit meets the
+                        end of the aborted job just before or just after it.
+                        Eighteen fixed rounds, each followed by a job of
+                        another L, place the abort from the first cycle of the
+                        pass to stage boundaries and into the last stage, and
+                        in pass 1 in the kernel transform after the load has
+                        ended. Twelve random rounds place it anywhere in the
+                        pass. Each aborted job ends with the aborted code, the
+                        next job ends done, IRQ_STATUS reads the aborted bit
+                        alone before its clear, and JOB_COUNT reads 60 at the
+                        end (sections 14.6.3 and 14.8)
 read_error              a read error on the line of entry 333 ends job 0 with code
                         3 and RESULT_WRITTEN 0, sets the error bit and ``irq``,
                         and the waiting job then runs (section 14.7.1)
@@ -3820,14 +3855,15 @@ acc_tiny_lengths        0.090  1,916 0.018  0
 acc_strong_end          0.385  1,069 0.426  2,047
 ======================= ====== ===== ====== =====
 
-The 25 cases listed in the following table are written by hand for the
-transfer bounds, the accesses in the end cycle of a job, the address widths,
-the submit codes, error responses beside a request that is ready to leave,
-aborts after an error, stalls on every channel, the count, offset and loss
-limits, low input levels and the error budget of the datapath
-(Tayberry-NEXT Engine Design Description, section 7.13). The entries of
-the five budget cases were chosen by working the datapath's arithmetic in
-NumPy.
+The 26 cases listed in the following table cover the transfer bounds, the
+accesses in the end cycle of a job, the address widths, the submit codes,
+error responses beside a request that is ready to leave, aborts after an
+error, stalls on every channel, the count, offset and loss limits, low input
+levels and the error budget of the datapath (Tayberry-NEXT Engine Design
+Description, section 7.13). budget_search is written by the search of the
+budget model ``dv/dtf/model/dtf_fxp.py`` and the other 25 by hand. The
+entries of the five other budget cases were chosen by working the
+datapath's arithmetic in NumPy.
 
 ==================== ==========================================================
 Case                 Checks

@@ -413,9 +413,9 @@ as a known issue and does not fail the run.
   builds and tests on the remaining cores, and ended with exit 0: about 34
   minutes went to lint, elab and test, 8 to coverage, 8 to formal and 47 to
   the mutants, whose rows each rebuild their bench. The committed tree adds
-  ten distance-to-fault cases, five mutant rows and wider transform builds,
-  so it is estimated to take a few minutes more than that run, above the 90
-  minutes. The mutants are the part to cut.
+  thirteen distance-to-fault cases, five mutant rows and wider transform
+  builds, so it is estimated to take a few minutes more than that run, above
+  the 90 minutes. The mutants are the part to cut.
 - Some mutant kills depend on the random initial state of the mutated
   bench. A fault usually changes which signals Verilator keeps, so the
   mutated model starts from other random values than the unmutated one. m121
