@@ -1098,8 +1098,8 @@ every ``make test-dtf-<case>``, also after a failed run, because its errors
 go into the result file. A run is stopped after one hour of wall-clock time
 and then fails.
 
-The 124 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
-section 16.2. Of them, 98 are written by ``gen_dtf_cases.py``, one
+The 127 cases are listed in the Tayberry-NEXT Signal-Path Verification Plan,
+section 16.2. Of them, 101 are written by ``gen_dtf_cases.py``, one
 (``budget_search``) by the search of the budget model ``dtf_fxp.py``, and 25
 by hand, among them the end-cycle, address-width, JOB_COUNT wrap and error budget cases.
 
