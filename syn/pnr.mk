@@ -21,12 +21,13 @@ PNR_FLOW   = $(MAKE) -j1 -S -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
 # Full flow, then the summary of every unit
 # make pnr lays out the engine and the distance-to-fault engine, and
 # make pnr-dtf the distance-to-fault engine alone.
-# A detailed route holds 3 to 12 GB with four threads, and up to 19 GB in
-# the units with the largest cores, so the other units run two at a time,
-# each on half the cores, and the largest then run one at a time on all of
-# them. A unit whose flow fails still lets the others run, and then fails
-# the target.
-PNR_LARGE     := db vec dtf_fft
+# A detailed route held 14 to 19 GB in the dB and vector units and in the
+# distance-to-fault prep stage and transform, two of which do not fit in
+# 24 GB together, and at most 11 GB in each other unit whose peak was
+# measured. The other units therefore run two at a time, each on half the
+# cores, and those four then run one at a time on all of them. A unit whose flow fails still lets
+# the others run, and then fails the target.
+PNR_LARGE     := db vec dtf_prep dtf_fft
 PNR_CORES     ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 PNR_ALL_CORES ?= $(shell nproc)
 
