@@ -710,9 +710,9 @@ parallel make, so every unit's flow is started with ``-j1`` and without
 failure. ``make pnr`` lays out the units of both blocks and ``make pnr-dtf``
 those of the distance-to-fault engine alone. Each runs its units two at a
 time, each on half the cores, with every block ahead of its parent, and then
-the units with the largest cores (``db``, ``vec`` and ``dtf_fft``) one at a
-time on all cores, because a detailed route holds up to 16.3 GB with four
-threads and 18.9 GB with six (section 6.3). A unit whose flow fails lets the
+the units with the largest detailed routes (``db``, ``vec``, ``dtf_prep``
+and ``dtf_fft``) one at a time on all cores, because each of these held 14
+to 19 GB, and two of them do not fit in 24 GB (sections 6.3 and 7.12). A unit whose flow fails lets the
 others run. Both targets end with ``syn/pnr_report.py``. The script
 reads the flow's reports of every unit and prints cells, area, the worst setup
 and hold slack at each corner, the router's DRC count and the number of
@@ -1703,7 +1703,9 @@ log window (``UNIT=dtf_window_log``) as they are. The transform places the
 butterfly's two multipliers (``UNIT=dtf_twiddle_mul`` and
 ``UNIT=dtf_product_mul``), whose wrappers register their operands at their
 ports (section 7.4). Each block is laid out on four layers at 30 %
-utilization and its parent at 40 %, and both parents repair hold to 40 ps
+utilization, the preparation stage at 40 % and the transform at 55 %,
+because its twelve SRAM macros and two blocks take two thirds of its area
+and at 40 % its core would be 390 um wide. Both parents repair hold to 40 ps
 like the engine's units with SRAM macros. ``make pnr-dtf`` lays out the ten
 units and blocks in the order of section 6.1 and then prints their summary
 with ``syn/pnr_report.py``, and ``make pnr`` does the same for the units of

@@ -194,9 +194,9 @@ since its run (Tayberry-NEXT Engine Design Description, section 6.1). The
 flow's own makefile fails under parallel make, so every unit's flow runs
 serially and stops at its first failure. `make pnr` lays out the units
 two at a time, each on half the cores and every block ahead of its unit,
-except the three units with the largest cores, the dB unit, the vector unit
-and the distance-to-fault transform, which then run one at a time on all
-cores. A unit whose flow fails lets the others run and then fails the
+except the four units with the largest detailed routes, the dB unit, the
+vector unit and the distance-to-fault preparation stage and transform, which
+then run one at a time on all cores. A unit whose flow fails lets the others run and then fails the
 target.
 
 The units of the engine whose layout passed on the committed RTL,
