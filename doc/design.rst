@@ -893,7 +893,9 @@ that unit now uses 30 %.
 A detailed route held 8.8 to 16.3 GB with four threads (10.7 GB for the
 context unit) and 18.9 GB with six, so no more than two run beside each
 other on 24 GB, and then with four threads each. ``make pnr`` therefore
-lays out the dB and vector units alone (section 6.1).
+lays out the dB and vector units alone, and with them the preparation stage
+and transform of the distance-to-fault engine, which held 19.3 and 18.4 GiB
+(sections 6.1 and 7.12).
 
 6.4 Instance Synthesis
 ----------------------
@@ -1738,12 +1740,35 @@ digest of their flow configuration that ``syn/pnr_report.py`` checks as
 they were.
 
 The layouts of the four blocks and of the two units around them on the
-committed RTL are listed in the following table, in the same form.
+committed RTL are listed in the following table, in the same form. Their
+peak memory is the largest that the logs of the flow's steps give. The
+cells of a parent count each block as one cell, and its area includes the
+blocks and the SRAM macros.
 
 ================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 Unit               Layout size          Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unrouted Minutes Peak GiB
 ================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+dtf_kernel         block of dtf_prep    21,928 2,720.2  +159.4   +51.0   +904.9   +22.2   0   0        50.4    8.0
+dtf_window_log     block of dtf_prep    11,701 1,291.7  +62.3    +51.8   +817.4   +26.3   0   0        47.3    5.2
+dtf_prep           full, around blocks  37,175 21,708.3 +85.2    +74.7   +561.0   +37.6   0   0        174.3   19.3
+dtf_twiddle_mul    block of dtf_fft     25,498 3,017.4  +389.4   +73.0   +1,365.2 +37.0   0   0        40.1    7.9
+dtf_product_mul    block of dtf_fft     15,903 1,929.2  +539.5   +54.6   +1,431.8 +23.0   0   0        21.8    5.6
+dtf_fft            full, around blocks  36,248 61,677.9 +476.1   +72.8   +702.6   +35.8   0   0        140.9   18.4
 ================== ==================== ====== ======== ======== ======= ======== ======= === ======== ======= ========
+
+The blocks ran with four threads, two at a time, from ``make -k -j2`` as
+``make pnr`` starts them, the kernel generator and twiddle multiplier from
+commit 55c6a6e and the other two from commit 387c8e9. The two parents ran
+from commit 9153b46 with four threads beside each other. The first run of
+the preparation stage was ended by the kernel's out-of-memory killer, with
+its detailed route at 14.5 GB beside that of the transform, and was started
+again. In the second run its detailed route was held stopped for 71 of its
+174.3 minutes until that of the transform had ended, so the unit alone takes
+about 103 minutes. ``syn/pnr_report.py`` accepts all six against the
+committed tree. The smallest worst setup slack at WC is that of the log window
+block (+62.3 ps), and the transform, whose worst path before placement ran
+through the twiddle multiplier before it registered its operands (section
+7.10), keeps +476.1 ps.
 
 The split was chosen from the flat syntheses on the RTL of commit 6a3947b
 that are listed in the following table. The full units come from ``make

@@ -250,10 +250,25 @@ machine. None of the four was laid out again after commits 846f6df and
 | tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 60.5 | eee6ffb |
 
 The layouts of the four blocks and of the preparation stage and transform
-around them on the committed RTL are listed in the following table.
+around them passed on the committed RTL, as listed in the following table.
+They ran in one build folder with four threads, two at a time, the blocks
+before their parents, and `syn/pnr_report.py` accepts each against the
+committed tree. The preparation stage's detailed route was held stopped for
+71 of its 174.3 minutes while that of the transform ran, because the two
+did not fit in memory together.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| tnx_dtf_kernel | block of `tnx_dtf_prep` | 21,928 | 2,720.2 | +159.4 | +51.0 | +904.9 | +22.2 | 0 | 0 | 50.4 | 55c6a6e |
+| tnx_dtf_window_log | block of `tnx_dtf_prep` | 11,701 | 1,291.7 | +62.3 | +51.8 | +817.4 | +26.3 | 0 | 0 | 47.3 | 387c8e9 |
+| tnx_dtf_prep | full, around its blocks | 37,175 | 21,708.3 | +85.2 | +74.7 | +561.0 | +37.6 | 0 | 0 | 174.3 | 9153b46 |
+| tnx_dtf_twiddle_mul | block of `tnx_dtf_fft` | 25,498 | 3,017.4 | +389.4 | +73.0 | +1,365.2 | +37.0 | 0 | 0 | 40.1 | 55c6a6e |
+| tnx_dtf_product_mul | block of `tnx_dtf_fft` | 15,903 | 1,929.2 | +539.5 | +54.6 | +1,431.8 | +23.0 | 0 | 0 | 21.8 | 387c8e9 |
+| tnx_dtf_fft | full, around its blocks | 36,248 | 61,677.9 | +476.1 | +72.8 | +702.6 | +35.8 | 0 | 0 | 140.9 | 9153b46 |
+
+The cells of a unit around blocks count each block as one cell, and its
+area includes the blocks and SRAM macros. The detailed routes of the
+preparation stage and the transform held 19.3 and 18.4 GiB.
 
 The vector unit's area includes its seven SRAM macros and the block. Its
 detailed route ended its iterations with 8,011, 775 and fewer violations and
@@ -370,9 +385,11 @@ its layout (section Layout), each in its own run, so `make pnr` as one run
 of all eight units has not been made. No release is tagged. The
 distance-to-fault engine's top-level, unit, coverage, formal and mutant
 checks run in CI, and `make gate-reset-dtf` and `make gate-case-dtf` passed
-outside CI on the RTL of commit 6a3947b. Its fetch, register, write and post
-units passed their layouts, and no layout of its preparation stage,
-transform or their blocks is given yet, so it is not a release either.
+outside CI on the RTL of commit 55c6a6e, whose twiddle padding is the same
+single register stage as now, written as a delay line of one. Its fetch, register, write and post
+units passed their layouts, and its preparation stage and transform passed
+theirs around blocks of their own (section Layout). `make pnr` has not been
+run as one run of every unit of both blocks, so neither block is a release.
 
 ## Known issues
 
@@ -407,15 +424,15 @@ as a known issue and does not fail the run.
   window coefficients also leave rounding spurs of up to -114 dB
   (`test-demod-window`), so the demodulator as a whole does not reach the
   -130 dB of its window.
-- CI on two cores is at its 90-minute limit and was not measured on the
-  committed tree. `taskset -c 0,1 bash .ci/run` on a clean clone with an
-  empty HOME took 5,318 s (88.6 minutes) at commit e270d30, with other
-  builds and tests on the remaining cores, and ended with exit 0: about 34
-  minutes went to lint, elab and test, 8 to coverage, 8 to formal and 47 to
-  the mutants, whose rows each rebuild their bench. The committed tree adds
-  thirteen distance-to-fault cases, five mutant rows and wider transform
-  builds, so it is estimated to take a few minutes more than that run, above
-  the 90 minutes. The mutants are the part to cut.
+- CI on two cores is close to its 90-minute limit. `taskset -c 0,1 bash
+  .ci/run` on a clean clone with an empty HOME took 4,699 s (78.3 minutes)
+  at commit 60013d7, with the layout of the distance-to-fault preparation
+  stage on the other cores, and ended with exit 0. Lint, elab, test,
+  coverage and formal had finished within the first 41 minutes, and the
+  mutants took the rest, because each row rebuilds its bench. Later commits
+  change documents only. An earlier run at commit e270d30 took 88.6
+  minutes under heavier load, so the margin depends on the machine. The
+  mutants are the part to cut.
 - Some mutant kills depend on the random initial state of the mutated
   bench. A fault usually changes which signals Verilator keeps, so the
   mutated model starts from other random values than the unmutated one. m121
@@ -426,20 +443,28 @@ as a known issue and does not fail the run.
   cores at commit e270d30, 3,247 of 4,840 s of the rows went to building,
   most in the context and scheduler benches, whose faults usually change the
   model's class header so that the compiler cache serves no file.
-- `make pnr` has not been run as a whole. Every unit of the measurement
-  engine passed `make pnr-<unit>` on the committed RTL in its own build
-  folder, and no single report lists all eight (section Layout). `make pnr`
-  lays out the dB unit, the vector unit and the distance-to-fault transform
-  alone on all cores and the other units two at a time in list order,
-  without pairing them by memory, and the routes of the distance-to-fault
-  preparation stage and of the four blocks have no measured peak.
+- `make pnr` has not been run as a whole, because it takes longer than a
+  working session here. Every unit of both blocks passed `make pnr-<unit>`
+  on the committed RTL, configuration and SDC, but the units of the engine
+  and the fetch, register, write and post units of the distance-to-fault
+  engine ran before the block split and the serial flow runs, and were not
+  laid out again after them (section Layout). For them the change is
+  the `-j1 -S` of the flow call, under which the four blocks ran from
+  `make -k -j2`, as `make pnr` starts them. Which units `make pnr` runs alone rests on measured
+  peaks of 14 to 19 GB for the dB, vector, preparation and transform
+  routes, and at most 11 GB for each other unit whose peak was measured.
+  The peaks of the scheduler, synthesizer, record writer and demodulator
+  were not recorded on their own, so two of them side by side are assumed,
+  not shown, to fit in 24 GB.
 - The reduced unit layouts leave out parts of their units (section Layout).
   `make pnr-synth-vec` writes the vector unit's netlist and then stops,
   because the flow's next step needs the abstract views of the multiply-add
-  block, which only `make pnr-vec_cmac` writes. `make pnr-synth-dtf_prep` and
-  `make pnr-synth-dtf_fft` take their blocks' abstract views in the same
-  way, so the same stop is expected of them, which was derived by reading
-  `syn/config.mk` and not run.
+  block, which only `make pnr-vec_cmac` writes. The flow's synthesis step,
+  called directly with `UNIT=dtf_prep` and `UNIT=dtf_fft` before their
+  blocks were laid out, wrote its statistics (34,112 and 25,645 cells with
+  the blocks as black boxes) and then stopped at the step that reads the
+  blocks' views, so `make pnr-synth-dtf_prep` and `make pnr-synth-dtf_fft`
+  are expected to stop the same way. Those two targets were not run.
 - With R = 16 the guard minimum that keeps a ramping neighbour below the
   isolation target is 472.4 MHz (Tayberry-NEXT Engine Interface
   Specification, section 6.2), so at short ramps two instances can hardly
