@@ -3214,22 +3214,19 @@ coverage formal mutants`` with ``JOBS`` set to the number of cores and
 ``MUTANT_JOBS`` to three quarters of it, two at least. The targets run one
 after another, and each spreads its own jobs over the cores.
 
-``.ci/run`` was run on a clean clone of main at commit 97e4108, which holds
-363 tests, 32 proofs and 126 mutant rows, with an empty HOME on all eight
-cores, beside one layout for its first 20 minutes and other builds. It took
-2,437 s and ended with exit 0. It printed 363 passed and 0 failed in ``make
-test``, passed both coverage reports (the engine 100.00 % of lines and
-branches with 22 of 22 cover points over 150 cases, the distance-to-fault
-engine 99.40 % and 100.00 % with 27 of 27 over 124 cases) and 32 of 32
-proofs, and killed every mutant row or proved it equivalent, with m76
-waived (118 killed, 7 proved equivalent). Later commits change documents
-only. On two cores (``taskset -c 0,1``) the run was not made on this tree.
-At commit e270d30, with ten fewer distance-to-fault cases and five fewer
-mutant rows, it took 5,318 s beside other builds on the remaining cores and
-ended with exit 0, about 34 minutes in lint, elab and test, 8 in coverage,
-8 in formal and 47 in the mutants. The committed tree is estimated to take
-a few minutes more, above the 90 minutes that CI allows, and the README
-lists this.
+``.ci/run`` was run on a clean clone of main at commit 60013d7, which holds
+366 tests, 32 proofs and 126 mutant rows, with an empty HOME on two cores
+(``taskset -c 0,1``), beside the layout of the distance-to-fault preparation
+stage on the other cores. It took 4,699 s and ended with exit 0. It printed
+366 passed and 0 failed in ``make test``, passed both coverage reports (the
+engine 100.00 % of lines and branches with 22 of 22 cover points over 150
+cases, the distance-to-fault engine 99.40 % of lines and 100.00 % of
+branches with 27 of 27 over 127 cases) and 32 of 32 proofs, and killed
+every mutant row or proved it equivalent, with m76 waived (118 killed, 7
+proved equivalent). Lint, elab, test, coverage and formal had ended within
+41 minutes, and the mutants took the remaining 37. Later commits change
+documents only. An earlier two-core run at commit e270d30 took 5,318 s
+under heavier load on the other cores.
 
 ``make test`` holds 366 tests: 89 unit-bench targets (62 of the engine, the
 model self-test included, and 27 of the distance-to-fault engine) and 277
@@ -4038,7 +4035,10 @@ end behaviour that the other proves. A run of ``make formal-dtf`` on the
 RTL of commit 6a3947b passed all five entries, and ``formal-dtf-fft-reach``
 reached its last cover at step 57 of 80. The transform proofs read the
 butterfly with its two multipliers in wrappers of their own since commit
-846f6df, and ``make formal-dtf`` was not run again after that change.
+846f6df. On that RTL all five entries passed again, the fft proofs by
+induction to depth 20, and ``formal-dtf-fft-reach`` reached its last cover at
+step 57 of 80. All 32 proofs of both blocks passed in the CI run at commit
+60013d7 (section 15).
 
 16.4 Coverage
 -------------
@@ -4047,11 +4047,10 @@ butterfly with its two multipliers in wrappers of their own since commit
 its top-level cases on a coverage build of its bench, with the generated
 tables excluded. The engine cells that the block instantiates are reported in
 a row of their own and not counted. The block's cases run once for both ``make
-test`` and ``make coverage``, as the engine's do (section 15.1). A run of
-``make coverage-dtf`` on the RTL of commit 6a3947b, before the butterfly's
-multipliers had wrappers of their own, merged all 124 cases and measured 99.40
-% of lines (333 of 335) and 100.00 % of branches (432 of 432), with 27 of 27
-cover points. The two lines not reached are the empty default of the staging
+test`` and ``make coverage``, as the engine's do (section 15.1). The run of
+``make coverage-dtf`` in CI at commit 60013d7 merged all 127 cases and
+measured 99.40 % of lines (334 of 336) and 100.00 % of branches (436 of
+436), with 27 of 27 cover points. The two lines not reached are the empty default of the staging
 register write decode in ``tnx_dtf_regs.v`` and the positive clip of the
 22-bit coefficients in ``tnx_dtf_bfly.v``. No top-level case has a kernel word
 that rounds above the largest coefficient. The impulses and tones of
@@ -4114,8 +4113,10 @@ MUTANT_UNITS=dtf MUTANT_JOBS=2`` on the RTL of commit 6a3947b, which ended
 with 33 killed, 2 proved equivalent, 1 waived and 0 survived. Commit 846f6df
 moved rows m77, m86, m128, m130 and m131 to the new lines of their unchanged
 text in ``tnx_dtf_bfly.v``, and put the multipliers of rows m81 and m129
-inside the wrappers ``tnx_dtf_twiddle_mul`` and ``tnx_dtf_product_mul``. No
-row was run again after that change.
+inside the wrappers ``tnx_dtf_twiddle_mul`` and ``tnx_dtf_product_mul``. On
+the RTL of commit 55c6a6e rows m77, m81, m86, m128, m129, m130 and m131 were
+each killed again by their listed tests, and the CI run at commit 60013d7
+ran every row with the results of the table (section 15).
 
 16.6 Gate-Level Simulation
 --------------------------
@@ -4127,7 +4128,10 @@ commit 6a3947b, ``make gate-case-dtf`` ran ``subst_clip`` on the netlist, its
 checker passed, and its trace was identical to that of the same case on the
 RTL. ``make gate-reset-dtf`` passed, with every control output of the
 Interface Specification, section 14.2, known after reset and low during it.
-Neither was run again after commit 846f6df changed the transform. Both targets
+On the netlist of the RTL of commit 55c6a6e, whose twiddle
+padding is the same single register stage as now, written as a delay line
+of one, ``make gate-reset-dtf`` passed in 286 cycles and ``make
+gate-case-dtf`` passed with a trace identical to the RTL run. Both targets
 simulate the netlist of whatever RTL was last synthesized, so a result holds
 only for the RTL of its run.
 

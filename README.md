@@ -133,7 +133,7 @@ seeds, except where a row says it was derived by reading the RTL. The shared mac
 | Deferral bound in the scheduler bench, several contexts conflicting at once | 3 points | 3 points | `test-sched-deferral`, `test-sched-dr6`, `test-sched-sblat3` |
 | Deferral bound at the top level, four instances with conflicting tones, from records and the sideband trace | 3 points | 3 points in each case | `test-fair_defer_equal`, `test-fair_defer_high`, `test-fair_defer_weights` |
 | Next point start after the last sample of the previous one | 4 cycles | 4 cycles at R = 16 and 1 cycle from R = 32 up at SB_LAT = 2 in every gap the record checker judges, also for the first point of a queued sweep and where other contexts enter the backlog shortly before the end of a point by their sweep starts, their next points or after aborts. A context that enters too late to take part in the choice waits for the next one (see known issues). At SB_LAT = 3 the figure is 5 cycles at R = 16, derived by reading the RTL. The scheduler bench reports 3 cycles, because its synthesizer model leaves out two cycles. | `test-ctl_gap_r16_even`, `test-ctl_gap_r16_odd`, `test-ctl_gap_ramps`, `test-ctl_gap_queued_r16`, `test-ctl_gap_queued_r32`, `test-ctl_gap_prepared_r16`, `test-ctl_gap_prepared_r32`, `test-ctl_gap_sweep_start`, `test-ctl_gap_sweep_start_even`, `test-ctl_gap_random_r16_a` to `_e`, `test-ctl_gap_random_r32`, `test-ctl_gap_random_r64`, `test-sig_dr1_aborts`, `test-sig_dr4_aborts`, `test-sig_abort_burst`, `test-sched-fairness`, `test-sched-newcomer`, `test-sched-guard-pass` |
-| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (741) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 150 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.40 % of lines (333 of 335) and 100.00 % of branches (432), with 27 of 27 cover points, over its 124 top-level cases, with its generated tables excluded (`make coverage-dtf`). | `make coverage`, `make coverage-dtf` |
+| RTL line and branch coverage over all top-level cases | 90 % | The engine reaches 100.00 % of lines (741) and 100.00 % of branches (1,023), with 22 of 22 cover points, over its 150 top-level cases. Each branch excluded as unreachable has a proof in `make formal`, one of them at two contexts only (see known issues). The distance-to-fault engine reaches 99.40 % of lines (334 of 336) and 100.00 % of branches (436), with 27 of 27 cover points, over its 127 top-level cases, with its generated tables excluded (`make coverage-dtf`). | `make coverage`, `make coverage-dtf` |
 | Formal proofs | pass | 32 of 32 passed, the engine's 27 in `make formal` and the distance-to-fault engine's 5 in `make formal-dtf`. Of the 32, 25 are proofs and 7 covers. Twenty-four proofs are unbounded, the scheduler pair proof is bounded at 40 cycles, and several run at reduced sizes (Tayberry-NEXT Signal-Path Verification Plan, sections 11 and 16.3). | `make formal`, `make formal-dtf` |
 | Deliberate one-line faults | 30 per block, at most two waived | Of the engine's 90 rows, 85 are killed and 5 proved equivalent (m05, m08, m34 and m52 by SymbiYosys, m56 by eqy) with none waived, and of the distance-to-fault engine's 36 rows, 33 are killed, 2 proved equivalent (m91 by SymbiYosys, m93 by eqy) and 1 waived (m76). | `make mutants`, for the distance-to-fault rows `make mutants MUTANT_UNITS=dtf` |
 | Back end, cycles per point | one point every 64 cycles | vec 19.6, db 14.7, record writer 10.0 cycles per point | `test-vec-cal`, `test-db`, `test-dma_rate` |
