@@ -1582,13 +1582,27 @@ runs it ahead of the instance (section 6.4). Every ``tnx_dtf_cmul`` in the
 butterfly forms 15 x 22-bit partial products in one stage (section 7.4),
 which is above the stage rule of Distance-to-Fault Engine Architecture,
 section 6, of one multiply of the 16x16 class per stage. The units of the
-run on the committed RTL are listed in the following table. A unit's slack
-is that of the worst path that ends in it.
+run on the committed RTL (commit ebc7925) are listed in the following
+table. A unit's slack is that of the worst path that ends in it.
 
 ================= ======= ========= =======================================
 Unit              Cells   Area um2  Worst setup slack before placement (ps)
 ================= ======= ========= =======================================
+``tnx_dtf_prep``  70,022  11,916.0  791.7
+``tnx_dtf_fft``   66,228  48,531.4  552.6
+``tnx_dtf_post``  34,294  4,678.0   917.0
+``tnx_dtf_wr``    14,308  2,087.2   712.1
+``tnx_dtf_regs``  7,876   1,189.2   830.7
+``tnx_dtf_fetch`` 4,760   626.3     705.4
+ports                               1,065.6
 ================= ======= ========= =======================================
+
+The run gave 197,426 cells and 69,028.0 um2, of which 18,459 cells are
+flip-flops, with the same thirteen ``fakeram7_2048x39`` macros. No path
+fails. The worst setup slack before placement is +552.6 ps, in the product
+stage's multiplier, from a real product to the complex sum of its third
+stage. In the FFT unit the butterfly takes 53,916 cells and the twiddle
+generator 6,570.
 
 The figures below come from the last run before the butterfly's
 multipliers became blocks of their own, on the RTL of commit 6a3947b. It
@@ -1641,7 +1655,7 @@ in them.
 
 The following limits are known and were left in the design.
 
-- Area. ``make synth-dtf`` gave 197,621 cells on the RTL of commit 6a3947b
+- Area. ``make synth-dtf`` gives 197,426 cells on the committed RTL
   (section 7.10), and the block is far above the 40,000 cells up to which a
   layout takes a whole block. It is laid out unit by unit, and the preparation
   stage and the transform, each above 40,000 cells, are laid out around blocks

@@ -308,11 +308,14 @@ models, conversion and reset bench. `make gate-case-dtf` runs the case
 `subst_clip` on the netlist, judges it with the block's trace checker, runs
 it on the RTL as `make test-dtf-subst_clip` does, and fails unless both
 traces are identical, cycles included (Tayberry-NEXT Testbench, section
-8.1). On the netlist of the RTL of commit 6a3947b (197,621 cells, 18,502
-flip-flops and 13 `fakeram7_2048x39` macros), `make gate-reset-dtf` passed
-with no unknown control output in 286 cycles, and `make gate-case-dtf`
-passed in 15,668 cycles with a trace identical to that of the RTL run
-(6,746 lines). The case bench's build took 10 minutes beside other work.
+8.1). On the netlist of the RTL of commit 55c6a6e (197,441 cells, 18,459
+flip-flops and 13 `fakeram7_2048x39` macros), whose twiddle padding is the
+same single register stage as now, written as a delay line of one, `make
+gate-reset-dtf` passed with no unknown control output in 286 cycles, and
+`make gate-case-dtf` passed in 15,668 cycles with a trace identical to that
+of the RTL run (6,746 lines). On the engine's netlist of the same run `make
+gate-reset` passed in 297 cycles and `make gate-case` passed. The case
+benches' builds took 8 and 25 minutes beside other work.
 
 ## Distance-to-fault engine
 
@@ -367,11 +370,12 @@ block is given in the Tayberry-NEXT Signal-Path Verification Plan, section
 | Entries 0 and 1 at full scale cancelling, 2,046 entries just below one 2^-22 step at a common phase, N = 2,048, M = 2,048, worst share of the allowed error | 85 dB below P plus output rounding | 0.012 of the limit, and 0.004 in the first of its two jobs | `test-dtf-input_rounding` |
 
 `make synth-dtf` synthesizes the block with its units kept as hierarchy and
-times it before placement at 450 MHz on the slow-corner libraries. The run on
-the RTL of commit 6a3947b gave 197,621 cells and 69,047 um2 for its six units,
-with 18,502 flip-flops and thirteen `fakeram7_2048x39` macros (one above the
-twelve of the plan, for the entry store of the prep unit), a worst setup slack
-of +536.2 ps before placement and no failing path. The figures of each unit
+times it before placement at 450 MHz on the slow-corner libraries, and `make
+synth` runs it first. The run on the committed RTL gave 197,426 cells and
+69,028 um2 for its six units, with 18,459 flip-flops and thirteen
+`fakeram7_2048x39` macros (one above the twelve of the plan, for the entry
+store of the prep unit), a worst setup slack of +552.6 ps before placement
+and no failing path. The figures of each unit
 are given in the Tayberry-NEXT Engine Design Description, section 7.10.
 
 ## Release status
@@ -647,8 +651,8 @@ as a known issue and does not fail the run.
   the plant of that sweep. The three cases that change paths between sweeps
   (`test-cal_flow_rl`, `test-cal_flow_next`, `test-sig_lat_edges`) change
   pair 0 only, so no case is affected.
-- The distance-to-fault engine synthesized to 197,621 cells (`make synth-dtf`
-  on the RTL of commit 6a3947b), well above the estimate of 40,000 to 60,000
+- The distance-to-fault engine synthesized to 197,426 cells (`make synth-dtf`
+  on the committed RTL), well above the estimate of 40,000 to 60,000
   in Distance-to-Fault Engine Architecture, section 6. The kernel generator
   keeps two sine generators for one pair per cycle, the write side holds 20
   beats in flip-flops, the log-domain window of the prep unit takes 11,398
@@ -661,10 +665,11 @@ as a known issue and does not fail the run.
   `i_job_stop` to `m_axi_rready` in the fetch unit), so no timing of the
   assembled block after placement exists. It has thirteen
   `fakeram7_2048x39` macros, because the entry store of the prep unit adds
-  one to the twelve of the same section. On the RTL of commit 6a3947b its
-  worst setup slack before placement was +536.2 ps, on the product select
-  into a partial product of the twiddle multiplier, which that multiplier
-  now registers at its port. Each complex multiplier of the butterfly still
+  one to the twelve of the same section. Its worst setup slack before
+  placement is +552.6 ps, in the product stage's multiplier. On the RTL of
+  commit 6a3947b it was +536.2 ps, on the product select into a partial
+  product of the twiddle multiplier, which that multiplier now registers at
+  its port. Each complex multiplier of the butterfly still
   forms 15 x 22-bit partial products in one stage, a larger multiply than
   the one 16x16-class multiply per stage of the same section's stage rules.
 - The error budget of the distance-to-fault datapath (Tayberry-NEXT Engine
