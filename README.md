@@ -150,10 +150,10 @@ SRAM macro, keeps the unit hierarchy, and times the netlist before placement
 at 450 MHz on the slow-corner libraries. It first runs `make synth-dtf`
 (section Distance-to-fault engine), and either synthesis fails the target on
 any negative setup slack, so a failure of the distance-to-fault engine stops
-it before the instance is synthesized. The run of the instance on the
-committed RTL was made before `make synth` took in the distance-to-fault
-engine and failed on negative slack, and the instance's sources and flow
-configuration are unchanged since. It gave 499,579 cells, of which 55,197
+it before the instance is synthesized. A plain `make synth` on a clean
+clone at commit 55c6a6e ran both and passed in 48 minutes on a loaded
+machine, and the instance's sources and flow configuration are unchanged
+since. The instance gave 499,579 cells, of which 55,197
 are flip-flops, with eight `fakeram7_2048x39` and one `fakeram7_64x256`, and
 94,288 um2 of area, of which 28,320 um2 are macros. The worst setup slack
 before placement is +601.0 ps, and no path fails. The figures of each unit
