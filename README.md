@@ -453,9 +453,9 @@ as a known issue and does not fail the run.
 - `make pnr` has not been run as a whole, because it takes longer than a
   working session here. Every unit of both blocks passed `make pnr-<unit>`
   on the committed RTL, configuration and SDC, but the units of the engine
-  and the fetch, register, write and post units of the distance-to-fault
-  engine ran before the block split and the serial flow runs, and were not
-  laid out again after them (section Layout). For them the change is
+  and the write and post units of the distance-to-fault engine ran before
+  the block split and the serial flow runs, and were not laid out again
+  after them (section Layout). For them the change is
   the `-j1 -S` of the flow call, under which the four blocks ran from
   `make -k -j2`, as `make pnr` starts them. Which units `make pnr` runs alone rests on measured
   peaks of 14 to 19 GB for the dB, vector, preparation and transform
