@@ -455,10 +455,10 @@ as a known issue and does not fail the run.
   on the committed RTL, configuration and SDC, but the units of the engine
   and the write and post units of the distance-to-fault engine ran before
   the block split and the serial flow runs, and were not laid out again
-  after them (section Layout). For them the change is
-  the `-j1 -S` of the flow call, under which the four blocks ran from
-  `make -k -j2`, as `make pnr` starts them. Which units `make pnr` runs alone rests on measured
-  peaks of 14 to 19 GB for the dB, vector, preparation and transform
+  after them (section Layout). For them the change is the `-j1 -S` of the
+  flow call, under which the four blocks and the fetch and register units
+  ran from `make -k -j2`, as `make pnr` starts them. Which units `make pnr`
+  runs alone rests on measured peaks of 14 to 19 GB for the dB, vector, preparation and transform
   routes, and at most 11 GB for each other unit whose peak was measured.
   The peaks of the scheduler, synthesizer, record writer and demodulator
   were not recorded on their own, so two of them side by side are assumed,
