@@ -1739,19 +1739,19 @@ Unit      Layout size Cells  Area um2 WC setup WC hold BC setup BC hold DRC Unro
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 dtf_fetch full        5,263  662.6    +453.6   +91.2   +808.5   +46.7   0   0        10.9    3.4
 dtf_regs  full        6,619  1,022.4  +418.6   +102.0  +667.9   +50.2   0   0        18.9    3.0
-dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        41.5    5.8
+dtf_wr    full        16,082 2,208.9  +666.9   +102.1  +802.5   +50.6   0   0        18.3    6.8
 dtf_post  full        28,104 4,023.5  +265.7   +54.8   +740.5   +23.0   0   0        60.5    9.2
 ========= =========== ====== ======== ======== ======= ======== ======= === ======== ======= ========
 
 Each of the four ran at the flow's 40 % utilization and with the repair
-margins of the engine's units (20 ps for setup and 10 ps for hold). The write
-and post units ran from commit eee6ffb with four threads, two at a time
-beside other work on the machine, and were not laid out again after commits
-846f6df and 55c6a6e, which added the blocks and run every unit's flow
-serially. The fetch and register units ran again from commit 6e86830 with
-three threads each, side by side from ``make -k -j2``, and gave the same
-cells, area and slack as from commit eee6ffb, with the peak of their
-flow's step logs. That change leaves the sources of the four units and the
+margins of the engine's units (20 ps for setup and 10 ps for hold). The post
+unit ran from commit eee6ffb with four threads beside other work on the
+machine, and was not laid out again after commits 846f6df and 55c6a6e,
+which added the blocks and run every unit's flow serially. The fetch and
+register units ran again from commit 6e86830 with three threads each, side
+by side from ``make -k -j2``, and the write unit from commit 222a2e3 alone
+with eight. Each gave the same cells, area and slack as from commit
+eee6ffb, and their peaks are those of the flow's step logs. That change leaves the sources of the four units and the
 digest of their flow configuration that ``syn/pnr_report.py`` checks as
 they were.
 

@@ -238,18 +238,19 @@ and its transform (`tnx_dtf_fft`) the butterfly's two complex multipliers
 (`tnx_dtf_twiddle_mul`, `tnx_dtf_product_mul`), which register their operands
 (Tayberry-NEXT Engine Design Description, sections 7.4 and 7.12). The fetch,
 register, write and post units passed, as listed in the following table. The
-write and post units ran from commit eee6ffb with four threads, two at a time
-beside other work on the machine, and were not laid out again after commits
-846f6df and 55c6a6e, which leave their sources and configuration digest as
-they were. The fetch and register units were laid out again on the committed
-tree with three threads each, side by side from `make -k -j2`, and gave the
-same cells, area and slack as their runs from commit eee6ffb.
+post unit ran from commit eee6ffb with four threads beside other work on the
+machine, and was not laid out again after commits 846f6df and 55c6a6e, which
+leave its sources and configuration digest as they were. The fetch and
+register units were laid out again on the committed tree with three threads
+each, side by side from `make -k -j2`, and the write unit alone with eight,
+and each gave the same cells, area and slack as its run from commit
+eee6ffb.
 
 | Unit | Layout size | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Minutes | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | tnx_dtf_fetch | full | 5,263 | 662.6 | +453.6 | +91.2 | +808.5 | +46.7 | 0 | 0 | 10.9 | 6e86830 |
 | tnx_dtf_regs | full | 6,619 | 1,022.4 | +418.6 | +102.0 | +667.9 | +50.2 | 0 | 0 | 18.9 | 6e86830 |
-| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 41.5 | eee6ffb |
+| tnx_dtf_wr | full | 16,082 | 2,208.9 | +666.9 | +102.1 | +802.5 | +50.6 | 0 | 0 | 18.3 | 222a2e3 |
 | tnx_dtf_post | full | 28,104 | 4,023.5 | +265.7 | +54.8 | +740.5 | +23.0 | 0 | 0 | 60.5 | eee6ffb |
 
 The layouts of the four blocks and of the preparation stage and transform
@@ -453,7 +454,7 @@ as a known issue and does not fail the run.
 - `make pnr` has not been run as a whole, because it takes longer than a
   working session here. Every unit of both blocks passed `make pnr-<unit>`
   on the committed RTL, configuration and SDC, but the units of the engine
-  and the write and post units of the distance-to-fault engine ran before
+  and the post unit of the distance-to-fault engine ran before
   the block split and the serial flow runs, and were not laid out again
   after them (section Layout). For them the change is the `-j1 -S` of the
   flow call, under which the four blocks and the fetch and register units
